@@ -1,0 +1,580 @@
+Bollard-SSF interface
+=====================
+
+Bollard-SSF has one clock (``clk``, 533 MHz) and one synchronous active-low
+reset (``rst_n``). Software loads a quantum LDPC code through the table port,
+the measurement unit streams rounds of syndromes into the syndrome port, and
+the block streams back, for every round, the qubits that the Pauli frame
+flipped and one status beat per lane. This document specifies everything
+that can be seen at the ports. The algorithm itself is stated in the
+specification (section "Decoding algorithm").
+
+The X lane corrects X errors. Its generators are the X generators and its
+checks are the Z checks. The Z lane is the same with X and Z exchanged. In
+this document ``n`` is the number of qubits, ``mX`` the number of X
+generators and ``mZ`` the number of Z generators, as written to the geometry
+registers.
+
+Build parameters
+----------------
+
+==================  ==========  =============================================
+Parameter           Values      Meaning
+==================  ==========  =============================================
+``MAX_QUBITS``      up to 2048  Largest ``n`` the tables hold
+``MAX_GENS``        up to 1024  Largest ``mX`` and ``mZ`` the tables hold
+``NUM_ENGINES``     1, 2, 4     Scoring engines per lane
+``HAS_BP``          0           BP pre-decoder present (not built yet)
+``HAS_READOUT``     0           Readout decoder present (not built yet)
+``AXI_ID_W``        1 to 8      Width of the AXI4 ID signals
+==================  ==========  =============================================
+
+The FEATURES and SIZE registers report these values, so a driver can adapt
+to the build it finds.
+
+Ports
+-----
+
+=========================  ====  =========  ====================================
+Port                       Dir   Width      Description
+=========================  ====  =========  ====================================
+``clk``                    in    1          Clock
+``rst_n``                  in    1          Synchronous reset, active low
+``s_axil_aw*``             in    8          AXI4-Lite write address
+``s_axil_w*``              in    32, 4      AXI4-Lite write data and strobes
+``s_axil_b*``              out   2          AXI4-Lite write response
+``s_axil_ar*``             in    8          AXI4-Lite read address
+``s_axil_r*``              out   32, 2      AXI4-Lite read data and response
+``s_axi_aw*``              in    see below  AXI4 table write address
+``s_axi_w*``               in    64, 8      AXI4 table write data and strobes
+``s_axi_b*``               out   2          AXI4 table write response
+``s_axis_syn_tdata``       in    64         Syndrome stream data
+``s_axis_syn_tlast``       in    1          Last beat of a frame
+``s_axis_syn_tuser``       in    1          Final-readout flag, sampled on the
+                                            first beat of a frame
+``s_axis_syn_tvalid``      in    1
+``s_axis_syn_tready``      out   1
+``m_axis_cor_tdata``       out   64         Correction stream data
+``m_axis_cor_tlast``       out   1          Last beat of a round
+``m_axis_cor_tuser``       out   3          Beat kind (bits 1:0) and lane (bit 2)
+``m_axis_cor_tvalid``      out   1
+``m_axis_cor_tready``      in    1
+``irq``                    out   1          Interrupt, level, active high
+=========================  ====  =========  ====================================
+
+The AXI4 write port has ``s_axi_awid``, ``s_axi_awaddr`` (21 bits),
+``s_axi_awlen``, ``s_axi_awsize``, ``s_axi_awburst``, ``s_axi_awvalid``,
+``s_axi_awready``, ``s_axi_wdata``, ``s_axi_wstrb``, ``s_axi_wlast``,
+``s_axi_wvalid``, ``s_axi_wready``, ``s_axi_bid``, ``s_axi_bresp``,
+``s_axi_bvalid`` and ``s_axi_bready``. It has no read channels. Lock, cache,
+protection, QoS and region signals are not present, and the interconnect
+should drop them.
+
+All four interfaces follow the usual AXI rules: a transfer happens in a
+cycle where valid and ready are both high, and a source must hold valid and
+its payload until the transfer.
+
+Reset
+-----
+
+The block has one clock domain, so a reset always applies to the whole
+block. While ``rst_n`` is low, every ready output (``s_axil_awready``,
+``s_axil_wready``, ``s_axil_arready``, ``s_axi_awready``, ``s_axi_wready``,
+``s_axis_syn_tready``) and every valid output (``s_axil_bvalid``,
+``s_axil_rvalid``, ``s_axi_bvalid``, ``m_axis_cor_tvalid``) is low, so no port
+accepts or presents a transfer while the logic behind it is in reset. A
+transfer that was in progress when reset was asserted is lost, and the
+master must not expect a response for it.
+
+Reset returns every register to the reset value given in the register map,
+empties both round buffers and the output FIFOs, abandons any partial frame,
+table burst or round, and clears CODE_VALID. The tables, the Pauli frame and
+the syndromes are not reset. They are cleared by the next code load, which
+software must perform before any round can be decoded.
+
+From the first cycle after ``rst_n`` rises, every port may accept a
+transfer. A transfer offered in that cycle is accepted, possibly after some
+cycles with ready low, and handled normally.
+
+Registers
+---------
+
+The AXI4-Lite port is 32 bits wide with byte addresses. Reads of addresses
+that are not in the table below return zero with SLVERR. Writes to them are
+ignored and answered with SLVERR. Writes to read-only registers are ignored
+and answered with OKAY. Byte strobes apply to every writable register.
+
+The port accepts the write address and write data in either order and
+answers with one write response per write. A read and a write can be in
+progress at the same time. When a read is accepted in the same cycle in
+which a write takes effect, the read returns the value from before the
+write.
+
+========  ==================  ======  ============  ===============================
+Address   Name                Access  Reset         Fields
+========  ==================  ======  ============  ===============================
+0x00      ID                  RO      0x424F4C01    Build identifier
+0x04      FEATURES            RO      build         Bit 0 BP present, bit 1 readout
+                                                    present, bits 6:4 engines per
+                                                    lane, bits 15:8 deadline guard
+                                                    ``G`` in cycles
+0x08      SIZE                RO      build         Bits 11:0 ``MAX_QUBITS``,
+                                                    bits 27:16 ``MAX_GENS``
+0x10      CONTROL             WO      0             Commands, see below. Reads 0.
+0x14      STATUS              RO      0             See below
+0x18      VIOLATION           RO      0             First table violation, see below
+0x20      FLIP_CAP            RW      1024          Bits 10:0, flips per lane and
+                                                    round
+0x24      DEADLINE            RW      1000          Bits 15:0, cycles from the last
+                                                    syndrome beat
+0x28      BP_ITERATIONS       RW      8             Bits 4:0. A value above 16 is
+                                                    stored as 16.
+0x2C      BP_SCALE            RW      12            Bits 3:0, scaling factor in
+                                                    sixteenths
+0x30      BP_PRIOR            RW      32            Bits 6:0, prior magnitude
+0x34      BP_RESERVE          RW      300           Bits 15:0, cycles kept for seed
+                                                    and SSF
+0x38      READOUT_LIMIT       RW      8000          Bits 15:0, cycles for a final
+                                                    readout
+0x40      NUM_QUBITS          RW      0             Bits 11:0, ``n``
+0x44      X_GENERATORS        RW      0             Bits 10:0, ``mX``
+0x48      Z_GENERATORS        RW      0             Bits 10:0, ``mZ``
+0x50      ROUNDS              RO      0             Frames accepted
+0x54      OVERRUNS            RO      0             Frames held off by full buffers
+0x58      DEADLINE_STOPS      RO      0             Lane rounds stopped by the
+                                                    deadline, counted per lane
+0x5C      FRAMING_ERRORS      RO      0             Frames answered as framing
+                                                    errors
+0x60      NO_CODE_ROUNDS      RO      0             Frames answered with no valid
+                                                    code
+0x70      ERRORS              RW1C    0             Sticky error flags, see below
+0x74      IRQ_ENABLE          RW      0             Bits 7:0, one per ERRORS bit
+========  ==================  ======  ============  ===============================
+
+The counters are 32 bits wide and wrap. COUNTER_CLEAR zeroes all five in
+the same cycle. An event in that cycle is lost.
+
+The BP and readout registers are present and latched with every round in
+every build, but a build without those units does not use them.
+
+The geometry registers are writable only in load mode before the first
+table word of the load has been accepted. Any other write to them is
+ignored and answered with SLVERR.
+
+CONTROL
+~~~~~~~
+
+Writing a one to a bit issues the command. Writing zero does nothing. When
+a write sets more than one of bits 0 to 2, only the lowest of them takes
+effect. COUNTER_CLEAR acts together with any of them.
+
+===  ===============  ==========================================================
+Bit  Name             Command
+===  ===============  ==========================================================
+0    LOAD_REQUEST     Start a code load (section "Loading a code"). Also
+                      accepted in load mode, where it starts the clear again.
+                      Ignored while a load is pending or the clear runs.
+1    LOAD_COMMIT      End a load. Ignored outside load mode.
+2    FRAME_CLEAR      Clear the Pauli frame of both lanes between rounds
+                      (section "Clearing the frame"). Ignored while a load is
+                      pending, clearing or in load mode.
+3    COUNTER_CLEAR    Zero the five counters
+===  ===============  ==========================================================
+
+STATUS
+~~~~~~
+
+===  ==================  =======================================================
+Bit  Name                Meaning
+===  ==================  =======================================================
+0    LOAD_PENDING        A load was requested and waits for the block to be idle
+1    CLEAR_BUSY          The load clear is running
+2    LOAD_MODE           Tables and geometry may be written
+3    CODE_VALID          A committed code is in use
+4    FRAME_CLEAR_BUSY    A frame clear waits for the block to be idle
+5    COMMIT_REFUSED      The last LOAD_COMMIT was refused
+6    IDLE                No partial frame, both round buffers empty, both lanes
+                         idle
+7    UNWRITTEN           The last refused commit found an entry below the
+                         geometry that was never written
+8    BAD_GEOMETRY        The last refused commit found a geometry register of
+                         zero or above the build maximum
+9    VIOLATION           A table violation is recorded (VIOLATION bit 31)
+===  ==================  =======================================================
+
+Bits 5, 7 and 8 are cleared by the next LOAD_REQUEST.
+
+VIOLATION
+~~~~~~~~~
+
+The register holds the first limit violation found since the last load
+clear. Later violations do not change it. It is cleared by the load clear.
+
+=======  ========  =============================================================
+Bits     Name      Meaning
+=======  ========  =============================================================
+31       VALID     A violation is recorded
+30       LANE      0 for the X lane, 1 for the Z lane
+29:28    TABLE     0 generator, 1 check, 2 qubit
+27:24    KIND      See the table below
+11:0     ENTRY     Entry index within the table
+=======  ========  =============================================================
+
+When one entry breaks several rules, KIND is the lowest kind number among
+them.
+
+====  ================  ========================================================
+Kind  Name              Rule broken
+====  ================  ========================================================
+1     WEIGHT            Generator weight is 0 or above 8
+2     ADJ_COUNT         Generator has more than 16 adjacent checks
+3     QUBIT_INDEX       A qubit slot below the weight holds an index ``>= n``
+4     CHECK_INDEX       A check index below the count is ``>=`` the lane's check
+                        count (generator and qubit tables)
+5     MASK              An adjacency mask below the count is zero or has a bit
+                        at or above the weight
+6     QUBIT_DEGREE      A qubit slot of a generator appears in more than 8 of
+                        its adjacency masks
+7     GENS_COUNT        A check lists more than 16 generators
+8     GEN_INDEX         A generator index below the count is ``>=`` the lane's
+                        generator count
+9     CHECKS_COUNT      A qubit lists more than 8 checks
+10    ENTRY_RANGE       The entry index is ``>=`` the geometry for its table
+11    WORD_ORDER        A word other than word 0 does not continue the entry
+                        being assembled
+====  ================  ========================================================
+
+ERRORS and the interrupt
+~~~~~~~~~~~~~~~~~~~~~~~~
+
+Each bit is set by its event and stays set until software writes a one to
+it. ``irq`` is high while any bit of ERRORS is set together with the same
+bit of IRQ_ENABLE. An event in the cycle of the clearing write sets the bit
+again.
+
+===  =================  ========================================================
+Bit  Name               Event
+===  =================  ========================================================
+0    OVERRUN            A frame was held off because both buffers were full
+1    FRAMING            A frame was answered as a framing error
+2    VIOLATION          A table violation was recorded
+3    COMMIT_REFUSED     A LOAD_COMMIT was refused
+4    DEADLINE           A lane stopped a round at the deadline
+5    NO_CODE            A frame arrived with no valid code and was answered
+6    BP_FAULT           Reserved for the BP pre-decoder, never set in this build
+7    READOUT_DONE       Reserved for the readout decoder, never set in this
+                        build
+===  =================  ========================================================
+
+Loading a code
+--------------
+
+A code is loaded in a fixed sequence:
+
+1. Software writes LOAD_REQUEST. LOAD_PENDING is set, STATUS bits 5, 7
+   and 8 are cleared, and the syndrome port stops accepting new frames. A
+   frame whose first beat has been accepted counts as accepted: it is
+   received to its end, decoded with the old code and answered, like every
+   round already buffered.
+2. When no frame is partly received, both round buffers are empty and both
+   lanes are idle, LOAD_PENDING falls, CODE_VALID is cleared and CLEAR_BUSY
+   is set. The clear zeroes every table entry of both lanes, the Pauli
+   frame, both syndromes, every record of which entries were written, and
+   the VIOLATION register. ``s_axi_awready`` is low while it runs. It takes
+   at most ``MAX_QUBITS + 16`` cycles.
+3. CLEAR_BUSY falls and LOAD_MODE is set in the same cycle. Software
+   writes the geometry registers, then the tables through the AXI4 port.
+4. Software writes LOAD_COMMIT. The block then refuses the commit if a
+   geometry register is zero or above the build maximum (BAD_GEOMETRY), if
+   a violation is recorded, or if any entry below the geometry, in any of
+   the three tables of either lane, was never written (UNWRITTEN). A refused
+   commit sets COMMIT_REFUSED and ERRORS bit 3 and leaves the block in load
+   mode. Software can write the missing entries and commit again. A
+   recorded violation can only be removed by a new LOAD_REQUEST. An
+   accepted commit sets CODE_VALID and clears LOAD_MODE in the same cycle,
+   and the syndrome port accepts frames again.
+
+While a commit is evaluated, ``s_axi_wready`` is low. Table words that
+arrive after load mode has ended are answered with SLVERR and dropped.
+
+Because the clear runs before any table write is accepted, a code loaded
+after a larger one reads no entry or frame bit of the earlier code.
+
+Table port
+----------
+
+The AXI4 write port takes INCR bursts of 64-bit words (``awsize`` 3) at
+8-byte aligned addresses, up to 256 beats each. It accepts one burst at a
+time, so ``s_axi_awready`` stays low from an accepted address until its
+write response has been accepted. The response carries the burst's ID.
+
+Every beat writes one 64-bit word at ``awaddr + 8 * beat``. A beat is
+dropped, and the burst's response is SLVERR, when:
+
+- the block is not in load mode when the beat arrives,
+- ``awburst`` is not INCR, ``awsize`` is not 3 or ``awaddr`` is not 8-byte
+  aligned (all beats of such a burst are dropped),
+- ``wstrb`` is not 0xFF,
+- the address falls in the reserved table, at an entry index at or above
+  the build maximum, or at a word index past the entry's last word.
+
+Otherwise the response is OKAY. A beat with bad data, such as an index out
+of range, still gets OKAY and is reported through VIOLATION instead.
+
+Address map
+~~~~~~~~~~~
+
+A byte address is formed as ``lane << 20 | table << 18 | entry << s | word
+<< 3``, where lane 0 is the X lane and 1 the Z lane.
+
+======  ============================  ==========  ====  ========  ===========
+Table   Content                       Entries     s     Words     Last word
+======  ============================  ==========  ====  ========  ===========
+0       Generator                     lane gens   7     16        10
+1       Check-to-generator            lane checks 6     8         4
+2       Qubit-to-check                ``n``       5     4         2
+3       Reserved                      none
+======  ============================  ==========  ====  ========  ===========
+
+For the X lane the generators are the ``mX`` X generators and the checks the
+``mZ`` Z checks. For the Z lane the generators are the ``mZ`` Z generators
+and the checks the ``mX`` X checks. The qubit-to-check table of the X lane
+lists the Z checks of each qubit, and that of the Z lane its X checks.
+
+Entry assembly
+~~~~~~~~~~~~~~
+
+An entry is assembled from its words in order, starting at word 0. Word 0
+starts a new entry and discards any entry left incomplete, which then simply
+counts as not written. Any other word must be the next word of the entry
+being assembled, in the same lane and table. If it is not, the word is
+dropped, the entry being assembled is discarded and a WORD_ORDER violation
+is recorded for the entry the word addresses. An entry may be spread over
+several bursts, as long as no other word of the same table port comes in
+between.
+
+When the last word arrives, the entry is checked. An entry with a violation
+is recorded in VIOLATION (if none is recorded yet) and not written. A good
+entry is written to the lane's tables and marked written, and writing an
+entry again replaces it. Slots at or above an entry's weight or count are
+stored as zero, whatever was written to them. Words past the last word of
+an entry but within its stride are answered with SLVERR.
+
+Entry formats
+~~~~~~~~~~~~~
+
+Generator entry (16-word stride, words 0 to 10). The qubit slots list the
+generator's support. Slot ``i`` is bit ``i`` of every subset mask.
+
+======  ===========  ==================================================
+Word    Bits         Field
+======  ===========  ==================================================
+0       3:0          Weight ``w``, 1 to 8
+0       12:8         Adjacent check count ``c``, 0 to 16
+1       16i+10:16i   Qubit slot ``i``, for ``i`` = 0 to 3
+2       16i+10:16i   Qubit slot ``4 + i``, for ``i`` = 0 to 3
+3..10   32j+9:32j    Check index of adjacency slot ``2(word-3) + j``
+3..10   32j+23:32j+16  Mask of adjacency slot ``2(word-3) + j``: bit ``i``
+                       is set when qubit slot ``i`` is in the check
+======  ===========  ==================================================
+
+Check-to-generator entry (8-word stride, words 0 to 4).
+
+======  ===========  ==================================================
+Word    Bits         Field
+======  ===========  ==================================================
+0       4:0          Generator count, 0 to 16
+1..4    16i+9:16i    Generator slot ``4(word-1) + i``
+======  ===========  ==================================================
+
+Qubit-to-check entry (4-word stride, words 0 to 2).
+
+======  ===========  ==================================================
+Word    Bits         Field
+======  ===========  ==================================================
+0       3:0          Check count, 0 to 8
+1..2    16i+9:16i    Check slot ``4(word-1) + i``
+======  ===========  ==================================================
+
+Bits not named are ignored. The block checks each entry against the limits
+above, but not the tables against each other. Software must load the
+check-to-generator and qubit-to-check tables as the transposes of the
+generator table's adjacency, and every generator of one type must commute
+with every generator of the other. The decoder never hangs on inconsistent
+tables, but its corrections are then unspecified.
+
+Syndrome port
+-------------
+
+Frames
+~~~~~~
+
+A frame is a run of beats ending with ``tlast``. There are two kinds, told
+apart by ``tuser`` on the first beat.
+
+A syndrome frame (``tuser`` 0) carries the X lane's syndrome, which is the
+``mZ`` Z-check bits, and then the Z lane's syndrome, the ``mX`` X-check bits.
+Each part starts on a new beat and is padded to whole beats, so the frame
+has ``ceil(mZ/64) + ceil(mX/64)`` beats. Check ``k`` of a part is bit ``k
+mod 64`` of the part's beat ``k div 64``. Pad bits are ignored.
+
+A final-readout frame (``tuser`` 1) carries the data-qubit measurement of
+each lane in the same layout, ``2 * ceil(n/64)`` beats. This build has no
+readout decoder, so a final-readout frame is always answered as a framing
+error (when a code is valid).
+
+The frame is checked as it arrives:
+
+- With no valid code, the frame is received up to its ``tlast`` whatever its
+  length, and answered with two status beats with stop code NO_CODE.
+- A frame whose ``tlast`` comes before or after the expected beat, or any
+  final-readout frame in this build, is received up to its ``tlast`` and
+  answered with two status beats with stop code FRAMING. Its bits are not
+  used and the frame state does not change.
+- Otherwise the round is decoded.
+
+Every frame, whatever its kind, takes a round buffer and its turn in the
+order of rounds, gets the next round number and is counted in ROUNDS. Round
+numbers start at 0 after reset and wrap at 65,536.
+
+Buffering and flow control
+~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The ingest has two round buffers. A round is taken from its buffer when
+both lanes start decoding it, so one round can wait while another decodes.
+A frame's first beat is accepted only when a buffer is free and no load or
+frame clear is pending or running. Once the first beat is accepted, the
+frame owns that buffer and every later beat of it is accepted in the cycle
+it is offered, until ``tlast``.
+
+When a frame's first beat is offered while both buffers are full, the frame
+is held off by ``tready`` and counted once as an overrun (OVERRUNS and
+ERRORS bit 0), however long it waits. A frame held off only by a load or a
+frame clear is not an overrun.
+
+The per-round parameters (FLIP_CAP, DEADLINE, BP_ITERATIONS, BP_SCALE,
+BP_PRIOR, BP_RESERVE, READOUT_LIMIT) are latched when a frame's first beat
+is accepted and used for that round. A register write that takes effect in
+the same cycle as a first beat, or later, applies to the next frame.
+
+Correction port
+---------------
+
+Beats
+~~~~~
+
+Every beat belongs to one lane, given by ``tuser[2]`` (0 X lane, 1 Z lane).
+``tuser[1:0]`` gives its kind: 0 correction, 1 status, 2 readout (never sent
+by this build).
+
+A correction beat has four 16-bit slots. Slot ``s`` is bits ``16s+15:16s``.
+Bit 15 of a slot is its valid bit, and bits 10:0 are a qubit index. Slots
+without a qubit are all zero, and the valid slots come first.
+
+A status beat closes a lane's round:
+
+======  =====================================================================
+Bits    Field
+======  =====================================================================
+15:0    Round number
+26:16   SSF flips, the number of subsets committed
+31:27   BP iterations run (0 in this build)
+43:32   Qubits seeded by BP (0 in this build)
+59:44   Cycles used, from the round's last syndrome beat to the lane's stop,
+        saturating at 65,535
+63:60   Stop code
+======  =====================================================================
+
+==========  =======================  ==========================================
+Stop code   Name                     Meaning
+==========  =======================  ==========================================
+0           ZERO                     The live syndrome was zero at round start
+1           CONVERGED                No candidate has positive gain
+2           FLIP_CAP                 FLIP_CAP subsets were committed
+3           DEADLINE                 The deadline stopped the round
+4           FRAMING                  The frame was malformed
+5           NO_CODE                  No valid code when the frame arrived
+6           BP_FAULT                 Reserved, never sent by this build
+7           READOUT_LIMIT            Reserved, never sent by this build
+==========  =======================  ==========================================
+
+For FRAMING and NO_CODE rounds the flip and seeded counts are zero.
+
+Packing and order
+~~~~~~~~~~~~~~~~~
+
+Each commit of a subset starts a new correction beat of its lane and lists
+the subset's qubits in qubit-slot order, four to a beat, so a commit gives
+one beat for up to four qubits and two beats for five to eight. Within a
+lane, beats come in the order in which the frame bits were toggled.
+
+The correction beats of the two lanes may interleave in any order. After
+the last correction beat of both lanes for a round, the X lane's status beat
+comes, then the Z lane's status beat with ``tlast``. Every beat of a round
+comes before any beat of the next round.
+
+Backpressure
+~~~~~~~~~~~~
+
+Each lane has a 32-beat output FIFO. A lane starts a commit only when its
+FIFO has room for the commit's beats and for its status beat. While the
+correction port is stalled the lanes therefore wait to commit, and the
+deadline keeps running. A stall never loses or reorders a beat and never
+changes which qubits are flipped, except that a round may reach its deadline
+after fewer flips.
+
+Timing
+------
+
+The deadline counter of a round starts in the cycle after its ``tlast``
+beat is accepted, so time spent waiting in a buffer counts. Let ``D`` be the
+round's DEADLINE and ``G`` the guard given in FEATURES. A lane starts a
+commit only while fewer than ``D - G`` cycles have passed. Once ``D - G``
+cycles have passed, it discards any selection whose commit has not started,
+lets a commit in progress complete, and stops with DEADLINE. When the
+correction port is not stalled, the Z status beat of a decoded round is
+therefore presented at most ``D`` cycles after the last syndrome beat, for
+any ``D >= G``.
+
+A round whose live syndrome is zero at its start is answered with stop code
+ZERO. When the block is idle and the correction port is not stalled, the Z
+status beat of such a round is presented within 40 cycles of the round's
+last syndrome beat.
+
+Requests that meet
+------------------
+
+==========================================  ===================================
+Case                                        Outcome
+==========================================  ===================================
+AXI4-Lite write and table burst at once     Independent. A LOAD_COMMIT during
+                                            a burst ends load mode, and the
+                                            burst's later beats get SLVERR.
+Register write against a round's snapshot   The round uses the values latched
+                                            at its first beat.
+LOAD_REQUEST against rounds in flight       Rounds whose first beat was
+                                            accepted finish with the old code.
+                                            The clear waits for them.
+FRAME_CLEAR against rounds in flight        Same ordering as a load. The frame
+                                            is cleared once the block is idle,
+                                            then frames are accepted again.
+Output stall against commits                Commits wait for FIFO room. The
+                                            deadline keeps running.
+Deadline against a selection and commit     A commit in progress completes. A
+                                            selection not yet committed is
+                                            discarded.
+Frame clear or load against a round being   Cannot happen: both wait for idle.
+decoded
+Reset against any traffic                   Everything in flight is dropped,
+                                            see "Reset".
+==========================================  ===================================
+
+Clearing the frame
+------------------
+
+FRAME_CLEAR sets FRAME_CLEAR_BUSY and holds off new frames like a load
+request. When no frame is partly received, both buffers are empty and both
+lanes are idle, the Pauli frame and the frame syndrome of both lanes are
+zeroed in one cycle, FRAME_CLEAR_BUSY falls and frames are accepted again.
+Rounds accepted before the command therefore see the old frame, and rounds
+after it the cleared frame.

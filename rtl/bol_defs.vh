@@ -1,0 +1,212 @@
+// Bollard-SSF shared definitions
+//
+// Included inside each module body, so it carries no include guard.
+
+// Code limits
+localparam integer BOL_MAX_WEIGHT = 8;
+localparam integer BOL_MAX_ADJ = 16;
+localparam integer BOL_MAX_CHECK_GENS = 16;
+localparam integer BOL_MAX_QUBIT_CHECKS = 8;
+localparam integer BOL_SUBSETS = 255;
+
+// Index and count widths at the largest build
+localparam integer BOL_QUBIT_W = 11;
+localparam integer BOL_GEN_W = 10;
+localparam integer BOL_CHECK_W = 10;
+localparam integer BOL_NQ_W = 12;
+localparam integer BOL_NG_W = 11;
+localparam integer BOL_WEIGHT_W = 4;
+localparam integer BOL_ADJ_COUNT_W = 5;
+localparam integer BOL_CHECK_GENS_W = 5;
+localparam integer BOL_QUBIT_CHECKS_W = 4;
+localparam integer BOL_MASK_W = 8;
+localparam integer BOL_RANK_W = 7;
+localparam integer BOL_GAIN_W = 5;
+localparam integer BOL_SIZE_W = 4;
+localparam integer BOL_FLIPS_W = 11;
+localparam integer BOL_CYCLES_W = 16;
+localparam integer BOL_ROUND_W = 16;
+localparam integer BOL_EPOCH_TAG_W = 2;
+
+// Adjacency banks, bank = XOR fold of the generator index
+localparam integer BOL_ADJ_BANKS = 8;
+localparam integer BOL_ADJ_BANK_W = 3;
+
+// Generator-to-qubit entry: weight, then eight 11-bit qubit slots
+localparam integer BOL_G2Q_W = BOL_WEIGHT_W + BOL_MAX_WEIGHT * BOL_QUBIT_W;
+localparam integer BOL_G2Q_QUBIT_LSB = BOL_WEIGHT_W;
+
+// Adjacency entry: weight, count, then sixteen {mask, check} slots
+localparam integer BOL_ADJ_SLOT_W = BOL_MASK_W + BOL_CHECK_W;
+localparam integer BOL_ADJ_COUNT_LSB = BOL_WEIGHT_W;
+localparam integer BOL_ADJ_SLOT_LSB = BOL_WEIGHT_W + BOL_ADJ_COUNT_W;
+localparam integer BOL_ADJ_W = BOL_ADJ_SLOT_LSB + BOL_MAX_ADJ * BOL_ADJ_SLOT_W;
+
+// Check-to-generator entry: count, then sixteen 10-bit generator slots
+localparam integer BOL_C2G_W = BOL_CHECK_GENS_W + BOL_MAX_CHECK_GENS * BOL_GEN_W;
+localparam integer BOL_C2G_GEN_LSB = BOL_CHECK_GENS_W;
+
+// Qubit-to-check entry: count, then eight 10-bit check slots
+localparam integer BOL_Q2C_W = BOL_QUBIT_CHECKS_W + BOL_MAX_QUBIT_CHECKS * BOL_CHECK_W;
+localparam integer BOL_Q2C_CHECK_LSB = BOL_QUBIT_CHECKS_W;
+
+// Generator entry on the loader write bus: the adjacency entry, then the
+// eight qubit slots
+localparam integer BOL_GEN_QUBIT_LSB = BOL_ADJ_W;
+localparam integer BOL_GEN_ENTRY_W = BOL_ADJ_W + BOL_MAX_WEIGHT * BOL_QUBIT_W;
+
+// Widest entry on the loader write bus
+localparam integer BOL_ENTRY_W = BOL_GEN_ENTRY_W;
+
+// Table select on the loader write bus and in the table address map
+localparam [1:0] BOL_TABLE_GEN = 2'd0;
+localparam [1:0] BOL_TABLE_CHECK = 2'd1;
+localparam [1:0] BOL_TABLE_QUBIT = 2'd2;
+localparam [1:0] BOL_TABLE_RESERVED = 2'd3;
+
+// Table address map, byte addresses on the AXI4 port
+localparam integer BOL_TBL_ADDR_W = 21;
+localparam integer BOL_TBL_LANE_BIT = 20;
+localparam integer BOL_TBL_TABLE_LSB = 18;
+localparam integer BOL_TBL_GEN_WORDS_LOG2 = 4;
+localparam integer BOL_TBL_CHECK_WORDS_LOG2 = 3;
+localparam integer BOL_TBL_QUBIT_WORDS_LOG2 = 2;
+localparam integer BOL_TBL_GEN_LAST_WORD = 10;
+localparam integer BOL_TBL_CHECK_LAST_WORD = 4;
+localparam integer BOL_TBL_QUBIT_LAST_WORD = 2;
+
+// Loader violation kinds
+localparam [3:0] BOL_VIOL_NONE = 4'd0;
+localparam [3:0] BOL_VIOL_WEIGHT = 4'd1;
+localparam [3:0] BOL_VIOL_ADJ_COUNT = 4'd2;
+localparam [3:0] BOL_VIOL_QUBIT_INDEX = 4'd3;
+localparam [3:0] BOL_VIOL_CHECK_INDEX = 4'd4;
+localparam [3:0] BOL_VIOL_MASK = 4'd5;
+localparam [3:0] BOL_VIOL_QUBIT_DEGREE = 4'd6;
+localparam [3:0] BOL_VIOL_GENS_COUNT = 4'd7;
+localparam [3:0] BOL_VIOL_GEN_INDEX = 4'd8;
+localparam [3:0] BOL_VIOL_CHECKS_COUNT = 4'd9;
+localparam [3:0] BOL_VIOL_ENTRY_RANGE = 4'd10;
+localparam [3:0] BOL_VIOL_WORD_ORDER = 4'd11;
+
+// Stop codes
+localparam [3:0] BOL_STOP_ZERO = 4'd0;
+localparam [3:0] BOL_STOP_CONVERGED = 4'd1;
+localparam [3:0] BOL_STOP_FLIP_CAP = 4'd2;
+localparam [3:0] BOL_STOP_DEADLINE = 4'd3;
+localparam [3:0] BOL_STOP_FRAMING = 4'd4;
+localparam [3:0] BOL_STOP_NO_CODE = 4'd5;
+localparam [3:0] BOL_STOP_BP_FAULT = 4'd6;
+localparam [3:0] BOL_STOP_READOUT_LIMIT = 4'd7;
+
+// Round kinds carried from the ingest to the lanes
+localparam [1:0] BOL_ROUND_DECODE = 2'd0;
+localparam [1:0] BOL_ROUND_FRAMING = 2'd1;
+localparam [1:0] BOL_ROUND_NO_CODE = 2'd2;
+localparam [1:0] BOL_ROUND_READOUT = 2'd3;
+
+// Per-round parameter bundle, latched at a frame's first beat
+localparam integer BOL_PRM_FLIP_CAP_LSB = 0;
+localparam integer BOL_PRM_DEADLINE_LSB = 11;
+localparam integer BOL_PRM_BP_ITERS_LSB = 27;
+localparam integer BOL_PRM_BP_SCALE_LSB = 32;
+localparam integer BOL_PRM_BP_PRIOR_LSB = 36;
+localparam integer BOL_PRM_BP_RESERVE_LSB = 43;
+localparam integer BOL_PRM_READOUT_LIMIT_LSB = 59;
+localparam integer BOL_PARAMS_W = 75;
+localparam integer BOL_BP_ITERS_W = 5;
+localparam integer BOL_BP_SCALE_W = 4;
+localparam integer BOL_BP_PRIOR_W = 7;
+
+// Stream formats
+localparam integer BOL_AXIS_W = 64;
+localparam integer BOL_SYN_USER_W = 1;
+localparam integer BOL_COR_USER_W = 3;
+localparam [1:0] BOL_BEAT_CORRECTION = 2'd0;
+localparam [1:0] BOL_BEAT_STATUS = 2'd1;
+localparam [1:0] BOL_BEAT_READOUT = 2'd2;
+localparam integer BOL_SLOT_W = 16;
+localparam integer BOL_SLOT_VALID_BIT = 15;
+
+// Status beat fields
+localparam integer BOL_ST_ROUND_LSB = 0;
+localparam integer BOL_ST_FLIPS_LSB = 16;
+localparam integer BOL_ST_BP_ITERS_LSB = 27;
+localparam integer BOL_ST_SEEDED_LSB = 32;
+localparam integer BOL_ST_CYCLES_LSB = 44;
+localparam integer BOL_ST_STOP_LSB = 60;
+
+// Register map, byte addresses on the AXI4-Lite port
+localparam integer BOL_REG_ADDR_W = 8;
+localparam [7:0] BOL_REG_ID = 8'h00;
+localparam [7:0] BOL_REG_FEATURES = 8'h04;
+localparam [7:0] BOL_REG_SIZE = 8'h08;
+localparam [7:0] BOL_REG_CONTROL = 8'h10;
+localparam [7:0] BOL_REG_STATUS = 8'h14;
+localparam [7:0] BOL_REG_VIOLATION = 8'h18;
+localparam [7:0] BOL_REG_FLIP_CAP = 8'h20;
+localparam [7:0] BOL_REG_DEADLINE = 8'h24;
+localparam [7:0] BOL_REG_BP_ITERS = 8'h28;
+localparam [7:0] BOL_REG_BP_SCALE = 8'h2C;
+localparam [7:0] BOL_REG_BP_PRIOR = 8'h30;
+localparam [7:0] BOL_REG_BP_RESERVE = 8'h34;
+localparam [7:0] BOL_REG_READOUT_LIMIT = 8'h38;
+localparam [7:0] BOL_REG_NUM_QUBITS = 8'h40;
+localparam [7:0] BOL_REG_X_GENS = 8'h44;
+localparam [7:0] BOL_REG_Z_GENS = 8'h48;
+localparam [7:0] BOL_REG_ROUNDS = 8'h50;
+localparam [7:0] BOL_REG_OVERRUNS = 8'h54;
+localparam [7:0] BOL_REG_DEADLINE_STOPS = 8'h58;
+localparam [7:0] BOL_REG_FRAMING_ERRORS = 8'h5C;
+localparam [7:0] BOL_REG_NO_CODE_ROUNDS = 8'h60;
+localparam [7:0] BOL_REG_ERRORS = 8'h70;
+localparam [7:0] BOL_REG_IRQ_ENABLE = 8'h74;
+
+localparam [31:0] BOL_BUILD_ID = 32'h424F_4C01;
+
+// Reset values of the per-round parameters
+localparam [10:0] BOL_FLIP_CAP_RESET = 11'd1024;
+localparam [15:0] BOL_DEADLINE_RESET = 16'd1000;
+localparam [4:0] BOL_BP_ITERS_RESET = 5'd8;
+localparam [4:0] BOL_BP_ITERS_LIMIT = 5'd16;
+localparam [3:0] BOL_BP_SCALE_RESET = 4'd12;
+localparam [6:0] BOL_BP_PRIOR_RESET = 7'd32;
+localparam [15:0] BOL_BP_RESERVE_RESET = 16'd300;
+localparam [15:0] BOL_READOUT_LIMIT_RESET = 16'd8000;
+
+// CONTROL command bits
+localparam integer BOL_CTL_LOAD_REQUEST = 0;
+localparam integer BOL_CTL_LOAD_COMMIT = 1;
+localparam integer BOL_CTL_FRAME_CLEAR = 2;
+localparam integer BOL_CTL_COUNTER_CLEAR = 3;
+
+// STATUS bits
+localparam integer BOL_STS_LOAD_PENDING = 0;
+localparam integer BOL_STS_CLEAR_BUSY = 1;
+localparam integer BOL_STS_LOAD_MODE = 2;
+localparam integer BOL_STS_CODE_VALID = 3;
+localparam integer BOL_STS_FRAME_CLEAR_BUSY = 4;
+localparam integer BOL_STS_COMMIT_REFUSED = 5;
+localparam integer BOL_STS_IDLE = 6;
+localparam integer BOL_STS_UNWRITTEN = 7;
+localparam integer BOL_STS_BAD_GEOMETRY = 8;
+localparam integer BOL_STS_VIOLATION = 9;
+
+// ERRORS bits, sticky, write one to clear
+localparam integer BOL_ERR_OVERRUN = 0;
+localparam integer BOL_ERR_FRAMING = 1;
+localparam integer BOL_ERR_VIOLATION = 2;
+localparam integer BOL_ERR_COMMIT_REFUSED = 3;
+localparam integer BOL_ERR_DEADLINE = 4;
+localparam integer BOL_ERR_NO_CODE = 5;
+localparam integer BOL_ERR_BP_FAULT = 6;
+localparam integer BOL_ERR_READOUT_DONE = 7;
+localparam integer BOL_ERR_W = 8;
+
+// Deadline guard: the lane stops this many cycles before the deadline so
+// that its status beat reaches the output port in time.
+localparam integer BOL_DEADLINE_GUARD = 24;
+
+// Output FIFO depth per lane, in beats
+localparam integer BOL_COR_FIFO_DEPTH = 32;
+localparam integer BOL_COR_ROOM_W = 6;
