@@ -1,0 +1,28 @@
+# Scoring engine unit test
+
+RTL_DIR := $(abspath $(CURDIR)/../../../rtl)
+BUILD_DIR ?= /work/build/d3
+MAX_GENS ?= 1024
+
+SIM ?= verilator
+TOPLEVEL_LANG = verilog
+VERILOG_SOURCES = $(RTL_DIR)/bol_score_engine.v
+VERILOG_INCLUDE_DIRS = $(RTL_DIR)
+COCOTB_TOPLEVEL = bol_score_engine
+COCOTB_TEST_MODULES = test_score_engine
+SIM_BUILD = $(BUILD_DIR)/score_engine_sim
+COCOTB_RESULTS_FILE = $(SIM_BUILD)/results.xml
+COMPILE_ARGS += -GMAX_GENS=$(MAX_GENS)
+CUSTOM_COMPILE_DEPS = $(RTL_DIR)/bol_defs.vh $(RTL_DIR)/bol_rank_table.vh
+
+export PYTHONPATH := $(CURDIR):$(PYTHONPATH)
+export PYTHONDONTWRITEBYTECODE := 1
+
+.PHONY: all rank-table
+
+all: rank-table sim
+
+rank-table:
+	python3 -m pytest -v -p no:cacheprovider $(CURDIR)/test_rank_table.py
+
+include $(shell cocotb-config --makefiles)/Makefile.sim
