@@ -1,0 +1,1 @@
+# Bollard-SSF reference model
