@@ -1,0 +1,77 @@
+#!/usr/bin/env python3
+"""Build and run the host register unit tests on Verilator."""
+
+import os
+import sys
+import xml.etree.ElementTree as ElementTree
+from pathlib import Path
+
+from cocotb_tools.runner import get_runner
+
+HERE = Path(__file__).resolve().parent
+RTL_DIR = Path(os.environ.get("BOL_RTL_DIR", HERE.parents[2] / "rtl"))
+TOPLEVEL = "bol_host_regs"
+
+# Full build, and a layout-sized build with the optional units present
+CONFIGS = {
+    "full": {"MAX_QUBITS": 2048, "MAX_GENS": 1024, "NUM_ENGINES": 4, "HAS_BP": 0, "HAS_READOUT": 0},
+    "small": {"MAX_QUBITS": 400, "MAX_GENS": 192, "NUM_ENGINES": 2, "HAS_BP": 1, "HAS_READOUT": 1},
+}
+
+
+def count_results(results_xml):
+    tree = ElementTree.parse(results_xml)
+    cases = list(tree.iter("testcase"))
+    failed = [case.get("name") for case in cases if case.find("failure") is not None or case.find("error") is not None]
+    return len(cases), failed
+
+
+def main():
+    build_root = Path(os.environ.get("BUILD_DIR", "/work/build/d1"))
+    selected = sys.argv[1:] or list(CONFIGS)
+    total = 0
+    failures = []
+    for name in selected:
+        parameters = CONFIGS[name]
+        build_dir = build_root / f"host_regs_{name}"
+        print(f"host_regs [{name}]: building {parameters} in {build_dir}", flush=True)
+        runner = get_runner("verilator")
+        runner.build(
+            sources=[RTL_DIR / "bol_host_regs.v"],
+            includes=[RTL_DIR],
+            hdl_toplevel=TOPLEVEL,
+            parameters=parameters,
+            build_dir=build_dir,
+        )
+        print(f"host_regs [{name}]: running tests", flush=True)
+        environment = {
+            "PYTHONPATH": str(HERE),
+            "PYTHONDONTWRITEBYTECODE": "1",
+        }
+        environment.update({f"HOST_REGS_{key}": str(value) for key, value in parameters.items()})
+        results_xml = runner.test(
+            test_module="test_host_regs",
+            hdl_toplevel=TOPLEVEL,
+            build_dir=build_dir,
+            test_dir=build_dir,
+            seed=1,
+            extra_env=environment,
+        )
+        if not Path(results_xml).exists():
+            print(f"host_regs [{name}]: no results file, counted as failed", flush=True)
+            failures.append(f"{name}: no results")
+            continue
+        cases, failed = count_results(results_xml)
+        total += cases
+        print(f"host_regs [{name}]: {cases - len(failed)} of {cases} tests passed", flush=True)
+        failures.extend(f"{name}: {case}" for case in failed)
+        if cases == 0:
+            failures.append(f"{name}: no tests ran")
+    print(f"host_regs: {total - len(failures)} of {total} passed", flush=True)
+    for failure in failures:
+        print(f"host_regs: FAILED {failure}", flush=True)
+    return 1 if failures else 0
+
+
+if __name__ == "__main__":
+    sys.exit(main())

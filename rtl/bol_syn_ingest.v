@@ -1,0 +1,409 @@
+// Syndrome ingest
+
+module bol_syn_ingest (
+    clk,
+    rst_n,
+    s_axis_syn_tdata,
+    s_axis_syn_tlast,
+    s_axis_syn_tuser,
+    s_axis_syn_tvalid,
+    s_axis_syn_tready,
+    params,
+    code_valid,
+    ingest_hold,
+    num_qubits,
+    x_checks,
+    z_checks,
+    empty,
+    round_valid,
+    round_take,
+    round_kind,
+    round_number,
+    round_params,
+    round_elapsed,
+    round_syn_x,
+    round_syn_z,
+    ev_round,
+    ev_overrun,
+    ev_framing,
+    ev_no_code
+);
+
+  // Readout frames are answered as framing errors in every build, so the
+  // readout option and the qubit count are not used yet.
+  /* verilator lint_off UNUSEDPARAM */
+  parameter integer MAX_QUBITS = 2048;
+  /* verilator lint_on UNUSEDPARAM */
+  parameter integer MAX_GENS = 1024;
+  /* verilator lint_off UNUSEDPARAM */
+  parameter integer HAS_READOUT = 0;
+  /* verilator lint_on UNUSEDPARAM */
+
+  // The shared header holds the constants of every unit, so most of them
+  // are unused here.
+  /* verilator lint_off UNUSEDPARAM */
+  `include "bol_defs.vh"
+  /* verilator lint_on UNUSEDPARAM */
+
+  input wire clk;
+  input wire rst_n;
+  input wire [BOL_AXIS_W-1:0] s_axis_syn_tdata;
+  input wire s_axis_syn_tlast;
+  input wire [BOL_SYN_USER_W-1:0] s_axis_syn_tuser;
+  input wire s_axis_syn_tvalid;
+  output wire s_axis_syn_tready;
+  input wire [BOL_PARAMS_W-1:0] params;
+  input wire code_valid;
+  input wire ingest_hold;
+  /* verilator lint_off UNUSEDSIGNAL */
+  input wire [BOL_NQ_W-1:0] num_qubits;
+  /* verilator lint_on UNUSEDSIGNAL */
+  input wire [BOL_NG_W-1:0] x_checks;
+  input wire [BOL_NG_W-1:0] z_checks;
+  output wire empty;
+  output wire round_valid;
+  input wire round_take;
+  output wire [2-1:0] round_kind;
+  output wire [BOL_ROUND_W-1:0] round_number;
+  output wire [BOL_PARAMS_W-1:0] round_params;
+  output wire [BOL_CYCLES_W-1:0] round_elapsed;
+  output wire [MAX_GENS-1:0] round_syn_x;
+  output wire [MAX_GENS-1:0] round_syn_z;
+  output wire ev_round;
+  output wire ev_overrun;
+  output wire ev_framing;
+  output wire ev_no_code;
+
+  // Buffer geometry
+  localparam integer BUFFERS = 2;
+  localparam integer KIND_W = 2;
+  localparam integer WORD_W = BOL_AXIS_W;
+  localparam integer WORD_INDEX_W = 6;
+  localparam integer WORDS = (MAX_GENS + WORD_W - 1) / WORD_W;
+  localparam integer PART_BEATS_W = BOL_NG_W - WORD_INDEX_W + 1;
+  localparam integer BEAT_W = PART_BEATS_W + 1;
+  localparam [BEAT_W-1:0] BEAT_LIMIT = {BEAT_W{1'b1}};
+  localparam [BEAT_W-1:0] BEAT_ONE = 1;
+  localparam [PART_BEATS_W-1:0] PART_ONE = 1;
+  localparam [BOL_CYCLES_W-1:0] ELAPSED_LIMIT = {BOL_CYCLES_W{1'b1}};
+  localparam [BOL_CYCLES_W-1:0] ELAPSED_ONE = 1;
+
+  // Frame geometry, one cycle behind the inputs
+  reg [PART_BEATS_W-1:0] x_beats_reg;
+  reg [PART_BEATS_W-1:0] z_beats_reg;
+  reg [BEAT_W-1:0] frame_last_beat_reg;
+  reg [PART_BEATS_W-1:0] x_last_word_reg;
+  reg [PART_BEATS_W-1:0] z_last_word_reg;
+  reg [WORD_W-1:0] x_tail_mask_reg;
+  reg [WORD_W-1:0] z_tail_mask_reg;
+
+  // Frame reception
+  reg in_frame_reg;
+  reg in_frame_next;
+  reg [BEAT_W-1:0] beat_count_reg;
+  reg [BEAT_W-1:0] beat_count_next;
+  reg frame_no_code_reg;
+  reg frame_readout_reg;
+  reg overrun_seen_reg;
+  reg overrun_seen_next;
+  reg [BOL_ROUND_W-1:0] round_count_reg;
+
+  // Buffer ring
+  reg fill_select_reg;
+  reg head_select_reg;
+  reg [BUFFERS-1:0] busy_reg;
+  reg [BUFFERS-1:0] busy_next;
+  reg [BUFFERS-1:0] full_reg;
+  reg [BUFFERS-1:0] full_next;
+
+  // Buffer contents
+  reg [BUFFERS*KIND_W-1:0] kind_reg;
+  reg [BUFFERS*BOL_ROUND_W-1:0] number_reg;
+  reg [BUFFERS*BOL_PARAMS_W-1:0] params_reg;
+  reg [BUFFERS*BOL_CYCLES_W-1:0] elapsed_reg;
+  reg [BUFFERS*MAX_GENS-1:0] syn_x_reg;
+  reg [BUFFERS*MAX_GENS-1:0] syn_z_reg;
+
+  // Events
+  reg ev_round_reg;
+  reg ev_overrun_reg;
+  reg ev_framing_reg;
+  reg ev_no_code_reg;
+
+  wire [PART_BEATS_W-1:0] x_beats_now;
+  wire [PART_BEATS_W-1:0] z_beats_now;
+  wire tready;
+  wire beat_fire;
+  wire first_fire;
+  wire last_fire;
+  wire take_fire;
+  wire blocked_by_full;
+  wire [BEAT_W-1:0] beat_index;
+  wire in_x_part;
+  wire [BEAT_W-1:0] z_word_wide;
+  wire in_z_part;
+  wire [PART_BEATS_W-1:0] x_word;
+  wire [PART_BEATS_W-1:0] z_word;
+  // A build with fewer than 64 generators uses only the low bits of a beat.
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [WORD_W-1:0] x_beat_data;
+  wire [WORD_W-1:0] z_beat_data;
+  /* verilator lint_on UNUSEDSIGNAL */
+  wire frame_no_code;
+  wire frame_readout;
+  wire length_ok;
+  reg [KIND_W-1:0] frame_kind;
+
+  // Count beats per part
+  function [PART_BEATS_W-1:0] part_beats;
+    input [BOL_NG_W-1:0] checks;
+    begin
+      part_beats = {1'b0, checks[BOL_NG_W-1:WORD_INDEX_W]} +
+          {{(PART_BEATS_W - 1) {1'b0}}, |checks[WORD_INDEX_W-1:0]};
+    end
+  endfunction
+
+  // Keep the checks of a part's last word
+  function [WORD_W-1:0] tail_mask;
+    input [WORD_INDEX_W-1:0] used;
+    integer bit_index;
+    begin
+      for (bit_index = 0; bit_index < WORD_W; bit_index = bit_index + 1) begin
+        tail_mask[bit_index] = (used == {WORD_INDEX_W{1'b0}}) || (bit_index < used);
+      end
+    end
+  endfunction
+
+  // Precompute frame geometry
+  // The registered copy lags the geometry inputs by a cycle. They change only
+  // in load mode, while the ingest is held and no frame is in progress.
+  assign x_beats_now = part_beats(x_checks);
+  assign z_beats_now = part_beats(z_checks);
+
+  always @(posedge clk) begin
+    x_beats_reg <= x_beats_now;
+    z_beats_reg <= z_beats_now;
+    frame_last_beat_reg <= {1'b0, x_beats_now} + {1'b0, z_beats_now} - BEAT_ONE;
+    x_last_word_reg <= x_beats_now - PART_ONE;
+    z_last_word_reg <= z_beats_now - PART_ONE;
+    x_tail_mask_reg <= tail_mask(x_checks[WORD_INDEX_W-1:0]);
+    z_tail_mask_reg <= tail_mask(z_checks[WORD_INDEX_W-1:0]);
+  end
+
+  // Handshakes
+  // Gate ready with the reset input, because the registered state only
+  // reaches its reset value at the end of the first reset cycle.
+  assign tready = rst_n & (in_frame_reg | (~busy_reg[fill_select_reg] & ~ingest_hold));
+  assign beat_fire = s_axis_syn_tvalid & tready;
+  assign first_fire = beat_fire & ~in_frame_reg;
+  assign last_fire = beat_fire & s_axis_syn_tlast;
+  assign take_fire = round_take & full_reg[head_select_reg];
+
+  // Place the beat in its part
+  assign beat_index = in_frame_reg ? beat_count_reg : {BEAT_W{1'b0}};
+  assign in_x_part = beat_index < {1'b0, x_beats_reg};
+  assign z_word_wide = beat_index - {1'b0, x_beats_reg};
+  assign in_z_part = ~in_x_part & (z_word_wide < {1'b0, z_beats_reg});
+  assign x_word = beat_index[PART_BEATS_W-1:0];
+  assign z_word = z_word_wide[PART_BEATS_W-1:0];
+
+  // Mask the pad bits
+  assign x_beat_data = s_axis_syn_tdata &
+      ((x_word == x_last_word_reg) ? x_tail_mask_reg : {WORD_W{1'b1}});
+  assign z_beat_data = s_axis_syn_tdata &
+      ((z_word == z_last_word_reg) ? z_tail_mask_reg : {WORD_W{1'b1}});
+
+  // Classify the frame
+  assign frame_no_code = in_frame_reg ? frame_no_code_reg : ~code_valid;
+  assign frame_readout = in_frame_reg ? frame_readout_reg : s_axis_syn_tuser[0];
+  assign length_ok = beat_index == frame_last_beat_reg;
+
+  always @* begin
+    if (frame_no_code) begin
+      frame_kind = BOL_ROUND_NO_CODE;
+    end else if (frame_readout || !length_ok) begin
+      frame_kind = BOL_ROUND_FRAMING;
+    end else begin
+      frame_kind = BOL_ROUND_DECODE;
+    end
+  end
+
+  // Overrun, once per held-off frame
+  assign blocked_by_full = ~in_frame_reg & s_axis_syn_tvalid &
+      busy_reg[fill_select_reg] & ~ingest_hold;
+
+  // Frame state
+  always @* begin
+    in_frame_next = in_frame_reg;
+    beat_count_next = beat_count_reg;
+    overrun_seen_next = overrun_seen_reg | blocked_by_full;
+
+    if (beat_fire) begin
+      in_frame_next   = ~s_axis_syn_tlast;
+      beat_count_next = (beat_index == BEAT_LIMIT) ? BEAT_LIMIT : beat_index + BEAT_ONE;
+    end
+    if (first_fire) begin
+      overrun_seen_next = 1'b0;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      in_frame_reg <= 1'b0;
+      beat_count_reg <= {BEAT_W{1'b0}};
+      overrun_seen_reg <= 1'b0;
+      round_count_reg <= {BOL_ROUND_W{1'b0}};
+      frame_no_code_reg <= 1'b0;
+      frame_readout_reg <= 1'b0;
+    end else begin
+      in_frame_reg <= in_frame_next;
+      beat_count_reg <= beat_count_next;
+      overrun_seen_reg <= overrun_seen_next;
+      if (first_fire) begin
+        round_count_reg   <= round_count_reg + {{(BOL_ROUND_W - 1) {1'b0}}, 1'b1};
+        frame_no_code_reg <= ~code_valid;
+        frame_readout_reg <= s_axis_syn_tuser[0];
+      end
+    end
+  end
+
+  // Buffer ring
+  always @* begin
+    busy_next = busy_reg;
+    full_next = full_reg;
+    if (first_fire) begin
+      busy_next[fill_select_reg] = 1'b1;
+    end
+    if (last_fire) begin
+      full_next[fill_select_reg] = 1'b1;
+    end
+    if (take_fire) begin
+      busy_next[head_select_reg] = 1'b0;
+      full_next[head_select_reg] = 1'b0;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      fill_select_reg <= 1'b0;
+      head_select_reg <= 1'b0;
+      busy_reg <= {BUFFERS{1'b0}};
+      full_reg <= {BUFFERS{1'b0}};
+    end else begin
+      busy_reg <= busy_next;
+      full_reg <= full_next;
+      if (last_fire) begin
+        fill_select_reg <= ~fill_select_reg;
+      end
+      if (take_fire) begin
+        head_select_reg <= ~head_select_reg;
+      end
+    end
+  end
+
+  genvar buffer_index;
+  genvar word_index;
+  generate
+    for (buffer_index = 0; buffer_index < BUFFERS; buffer_index = buffer_index + 1) begin : g_buffer
+      localparam integer KIND_LSB = buffer_index * KIND_W;
+      localparam integer NUMBER_LSB = buffer_index * BOL_ROUND_W;
+      localparam integer PARAMS_LSB = buffer_index * BOL_PARAMS_W;
+      localparam integer ELAPSED_LSB = buffer_index * BOL_CYCLES_W;
+      wire filling;
+      wire [BOL_CYCLES_W-1:0] elapsed;
+      assign filling = fill_select_reg == buffer_index;
+      assign elapsed = elapsed_reg[ELAPSED_LSB+:BOL_CYCLES_W];
+
+      // Latch round fields at the first and last beats
+      always @(posedge clk) begin
+        if (!rst_n) begin
+          number_reg[NUMBER_LSB+:BOL_ROUND_W] <= {BOL_ROUND_W{1'b0}};
+          kind_reg[KIND_LSB+:KIND_W] <= BOL_ROUND_DECODE;
+        end else begin
+          if (first_fire && filling) begin
+            number_reg[NUMBER_LSB+:BOL_ROUND_W] <= round_count_reg;
+          end
+          if (last_fire && filling) begin
+            kind_reg[KIND_LSB+:KIND_W] <= frame_kind;
+          end
+        end
+      end
+
+      always @(posedge clk) begin
+        if (first_fire && filling) begin
+          params_reg[PARAMS_LSB+:BOL_PARAMS_W] <= params;
+        end
+      end
+
+      // Count cycles since the last beat
+      always @(posedge clk) begin
+        if (!rst_n) begin
+          elapsed_reg[ELAPSED_LSB+:BOL_CYCLES_W] <= {BOL_CYCLES_W{1'b0}};
+        end else if (last_fire && filling) begin
+          elapsed_reg[ELAPSED_LSB+:BOL_CYCLES_W] <= {BOL_CYCLES_W{1'b0}};
+        end else if (full_reg[buffer_index] && elapsed != ELAPSED_LIMIT) begin
+          elapsed_reg[ELAPSED_LSB+:BOL_CYCLES_W] <= elapsed + ELAPSED_ONE;
+        end
+      end
+
+      // Store syndrome words
+      // The first beat zeroes the whole buffer, so words that the frame does
+      // not reach hold no bits of an earlier round.
+      for (word_index = 0; word_index < WORDS; word_index = word_index + 1) begin : g_word
+        localparam integer WORD_LSB = buffer_index * MAX_GENS + word_index * WORD_W;
+        localparam integer WORD_BITS = (MAX_GENS - word_index * WORD_W < WORD_W) ?
+            MAX_GENS - word_index * WORD_W : WORD_W;
+        wire x_hit;
+        wire z_hit;
+        assign x_hit = in_x_part & (x_word == word_index);
+        assign z_hit = in_z_part & (z_word == word_index);
+
+        always @(posedge clk) begin
+          if (beat_fire && filling) begin
+            if (x_hit) begin
+              syn_x_reg[WORD_LSB+:WORD_BITS] <= x_beat_data[WORD_BITS-1:0];
+            end else if (first_fire) begin
+              syn_x_reg[WORD_LSB+:WORD_BITS] <= {WORD_BITS{1'b0}};
+            end
+            if (z_hit) begin
+              syn_z_reg[WORD_LSB+:WORD_BITS] <= z_beat_data[WORD_BITS-1:0];
+            end else if (first_fire) begin
+              syn_z_reg[WORD_LSB+:WORD_BITS] <= {WORD_BITS{1'b0}};
+            end
+          end
+        end
+      end
+    end
+  endgenerate
+
+  // Report events
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      ev_round_reg   <= 1'b0;
+      ev_overrun_reg <= 1'b0;
+      ev_framing_reg <= 1'b0;
+      ev_no_code_reg <= 1'b0;
+    end else begin
+      ev_round_reg   <= first_fire;
+      ev_overrun_reg <= blocked_by_full & ~overrun_seen_reg;
+      ev_framing_reg <= last_fire & (frame_kind == BOL_ROUND_FRAMING);
+      ev_no_code_reg <= last_fire & (frame_kind == BOL_ROUND_NO_CODE);
+    end
+  end
+
+  // Outputs
+  assign s_axis_syn_tready = tready;
+  assign empty = ~|busy_reg;
+  assign round_valid = full_reg[head_select_reg];
+  assign round_kind = kind_reg[head_select_reg*KIND_W+:KIND_W];
+  assign round_number = number_reg[head_select_reg*BOL_ROUND_W+:BOL_ROUND_W];
+  assign round_params = params_reg[head_select_reg*BOL_PARAMS_W+:BOL_PARAMS_W];
+  assign round_elapsed = elapsed_reg[head_select_reg*BOL_CYCLES_W+:BOL_CYCLES_W];
+  assign round_syn_x = head_select_reg ? syn_x_reg[MAX_GENS+:MAX_GENS] : syn_x_reg[0+:MAX_GENS];
+  assign round_syn_z = head_select_reg ? syn_z_reg[MAX_GENS+:MAX_GENS] : syn_z_reg[0+:MAX_GENS];
+  assign ev_round = ev_round_reg;
+  assign ev_overrun = ev_overrun_reg;
+  assign ev_framing = ev_framing_reg;
+  assign ev_no_code = ev_no_code_reg;
+
+endmodule
