@@ -128,7 +128,6 @@ module bol_host_regs (
   localparam integer DEADLINE_W = BOL_CYCLES_W;
   localparam integer RESERVE_W = 16;
   localparam integer READOUT_LIMIT_W = 16;
-  localparam integer STATUS_VIOLATION = 9;
   localparam integer STATUS_W = 10;
 
   // Build constants
@@ -634,7 +633,7 @@ module bol_host_regs (
     status_value[BOL_STS_IDLE] = quiet;
     status_value[BOL_STS_UNWRITTEN] = unwritten_reg;
     status_value[BOL_STS_BAD_GEOMETRY] = bad_geometry_reg;
-    status_value[STATUS_VIOLATION] = violation_valid;
+    status_value[BOL_STS_VIOLATION] = violation_valid;
   end
 
   // Read multiplexer
