@@ -1,0 +1,16 @@
++incdir+.
+bol_ram_sp.v
+bol_fifo.v
+bol_host_regs.v
+bol_syn_ingest.v
+bol_table_loader.v
+bol_code_tables.v
+bol_tracker.v
+bol_score_engine.v
+bol_selector.v
+bol_collector.v
+bol_commit.v
+bol_term_ctrl.v
+bol_lane.v
+bol_cor_output.v
+bol_top.v
