@@ -1,0 +1,46 @@
+#!/usr/bin/env python3
+"""Build and run the commit unit tests."""
+
+import os
+import sys
+from pathlib import Path
+
+from cocotb_tools.runner import get_results, get_runner
+
+HERE = Path(__file__).resolve().parent
+ROOT = HERE.parents[2]
+RTL = ROOT / "rtl"
+TESTS = 4
+
+
+def main():
+    build_dir = Path(os.environ.get("BUILD_DIR", "/work/build/d4")) / "commit"
+    runner = get_runner("verilator")
+    print(f"[commit] building in {build_dir}", flush=True)
+    runner.build(
+        sources=[RTL / "bol_commit.v"],
+        includes=[RTL],
+        hdl_toplevel="bol_commit",
+        build_args=["--assert", "-Wno-fatal", "--x-assign", "unique", "--x-initial", "unique"],
+        build_dir=build_dir,
+        timescale=("1ns", "1ps"),
+    )
+    print("[commit] running", flush=True)
+    results = runner.test(
+        test_module="test_commit",
+        hdl_toplevel="bol_commit",
+        build_dir=build_dir,
+        test_dir=HERE,
+        seed=1,
+        plusargs=["+verilator+rand+reset+2", "+verilator+seed+7"],
+        results_xml=str(build_dir / "results.xml"),
+    )
+    tests, failed = get_results(Path(results))
+    if failed or tests < TESTS:
+        print(f"[commit] FAIL: {failed} of {tests} tests failed, {TESTS} expected", flush=True)
+        sys.exit(1)
+    print(f"[commit] all {tests} tests passed", flush=True)
+
+
+if __name__ == "__main__":
+    main()
