@@ -61,3 +61,10 @@ tool-synth-unit:
 	  -o $(UNIT_DIR)/$(UNIT)_net.v > $(UNIT_DIR)/synth.log 2>&1 \
 	  || { tail -30 $(UNIT_DIR)/synth.log; exit 1; }
 	$(PYTHON) tools/synth_summary.py $(UNIT_DIR)/synth.log
+
+# Presence of the team tools
+.PHONY: tool-check
+tool-check:
+	@for tool in $(SYNTH) $(SIM) $(EQUIV); do \
+	  command -v $$tool >/dev/null || { echo "tools: $$tool is not installed"; exit 1; }; \
+	done
