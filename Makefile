@@ -1,0 +1,53 @@
+# Bollard-SSF build and test
+
+BUILD ?= build
+PYTHON ?= python3
+RTL_LIST := rtl/bol_lean.f
+LINT_WAIVERS := rtl/bol_lint.vlt
+
+# Shipped builds and their top-level parameters
+BUILDS := lean small
+PARAMS_lean := -GMAX_QUBITS=2048 -GMAX_GENS=1024 -GNUM_ENGINES=4
+PARAMS_small := -GMAX_QUBITS=512 -GMAX_GENS=256 -GNUM_ENGINES=2
+export PARAMS_lean PARAMS_small
+
+include tools/flow.mk
+
+.PHONY: all lint test elab synth synth-units rank-table clean
+
+all: lint test elab
+
+# Lint every shipped build with Verilator and slang
+lint:
+	@for b in $(BUILDS); do \
+	  params=$$(eval echo \$$PARAMS_$$b); \
+	  echo "lint: verilator $$b"; \
+	  verilator --lint-only -Wall $(LINT_WAIVERS) -F $(RTL_LIST) --top-module bol_top $$params || exit 1; \
+	  echo "lint: slang $$b"; \
+	  slang -q -F $(RTL_LIST) --top bol_top $$params || exit 1; \
+	done
+	@echo "lint: rank table up to date"
+	@$(PYTHON) scripts/gen_rank_table.py --check
+	@echo "lint: register header"
+	@cc -std=c99 -Wall -Wextra -Werror -pedantic -fsyntax-only -x c sw/bol_regs.h
+	@echo "lint: passed"
+
+# Unit, model and top-level tests
+test:
+	$(PYTHON) dv/run_tests.py --build $(abspath $(BUILD))/test
+
+# Elaboration checks of every shipped build
+elab: tool-elab
+
+# Synthesis of the full-size lean build, and of the engine and selector alone
+synth: tool-synth
+
+synth-units:
+	$(MAKE) tool-synth-unit UNIT=bol_score_engine UNIT_PARAMS=-GMAX_GENS=1024
+	$(MAKE) tool-synth-unit UNIT=bol_selector UNIT_PARAMS="-GMAX_GENS=1024 -GNUM_ENGINES=4"
+
+rank-table:
+	$(PYTHON) scripts/gen_rank_table.py
+
+clean:
+	rm -rf $(BUILD)
