@@ -1,0 +1,380 @@
+// Decode lane
+
+module bol_lane (
+    clk,
+    rst_n,
+    num_qubits,
+    num_gens,
+    num_checks,
+    tbl_wr_valid,
+    tbl_wr_table,
+    tbl_wr_index,
+    tbl_wr_data,
+    tbl_clear,
+    tbl_clear_busy,
+    frame_clear,
+    round_start,
+    round_kind,
+    round_number,
+    round_params,
+    round_elapsed,
+    round_syndrome,
+    idle,
+    cor_push,
+    cor_beat,
+    cor_kind,
+    cor_room,
+    ev_deadline_stop
+);
+
+  parameter integer MAX_QUBITS = 2048;
+  parameter integer MAX_GENS = 1024;
+  parameter integer NUM_ENGINES = 4;
+  // The lane index only labels the bound checker's messages
+  /* verilator lint_off UNUSEDPARAM */
+  parameter integer LANE = 0;
+  /* verilator lint_on UNUSEDPARAM */
+
+  `include "bol_defs.vh"
+
+  input wire clk;
+  input wire rst_n;
+  // The qubit count and the BP fields of the round parameters serve the BP
+  // pre-decoder and the readout decoder, which this build leaves out.
+  /* verilator lint_off UNUSEDSIGNAL */
+  input wire [BOL_NQ_W-1:0] num_qubits;
+  /* verilator lint_on UNUSEDSIGNAL */
+  input wire [BOL_NG_W-1:0] num_gens;
+  input wire [BOL_NG_W-1:0] num_checks;
+  input wire tbl_wr_valid;
+  input wire [2-1:0] tbl_wr_table;
+  input wire [BOL_QUBIT_W-1:0] tbl_wr_index;
+  input wire [BOL_ENTRY_W-1:0] tbl_wr_data;
+  input wire tbl_clear;
+  output wire tbl_clear_busy;
+  input wire frame_clear;
+  input wire round_start;
+  input wire [2-1:0] round_kind;
+  input wire [BOL_ROUND_W-1:0] round_number;
+  /* verilator lint_off UNUSEDSIGNAL */
+  input wire [BOL_PARAMS_W-1:0] round_params;
+  /* verilator lint_on UNUSEDSIGNAL */
+  input wire [BOL_CYCLES_W-1:0] round_elapsed;
+  input wire [MAX_GENS-1:0] round_syndrome;
+  output wire idle;
+  output wire cor_push;
+  output wire [BOL_AXIS_W-1:0] cor_beat;
+  output wire [2-1:0] cor_kind;
+  input wire [BOL_COR_ROOM_W-1:0] cor_room;
+  output wire ev_deadline_stop;
+
+  // Code table ports
+  wire g2q_rd_en;
+  wire [BOL_GEN_W-1:0] g2q_rd_index;
+  wire [BOL_G2Q_W-1:0] g2q_rd_data;
+  wire [NUM_ENGINES-1:0] adj_rd_en;
+  wire [NUM_ENGINES*BOL_GEN_W-1:0] adj_rd_index;
+  wire [NUM_ENGINES*BOL_ADJ_W-1:0] adj_rd_data;
+  wire c2g_rd_en;
+  wire [BOL_CHECK_W-1:0] c2g_rd_index;
+  wire [BOL_C2G_W-1:0] c2g_rd_data;
+  // The qubit-to-check table is read by the BP seed and the readout decoder
+  // only, so this build leaves its port idle.
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [BOL_Q2C_W-1:0] q2c_rd_data;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  // Tracker
+  wire track_load;
+  wire [MAX_GENS-1:0] live;
+  wire live_zero;
+  wire track_busy;
+  // The weight, frame, frame syndrome and selected rank feed the bound
+  // checker only
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [BOL_NG_W-1:0] live_weight;
+  wire [MAX_QUBITS-1:0] frame;
+  wire [MAX_GENS-1:0] frame_syndrome;
+  wire [BOL_RANK_W-1:0] sel_rank;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  // Collector
+  wire epoch_start;
+  wire epoch_first;
+  wire [BOL_EPOCH_TAG_W-1:0] epoch_tag;
+  wire dispatch_open;
+  wire sweep_abort;
+  wire sweep_busy;
+  wire sweep_done;
+  wire [NUM_ENGINES-1:0] sweep_adj_rd_en;
+  wire [NUM_ENGINES*BOL_GEN_W-1:0] sweep_adj_rd_index;
+  wire [NUM_ENGINES-1:0] disp_valid;
+  wire [NUM_ENGINES*BOL_GEN_W-1:0] disp_gen;
+
+  // Engines
+  wire [NUM_ENGINES-1:0] engine_in_valid;
+  wire [NUM_ENGINES-1:0] result_valid;
+  wire [NUM_ENGINES*BOL_GEN_W-1:0] result_gen;
+  wire [NUM_ENGINES*BOL_EPOCH_TAG_W-1:0] result_tag;
+  wire [NUM_ENGINES*BOL_RANK_W-1:0] result_rank;
+  wire [NUM_ENGINES*BOL_MASK_W-1:0] result_mask;
+  wire [NUM_ENGINES-1:0] upd_valid;
+
+  // Selector
+  wire sel_clear;
+  wire sel_start;
+  wire sel_done;
+  wire sel_found;
+  wire [BOL_GEN_W-1:0] sel_gen;
+  wire [BOL_MASK_W-1:0] sel_mask;
+  wire sel_empty;
+
+  // Commit
+  wire commit_start;
+  wire [BOL_GEN_W-1:0] commit_gen;
+  wire [BOL_MASK_W-1:0] commit_mask;
+  wire commit_active;
+  wire commit_adj_rd_en;
+  wire [BOL_GEN_W-1:0] commit_adj_rd_index;
+  wire tog_valid;
+  wire [BOL_MAX_WEIGHT*BOL_QUBIT_W-1:0] tog_qubits;
+  wire [BOL_MAX_WEIGHT-1:0] tog_qubit_mask;
+  wire [BOL_MAX_ADJ*BOL_CHECK_W-1:0] tog_checks;
+  wire [BOL_MAX_ADJ-1:0] tog_check_mask;
+  wire commit_cor_push;
+  wire [BOL_AXIS_W-1:0] commit_cor_beat;
+  wire changed_valid;
+  wire [BOL_MAX_ADJ*BOL_CHECK_W-1:0] changed_checks;
+  wire [BOL_MAX_ADJ-1:0] changed_mask;
+  wire commit_busy;
+  wire commit_done;
+
+  // Status
+  wire status_push;
+  wire [BOL_AXIS_W-1:0] status_beat;
+
+  // Code tables
+  bol_code_tables #(
+      .MAX_QUBITS (MAX_QUBITS),
+      .MAX_GENS   (MAX_GENS),
+      .NUM_ENGINES(NUM_ENGINES)
+  ) u_code_tables (
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .wr_valid    (tbl_wr_valid),
+      .wr_table    (tbl_wr_table),
+      .wr_index    (tbl_wr_index),
+      .wr_data     (tbl_wr_data),
+      .clear       (tbl_clear),
+      .clear_busy  (tbl_clear_busy),
+      .g2q_rd_en   (g2q_rd_en),
+      .g2q_rd_index(g2q_rd_index),
+      .g2q_rd_data (g2q_rd_data),
+      .adj_rd_en   (adj_rd_en),
+      .adj_rd_index(adj_rd_index),
+      .adj_rd_data (adj_rd_data),
+      .c2g_rd_en   (c2g_rd_en),
+      .c2g_rd_index(c2g_rd_index),
+      .c2g_rd_data (c2g_rd_data),
+      .q2c_rd_en   (1'b0),
+      .q2c_rd_index({BOL_QUBIT_W{1'b0}}),
+      .q2c_rd_data (q2c_rd_data)
+  );
+
+  // Hand adjacency port 0 to the commit while it runs
+  generate
+    if (NUM_ENGINES > 1) begin : g_adj_shared
+      assign adj_rd_en = {
+        sweep_adj_rd_en[NUM_ENGINES-1:1], commit_active ? commit_adj_rd_en : sweep_adj_rd_en[0]
+      };
+      assign adj_rd_index = {
+        sweep_adj_rd_index[NUM_ENGINES*BOL_GEN_W-1:BOL_GEN_W],
+        commit_active ? commit_adj_rd_index : sweep_adj_rd_index[BOL_GEN_W-1:0]
+      };
+    end else begin : g_adj_single
+      assign adj_rd_en = commit_active ? commit_adj_rd_en : sweep_adj_rd_en;
+      assign adj_rd_index = commit_active ? commit_adj_rd_index : sweep_adj_rd_index;
+    end
+  endgenerate
+
+  // Frame and syndrome tracker
+  bol_tracker #(
+      .MAX_QUBITS(MAX_QUBITS),
+      .MAX_GENS  (MAX_GENS)
+  ) u_tracker (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .frame_clear   (frame_clear),
+      .round_load    (track_load),
+      .measured      (round_syndrome),
+      .tog_valid     (tog_valid),
+      .tog_qubits    (tog_qubits),
+      .tog_qubit_mask(tog_qubit_mask),
+      .tog_checks    (tog_checks),
+      .tog_check_mask(tog_check_mask),
+      .live          (live),
+      .live_weight   (live_weight),
+      .live_zero     (live_zero),
+      .busy          (track_busy),
+      .frame         (frame),
+      .frame_syndrome(frame_syndrome)
+  );
+
+  // Candidate collector
+  bol_collector #(
+      .MAX_GENS   (MAX_GENS),
+      .NUM_ENGINES(NUM_ENGINES)
+  ) u_collector (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .num_gens      (num_gens),
+      .num_checks    (num_checks),
+      .epoch_start   (epoch_start),
+      .epoch_first   (epoch_first),
+      .abort         (sweep_abort),
+      .live          (live),
+      .changed_valid (changed_valid),
+      .changed_checks(changed_checks),
+      .changed_mask  (changed_mask),
+      .c2g_rd_en     (c2g_rd_en),
+      .c2g_rd_index  (c2g_rd_index),
+      .c2g_rd_data   (c2g_rd_data),
+      .adj_rd_en     (sweep_adj_rd_en),
+      .adj_rd_index  (sweep_adj_rd_index),
+      .disp_valid    (disp_valid),
+      .disp_gen      (disp_gen),
+      .busy          (sweep_busy),
+      .done          (sweep_done)
+  );
+
+  // Scoring engines
+  assign engine_in_valid = disp_valid & {NUM_ENGINES{dispatch_open}};
+
+  genvar engine;
+  generate
+    for (engine = 0; engine < NUM_ENGINES; engine = engine + 1) begin : g_engine
+      bol_score_engine #(
+          .MAX_GENS(MAX_GENS)
+      ) u_score_engine (
+          .clk      (clk),
+          .rst_n    (rst_n),
+          .in_valid (engine_in_valid[engine]),
+          .in_gen   (disp_gen[engine*BOL_GEN_W+:BOL_GEN_W]),
+          .in_tag   (epoch_tag),
+          .in_adj   (adj_rd_data[engine*BOL_ADJ_W+:BOL_ADJ_W]),
+          .live     (live),
+          .out_valid(result_valid[engine]),
+          .out_gen  (result_gen[engine*BOL_GEN_W+:BOL_GEN_W]),
+          .out_tag  (result_tag[engine*BOL_EPOCH_TAG_W+:BOL_EPOCH_TAG_W]),
+          .out_rank (result_rank[engine*BOL_RANK_W+:BOL_RANK_W]),
+          .out_mask (result_mask[engine*BOL_MASK_W+:BOL_MASK_W])
+      );
+
+      // Drop results of an abandoned epoch
+      assign upd_valid[engine] = result_valid[engine] &&
+          result_tag[engine*BOL_EPOCH_TAG_W+:BOL_EPOCH_TAG_W] == epoch_tag;
+    end
+  endgenerate
+
+  // Best-candidate selector
+  bol_selector #(
+      .MAX_GENS   (MAX_GENS),
+      .NUM_ENGINES(NUM_ENGINES)
+  ) u_selector (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .clear    (sel_clear),
+      .upd_valid(upd_valid),
+      .upd_gen  (result_gen),
+      .upd_rank (result_rank),
+      .upd_mask (result_mask),
+      .sel_start(sel_start),
+      .sel_done (sel_done),
+      .sel_found(sel_found),
+      .sel_gen  (sel_gen),
+      .sel_rank (sel_rank),
+      .sel_mask (sel_mask),
+      .empty    (sel_empty)
+  );
+
+  // Flip commit
+  bol_commit #(
+      .MAX_QUBITS(MAX_QUBITS),
+      .MAX_GENS  (MAX_GENS)
+  ) u_commit (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .start         (commit_start),
+      .start_gen     (commit_gen),
+      .start_mask    (commit_mask),
+      .g2q_rd_en     (g2q_rd_en),
+      .g2q_rd_index  (g2q_rd_index),
+      .g2q_rd_data   (g2q_rd_data),
+      .adj_rd_en     (commit_adj_rd_en),
+      .adj_rd_index  (commit_adj_rd_index),
+      .adj_rd_data   (adj_rd_data[BOL_ADJ_W-1:0]),
+      .tog_valid     (tog_valid),
+      .tog_qubits    (tog_qubits),
+      .tog_qubit_mask(tog_qubit_mask),
+      .tog_checks    (tog_checks),
+      .tog_check_mask(tog_check_mask),
+      .cor_push      (commit_cor_push),
+      .cor_beat      (commit_cor_beat),
+      .changed_valid (changed_valid),
+      .changed_checks(changed_checks),
+      .changed_mask  (changed_mask),
+      .busy          (commit_busy),
+      .done          (commit_done)
+  );
+
+  // Round sequencing and termination
+  bol_term_ctrl #(
+      .NUM_ENGINES(NUM_ENGINES)
+  ) u_term_ctrl (
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .round_start     (round_start),
+      .round_kind      (round_kind),
+      .round_number    (round_number),
+      .round_flip_cap  (round_params[BOL_PRM_FLIP_CAP_LSB+:BOL_FLIPS_W]),
+      .round_deadline  (round_params[BOL_PRM_DEADLINE_LSB+:BOL_CYCLES_W]),
+      .round_elapsed   (round_elapsed),
+      .idle            (idle),
+      .track_load      (track_load),
+      .track_busy      (track_busy),
+      .track_zero      (live_zero),
+      .epoch_start     (epoch_start),
+      .epoch_first     (epoch_first),
+      .epoch_tag       (epoch_tag),
+      .dispatch_open   (dispatch_open),
+      .sweep_abort     (sweep_abort),
+      .sweep_busy      (sweep_busy),
+      .sweep_done      (sweep_done),
+      .disp_valid      (disp_valid),
+      .result_valid    (result_valid),
+      .sel_clear       (sel_clear),
+      .sel_start       (sel_start),
+      .sel_done        (sel_done),
+      .sel_found       (sel_found),
+      .sel_gen         (sel_gen),
+      .sel_mask        (sel_mask),
+      .sel_empty       (sel_empty),
+      .commit_start    (commit_start),
+      .commit_gen      (commit_gen),
+      .commit_mask     (commit_mask),
+      .commit_active   (commit_active),
+      .commit_tog_valid(tog_valid),
+      .commit_busy     (commit_busy),
+      .commit_done     (commit_done),
+      .cor_room        (cor_room),
+      .status_push     (status_push),
+      .status_beat     (status_beat),
+      .ev_deadline_stop(ev_deadline_stop)
+  );
+
+  // Merge correction and status beats
+  assign cor_push = commit_cor_push | status_push;
+  assign cor_beat = status_push ? status_beat : commit_cor_beat;
+  assign cor_kind = status_push ? BOL_BEAT_STATUS : BOL_BEAT_CORRECTION;
+
+endmodule

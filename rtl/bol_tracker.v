@@ -1,0 +1,300 @@
+// Frame and syndrome tracker
+
+module bol_tracker (
+    clk,
+    rst_n,
+    frame_clear,
+    round_load,
+    measured,
+    tog_valid,
+    tog_qubits,
+    tog_qubit_mask,
+    tog_checks,
+    tog_check_mask,
+    live,
+    live_weight,
+    live_zero,
+    busy,
+    frame,
+    frame_syndrome
+);
+
+  parameter integer MAX_QUBITS = 2048;
+  parameter integer MAX_GENS = 1024;
+
+  `include "bol_defs.vh"
+
+  input wire clk;
+  input wire rst_n;
+  input wire frame_clear;
+  input wire round_load;
+  input wire [MAX_GENS-1:0] measured;
+  input wire tog_valid;
+  input wire [BOL_MAX_WEIGHT*BOL_QUBIT_W-1:0] tog_qubits;
+  input wire [BOL_MAX_WEIGHT-1:0] tog_qubit_mask;
+  input wire [BOL_MAX_ADJ*BOL_CHECK_W-1:0] tog_checks;
+  input wire [BOL_MAX_ADJ-1:0] tog_check_mask;
+  output wire [MAX_GENS-1:0] live;
+  output wire [BOL_NG_W-1:0] live_weight;
+  output wire live_zero;
+  output wire busy;
+  output wire [MAX_QUBITS-1:0] frame;
+  output wire [MAX_GENS-1:0] frame_syndrome;
+
+  // Popcount tree shape
+  localparam integer GROUP_W = 16;
+  localparam integer GROUPS = (MAX_GENS + GROUP_W - 1) / GROUP_W;
+  localparam integer GROUP_COUNT_W = 5;
+  localparam integer BLOCK_GROUPS = 8;
+  localparam integer BLOCKS = (GROUPS + BLOCK_GROUPS - 1) / BLOCK_GROUPS;
+  localparam integer BLOCK_COUNT_W = 8;
+  localparam integer PADDED_W = BLOCKS * BLOCK_GROUPS * GROUP_W;
+  localparam integer SLOT_COUNT_W = 5;
+
+  // Frame and syndromes
+  reg [MAX_QUBITS-1:0] frame_reg;
+  reg [MAX_GENS-1:0] frame_syndrome_reg;
+  reg [MAX_GENS-1:0] live_reg;
+  reg [BOL_NG_W-1:0] weight_reg;
+  reg zero_reg;
+
+  // Load weight pipeline
+  reg load_group_valid_reg;
+  reg load_block_valid_reg;
+  reg [BLOCKS*BLOCK_GROUPS*GROUP_COUNT_W-1:0] group_count_reg;
+  reg [BLOCKS*BLOCK_COUNT_W-1:0] block_count_reg;
+
+  // Toggle pipeline
+  reg tog_input_valid_reg;
+  reg [BOL_MAX_WEIGHT*BOL_QUBIT_W-1:0] tog_qubits_reg;
+  reg [BOL_MAX_WEIGHT-1:0] tog_qubit_mask_reg;
+  reg [BOL_MAX_ADJ*BOL_CHECK_W-1:0] tog_checks_reg;
+  reg [BOL_MAX_ADJ-1:0] tog_check_mask_reg;
+  reg tog_sample_valid_reg;
+  reg [BOL_MAX_ADJ-1:0] effective_reg;
+  reg [BOL_MAX_ADJ-1:0] old_bits_reg;
+  reg tog_count_valid_reg;
+  reg [SLOT_COUNT_W-1:0] rise_count_reg;
+  reg [SLOT_COUNT_W-1:0] fall_count_reg;
+
+  function [GROUP_COUNT_W-1:0] count_group;
+    input [GROUP_W-1:0] bits;
+    integer bit_index;
+    begin
+      count_group = {GROUP_COUNT_W{1'b0}};
+      for (bit_index = 0; bit_index < GROUP_W; bit_index = bit_index + 1) begin
+        count_group = count_group + {{(GROUP_COUNT_W - 1) {1'b0}}, bits[bit_index]};
+      end
+    end
+  endfunction
+
+  function [SLOT_COUNT_W-1:0] count_slots;
+    input [BOL_MAX_ADJ-1:0] bits;
+    integer bit_index;
+    begin
+      count_slots = {SLOT_COUNT_W{1'b0}};
+      for (bit_index = 0; bit_index < BOL_MAX_ADJ; bit_index = bit_index + 1) begin
+        count_slots = count_slots + {{(SLOT_COUNT_W - 1) {1'b0}}, bits[bit_index]};
+      end
+    end
+  endfunction
+
+  // Count the freshly loaded syndrome in groups of 16
+  wire [MAX_GENS-1:0] load_live = measured ^ frame_syndrome_reg;
+  reg [PADDED_W-1:0] load_padded;
+  reg [BLOCKS*BLOCK_GROUPS*GROUP_COUNT_W-1:0] group_count_next;
+
+  always @(*) begin : group_count
+    integer index;
+    load_padded = {PADDED_W{1'b0}};
+    load_padded[MAX_GENS-1:0] = load_live;
+    for (index = 0; index < BLOCKS * BLOCK_GROUPS; index = index + 1) begin
+      group_count_next[index*GROUP_COUNT_W+:GROUP_COUNT_W] =
+          count_group(load_padded[index*GROUP_W+:GROUP_W]);
+    end
+  end
+
+  // Add eight group counts per block
+  reg [BLOCKS*BLOCK_COUNT_W-1:0] block_count_next;
+
+  always @(*) begin : block_count
+    integer index;
+    integer slot;
+    reg [BLOCK_COUNT_W-1:0] block_sum;
+    for (index = 0; index < BLOCKS; index = index + 1) begin
+      block_sum = {BLOCK_COUNT_W{1'b0}};
+      for (slot = 0; slot < BLOCK_GROUPS; slot = slot + 1) begin
+        block_sum = block_sum + {{(BLOCK_COUNT_W - GROUP_COUNT_W) {1'b0}},
+            group_count_reg[(index*BLOCK_GROUPS+slot)*GROUP_COUNT_W+:GROUP_COUNT_W]};
+      end
+      block_count_next[index*BLOCK_COUNT_W+:BLOCK_COUNT_W] = block_sum;
+    end
+  end
+
+  // Add the block counts
+  reg [BOL_NG_W-1:0] load_weight_next;
+
+  always @(*) begin : load_weight
+    integer index;
+    load_weight_next = {BOL_NG_W{1'b0}};
+    for (index = 0; index < BLOCKS; index = index + 1) begin
+      load_weight_next = load_weight_next + {{(BOL_NG_W - BLOCK_COUNT_W) {1'b0}},
+          block_count_reg[index*BLOCK_COUNT_W+:BLOCK_COUNT_W]};
+    end
+  end
+
+  // Decode the registered toggles
+  reg [MAX_GENS-1:0] check_toggle;
+  reg [MAX_QUBITS-1:0] qubit_toggle;
+  reg [BOL_MAX_ADJ-1:0] old_bits_next;
+
+  always @(*) begin : toggle_decode
+    integer slot;
+    reg [MAX_GENS-1:0] check_select;
+    check_toggle  = {MAX_GENS{1'b0}};
+    qubit_toggle  = {MAX_QUBITS{1'b0}};
+    old_bits_next = {BOL_MAX_ADJ{1'b0}};
+    for (slot = 0; slot < BOL_MAX_ADJ; slot = slot + 1) begin
+      check_select = {{(MAX_GENS - 1) {1'b0}}, 1'b1} <<
+          tog_checks_reg[slot*BOL_CHECK_W+:BOL_CHECK_W];
+      if (tog_check_mask_reg[slot]) begin
+        check_toggle = check_toggle ^ check_select;
+      end
+      old_bits_next[slot] = |(live_reg & check_select);
+    end
+    for (slot = 0; slot < BOL_MAX_WEIGHT; slot = slot + 1) begin
+      if (tog_qubit_mask_reg[slot]) begin
+        qubit_toggle = qubit_toggle ^ ({{(MAX_QUBITS - 1) {1'b0}}, 1'b1} <<
+            tog_qubits_reg[slot*BOL_QUBIT_W+:BOL_QUBIT_W]);
+      end
+    end
+  end
+
+  // Mark the check slots that really change a bit
+  // A check listed twice in one toggle cancels out, so only the first copy of
+  // an index counts, and only when the index appears an odd number of times.
+  reg [BOL_MAX_ADJ-1:0] effective_next;
+
+  always @(*) begin : toggle_dedupe
+    integer slot;
+    integer other;
+    reg repeated;
+    reg parity;
+    for (slot = 0; slot < BOL_MAX_ADJ; slot = slot + 1) begin
+      repeated = 1'b0;
+      parity   = 1'b0;
+      for (other = 0; other < BOL_MAX_ADJ; other = other + 1) begin
+        if (tog_check_mask_reg[other] &&
+            tog_checks_reg[other*BOL_CHECK_W+:BOL_CHECK_W] ==
+            tog_checks_reg[slot*BOL_CHECK_W+:BOL_CHECK_W]) begin
+          parity = ~parity;
+          if (other < slot) begin
+            repeated = 1'b1;
+          end
+        end
+      end
+      effective_next[slot] = tog_check_mask_reg[slot] && !repeated && parity &&
+          ({{(32 - BOL_CHECK_W) {1'b0}}, tog_checks_reg[slot*BOL_CHECK_W+:BOL_CHECK_W]} <
+           MAX_GENS);
+    end
+  end
+
+  // Count rising and falling live bits
+  wire [SLOT_COUNT_W-1:0] rise_count_next = count_slots(effective_reg & ~old_bits_reg);
+  wire [SLOT_COUNT_W-1:0] fall_count_next = count_slots(effective_reg & old_bits_reg);
+
+  // Pipeline valid flags
+  always @(posedge clk) begin
+    if (!rst_n || frame_clear || round_load) begin
+      tog_input_valid_reg  <= 1'b0;
+      tog_sample_valid_reg <= 1'b0;
+      tog_count_valid_reg  <= 1'b0;
+    end else begin
+      tog_input_valid_reg  <= tog_valid;
+      tog_sample_valid_reg <= tog_input_valid_reg;
+      tog_count_valid_reg  <= tog_sample_valid_reg;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (!rst_n || frame_clear) begin
+      load_group_valid_reg <= 1'b0;
+      load_block_valid_reg <= 1'b0;
+    end else begin
+      load_group_valid_reg <= round_load;
+      load_block_valid_reg <= load_group_valid_reg;
+    end
+  end
+
+  // Toggle datapath registers
+  always @(posedge clk) begin
+    if (tog_valid) begin
+      tog_qubits_reg     <= tog_qubits;
+      tog_qubit_mask_reg <= tog_qubit_mask;
+      tog_checks_reg     <= tog_checks;
+      tog_check_mask_reg <= tog_check_mask;
+    end
+    if (tog_input_valid_reg) begin
+      effective_reg <= effective_next;
+      old_bits_reg  <= old_bits_next;
+    end
+    if (tog_sample_valid_reg) begin
+      rise_count_reg <= rise_count_next;
+      fall_count_reg <= fall_count_next;
+    end
+  end
+
+  // Load weight datapath registers
+  always @(posedge clk) begin
+    if (round_load) begin
+      group_count_reg <= group_count_next;
+    end
+    if (load_group_valid_reg) begin
+      block_count_reg <= block_count_next;
+    end
+  end
+
+  // Frame, frame syndrome and live syndrome
+  // These hold code state across a reset and are zeroed by frame_clear
+  // during a code load.
+  always @(posedge clk) begin
+    if (frame_clear) begin
+      frame_reg          <= {MAX_QUBITS{1'b0}};
+      frame_syndrome_reg <= {MAX_GENS{1'b0}};
+      live_reg           <= {MAX_GENS{1'b0}};
+    end else if (round_load) begin
+      live_reg <= load_live;
+    end else if (tog_input_valid_reg) begin
+      frame_reg          <= frame_reg ^ qubit_toggle;
+      frame_syndrome_reg <= frame_syndrome_reg ^ check_toggle;
+      live_reg           <= live_reg ^ check_toggle;
+    end
+  end
+
+  // Live weight
+  wire [BOL_NG_W-1:0] toggle_weight_next = weight_reg +
+      {{(BOL_NG_W - SLOT_COUNT_W) {1'b0}}, rise_count_reg} -
+      {{(BOL_NG_W - SLOT_COUNT_W) {1'b0}}, fall_count_reg};
+
+  always @(posedge clk) begin
+    if (!rst_n || frame_clear) begin
+      weight_reg <= {BOL_NG_W{1'b0}};
+      zero_reg   <= 1'b1;
+    end else if (load_block_valid_reg) begin
+      weight_reg <= load_weight_next;
+      zero_reg   <= load_weight_next == {BOL_NG_W{1'b0}};
+    end else if (tog_count_valid_reg) begin
+      weight_reg <= toggle_weight_next;
+      zero_reg   <= toggle_weight_next == {BOL_NG_W{1'b0}};
+    end
+  end
+
+  assign live = live_reg;
+  assign live_weight = weight_reg;
+  assign live_zero = zero_reg;
+  assign busy = load_group_valid_reg | load_block_valid_reg | tog_input_valid_reg |
+      tog_sample_valid_reg | tog_count_valid_reg;
+  assign frame = frame_reg;
+  assign frame_syndrome = frame_syndrome_reg;
+
+endmodule
