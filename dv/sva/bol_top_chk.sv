@@ -1,0 +1,224 @@
+// Top-level port and round start checker
+
+module bol_top_chk #(
+    parameter integer REG_ADDR_W = 8,
+    parameter integer AXIS_W = 64,
+    parameter integer SYN_USER_W = 1,
+    parameter integer COR_USER_W = 3
+) (
+    input logic clk,
+    input logic rst_n,
+
+    input logic [REG_ADDR_W-1:0] s_axil_awaddr,
+    input logic s_axil_awvalid,
+    input logic s_axil_awready,
+    input logic [31:0] s_axil_wdata,
+    input logic [3:0] s_axil_wstrb,
+    input logic s_axil_wvalid,
+    input logic s_axil_wready,
+    input logic [1:0] s_axil_bresp,
+    input logic s_axil_bvalid,
+    input logic s_axil_bready,
+    input logic [REG_ADDR_W-1:0] s_axil_araddr,
+    input logic s_axil_arvalid,
+    input logic s_axil_arready,
+    input logic [31:0] s_axil_rdata,
+    input logic [1:0] s_axil_rresp,
+    input logic s_axil_rvalid,
+    input logic s_axil_rready,
+
+    input logic [AXIS_W-1:0] s_axis_syn_tdata,
+    input logic s_axis_syn_tlast,
+    input logic [SYN_USER_W-1:0] s_axis_syn_tuser,
+    input logic s_axis_syn_tvalid,
+    input logic s_axis_syn_tready,
+
+    input logic [AXIS_W-1:0] m_axis_cor_tdata,
+    input logic m_axis_cor_tlast,
+    input logic [COR_USER_W-1:0] m_axis_cor_tuser,
+    input logic m_axis_cor_tvalid,
+    input logic m_axis_cor_tready,
+
+    input logic round_valid,
+    input logic x_round_start,
+    input logic z_round_start,
+    input logic x_idle,
+    input logic z_idle
+);
+
+  // Stream ports
+  bol_axis_chk #(
+      .DATA_W(AXIS_W),
+      .USER_W(SYN_USER_W),
+      .SOURCE_IS_DUT(1'b0)
+  ) u_syn_chk (
+      .clk(clk),
+      .rst_n(rst_n),
+      .tdata(s_axis_syn_tdata),
+      .tlast(s_axis_syn_tlast),
+      .tuser(s_axis_syn_tuser),
+      .tvalid(s_axis_syn_tvalid),
+      .tready(s_axis_syn_tready)
+  );
+
+  bol_axis_chk #(
+      .DATA_W(AXIS_W),
+      .USER_W(COR_USER_W),
+      .SOURCE_IS_DUT(1'b1)
+  ) u_cor_chk (
+      .clk(clk),
+      .rst_n(rst_n),
+      .tdata(m_axis_cor_tdata),
+      .tlast(m_axis_cor_tlast),
+      .tuser(m_axis_cor_tuser),
+      .tvalid(m_axis_cor_tvalid),
+      .tready(m_axis_cor_tready)
+  );
+
+  // Register port, valid held until ready
+  axil_aw_held :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      s_axil_awvalid && !s_axil_awready |=> s_axil_awvalid && $stable(
+      s_axil_awaddr
+  ))
+  else $error("%m: AW valid or address changed before awready");
+
+  axil_w_held :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      s_axil_wvalid && !s_axil_wready |=> s_axil_wvalid && $stable(
+      s_axil_wdata
+  ) && $stable(
+      s_axil_wstrb
+  ))
+  else $error("%m: W valid or payload changed before wready");
+
+  axil_b_held :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      s_axil_bvalid && !s_axil_bready |=> s_axil_bvalid && $stable(
+      s_axil_bresp
+  ))
+  else $error("%m: bvalid or bresp changed before bready");
+
+  axil_ar_held :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      s_axil_arvalid && !s_axil_arready |=> s_axil_arvalid && $stable(
+      s_axil_araddr
+  ))
+  else $error("%m: AR valid or address changed before arready");
+
+  axil_r_held :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      s_axil_rvalid && !s_axil_rready |=> s_axil_rvalid && $stable(
+      s_axil_rdata
+  ) && $stable(
+      s_axil_rresp
+  ))
+  else $error("%m: rvalid or read payload changed before rready");
+
+  // Register port in reset
+  axil_quiet_in_reset :
+  assert property (@(posedge clk)
+      !rst_n |-> !s_axil_awready && !s_axil_wready && !s_axil_arready && !s_axil_bvalid &&
+      !s_axil_rvalid)
+  else $error("%m: register port ready or response valid high in reset");
+
+  axil_known :
+  assert property (@(posedge clk) disable iff (!rst_n) !$isunknown(
+      {s_axil_awready, s_axil_wready, s_axil_arready, s_axil_bvalid, s_axil_rvalid}
+  ))
+  else $error("%m: register port handshake unknown");
+
+  // Count register transfers
+  int unsigned aw_count;
+  int unsigned w_count;
+  int unsigned b_count;
+  int unsigned ar_count;
+  int unsigned r_count;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      aw_count <= 0;
+      w_count  <= 0;
+      b_count  <= 0;
+      ar_count <= 0;
+      r_count  <= 0;
+    end else begin
+      aw_count <= aw_count + 32'(s_axil_awvalid && s_axil_awready);
+      w_count  <= w_count + 32'(s_axil_wvalid && s_axil_wready);
+      b_count  <= b_count + 32'(s_axil_bvalid && s_axil_bready);
+      ar_count <= ar_count + 32'(s_axil_arvalid && s_axil_arready);
+      r_count  <= r_count + 32'(s_axil_rvalid && s_axil_rready);
+    end
+  end
+
+  // Answer only accepted requests
+  axil_b_after_aw_and_w :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      s_axil_bvalid |-> aw_count > b_count && w_count > b_count)
+  else $error("%m: write response without an accepted address and data");
+
+  axil_r_after_ar :
+  assert property (@(posedge clk) disable iff (!rst_n) s_axil_rvalid |-> ar_count > r_count)
+  else $error("%m: read response without an accepted address");
+
+  // Start both lanes together and only when clean
+  lanes_start_together :
+  assert property (@(posedge clk) disable iff (!rst_n) x_round_start == z_round_start)
+  else $error("%m: lanes started rounds in different cycles");
+
+  start_only_when_idle :
+  assert property (@(posedge clk) disable iff (!rst_n) x_round_start |-> x_idle && z_idle)
+  else $error("%m: round started on a busy lane");
+
+  start_only_with_round :
+  assert property (@(posedge clk) disable iff (!rst_n) x_round_start |-> round_valid)
+  else $error("%m: round started with no round waiting");
+
+  // A lane still idle after a start would take the next buffered round too
+  lanes_leave_idle :
+  assert property (@(posedge clk) disable iff (!rst_n) x_round_start |=> !x_idle && !z_idle)
+  else $error("%m: a lane was still idle in the cycle after a round start");
+
+endmodule
+
+bind bol_top bol_top_chk #(
+    .REG_ADDR_W(BOL_REG_ADDR_W),
+    .AXIS_W(BOL_AXIS_W),
+    .SYN_USER_W(BOL_SYN_USER_W),
+    .COR_USER_W(BOL_COR_USER_W)
+) u_top_chk (
+    .clk(clk),
+    .rst_n(rst_n),
+    .s_axil_awaddr(s_axil_awaddr),
+    .s_axil_awvalid(s_axil_awvalid),
+    .s_axil_awready(s_axil_awready),
+    .s_axil_wdata(s_axil_wdata),
+    .s_axil_wstrb(s_axil_wstrb),
+    .s_axil_wvalid(s_axil_wvalid),
+    .s_axil_wready(s_axil_wready),
+    .s_axil_bresp(s_axil_bresp),
+    .s_axil_bvalid(s_axil_bvalid),
+    .s_axil_bready(s_axil_bready),
+    .s_axil_araddr(s_axil_araddr),
+    .s_axil_arvalid(s_axil_arvalid),
+    .s_axil_arready(s_axil_arready),
+    .s_axil_rdata(s_axil_rdata),
+    .s_axil_rresp(s_axil_rresp),
+    .s_axil_rvalid(s_axil_rvalid),
+    .s_axil_rready(s_axil_rready),
+    .s_axis_syn_tdata(s_axis_syn_tdata),
+    .s_axis_syn_tlast(s_axis_syn_tlast),
+    .s_axis_syn_tuser(s_axis_syn_tuser),
+    .s_axis_syn_tvalid(s_axis_syn_tvalid),
+    .s_axis_syn_tready(s_axis_syn_tready),
+    .m_axis_cor_tdata(m_axis_cor_tdata),
+    .m_axis_cor_tlast(m_axis_cor_tlast),
+    .m_axis_cor_tuser(m_axis_cor_tuser),
+    .m_axis_cor_tvalid(m_axis_cor_tvalid),
+    .m_axis_cor_tready(m_axis_cor_tready),
+    .round_valid(round_valid),
+    .x_round_start(u_x_lane.round_start),
+    .z_round_start(u_z_lane.round_start),
+    .x_idle(x_idle),
+    .z_idle(z_idle)
+);

@@ -1,0 +1,8 @@
+bol_axis_chk.sv
+bol_fifo_chk.sv
+bol_top_chk.sv
+bol_table_loader_chk.sv
+bol_code_tables_chk.sv
+bol_selector_chk.sv
+bol_collector_chk.sv
+bol_lane_chk.sv
