@@ -3,6 +3,7 @@
 BUILD ?= build
 PYTHON ?= python3
 RTL_LIST := rtl/bol_lean.f
+SIM_LIST := rtl/bol_sim.f
 LINT_WAIVERS := rtl/bol_lint.vlt
 
 # Shipped builds and their top-level parameters
@@ -22,9 +23,9 @@ lint:
 	@for b in $(BUILDS); do \
 	  params=$$(eval echo \$$PARAMS_$$b); \
 	  echo "lint: verilator $$b"; \
-	  verilator --lint-only -Wall $(LINT_WAIVERS) -F $(RTL_LIST) --top-module bol_top $$params || exit 1; \
+	  verilator --lint-only -Wall $(LINT_WAIVERS) -F $(RTL_LIST) -F $(SIM_LIST) --top-module bol_top $$params || exit 1; \
 	  echo "lint: slang $$b"; \
-	  slang -q -F $(RTL_LIST) --top bol_top $$params || exit 1; \
+	  slang -q -F $(RTL_LIST) -F $(SIM_LIST) --top bol_top $$params || exit 1; \
 	done
 	@echo "lint: rank table up to date"
 	@$(PYTHON) scripts/gen_rank_table.py --check

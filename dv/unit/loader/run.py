@@ -41,6 +41,7 @@ def run(name, seed, testcase=None):
         RTL_DIR / "bol_table_loader.v",
         RTL_DIR / "bol_code_tables.v",
         RTL_DIR / "bol_ram_sp.v",
+        *[RTL_DIR / name for name in (RTL_DIR / "bol_sim.f").read_text().split()],
         SVA_DIR / "bol_table_loader_chk.sv",
         SVA_DIR / "bol_code_tables_chk.sv",
     ]

@@ -1,0 +1,39 @@
+// Model of the 128 x 64 ASAP7 RAM macro
+
+module fakeram7_128x64 (
+    clk,
+    ce_in,
+    we_in,
+    addr_in,
+    wd_in,
+    rd_out
+);
+
+  localparam integer WORDS = 128;
+  localparam integer BITS = 64;
+  localparam integer ADDR_W = 7;
+
+  input wire clk;
+  input wire ce_in;
+  input wire we_in;
+  input wire [ADDR_W-1:0] addr_in;
+  input wire [BITS-1:0] wd_in;
+  output reg [BITS-1:0] rd_out;
+
+  reg [BITS-1:0] mem[0:WORDS-1];
+
+  // Access array
+  // Every enabled cycle reads the row, so a write returns its old contents.
+  // An idle cycle leaves the output unknown, as the macro does not hold it.
+  always @(posedge clk) begin
+    if (ce_in) begin
+      if (we_in) begin
+        mem[addr_in] <= wd_in;
+      end
+      rd_out <= mem[addr_in];
+    end else begin
+      rd_out <= {BITS{1'bx}};
+    end
+  end
+
+endmodule
