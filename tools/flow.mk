@@ -1,6 +1,6 @@
 # Team tool commands: elaboration checks, synthesis and simulation.
 # Included by the top Makefile, which sets BUILD, BUILDS, PARAMS_<build>,
-# RTL_LIST and PYTHON.
+# RTL_LIST, SIM_LIST and PYTHON.
 
 SYNTH ?= gatesyn
 SIM ?= poppy
@@ -18,7 +18,17 @@ ASAP7_SLOW_LIBS = $(addprefix $(ASAP7_LIB_DIR)/, \
 # netlist, as in the layout flow's own list for this kit.
 SYNTH_DONT_USE = --dont-use '*x1p*_ASAP7*' --dont-use '*xp*_ASAP7*' \
   --dont-use 'SDF*' --dont-use 'ICG*'
-SYNTH_LIB_FLAGS = $(addprefix --lib ,$(ASAP7_SLOW_LIBS)) $(SYNTH_DONT_USE)
+
+# RAM macros, one model each in SIM_LIST
+# Their Liberty files give times in ns and the cells' in ps, so they come
+# last and the first cell library sets the unit.
+SIM_MODELS := $(addprefix rtl/,$(shell sed -e 's,//.*,,' $(SIM_LIST)))
+ASAP7_MACROS := $(basename $(notdir $(SIM_MODELS)))
+ASAP7_MACRO_LIBS = $(addprefix $(ASAP7_LIB_DIR)/,$(addsuffix .lib,$(ASAP7_MACROS)))
+SYNTH_LIB_FLAGS = $(addprefix --lib ,$(ASAP7_SLOW_LIBS) $(ASAP7_MACRO_LIBS)) $(SYNTH_DONT_USE)
+
+# Elaboration reads the macro models as trusted files, not as design
+ELAB_MACRO_FLAGS = $(addprefix --ours ,$(SIM_MODELS))
 
 # Elaboration: no latch, loop, undriven or multiply driven net
 .PHONY: tool-elab
@@ -28,7 +38,7 @@ tool-elab:
 	  mkdir -p $(BUILD)/elab/$$b; \
 	  params=$$(eval echo \$$PARAMS_$$b); \
 	  $(SYNTH) lint --top bol_top --rules chip --no-latches --check-all \
-	    --lists $(BUILD)/elab/$$b/ \
+	    --lists $(BUILD)/elab/$$b/ $(ELAB_MACRO_FLAGS) \
 	    -F $(RTL_LIST) $$params > $(BUILD)/elab/$$b/lint.log 2>&1; \
 	  rc=$$?; \
 	  grep -E "ERROR|Warning" $(BUILD)/elab/$$b/lint.log | head -40; \
@@ -41,7 +51,7 @@ SYNTH_BUILD ?= lean
 SYNTH_DIR = $(BUILD)/synth/$(SYNTH_BUILD)
 .PHONY: tool-synth
 tool-synth:
-	@for f in $(ASAP7_SLOW_LIBS); do test -f $$f || { echo "synth: missing Liberty file $$f"; exit 1; }; done
+	@for f in $(ASAP7_SLOW_LIBS) $(ASAP7_MACRO_LIBS); do test -f $$f || { echo "synth: missing Liberty file $$f"; exit 1; }; done
 	mkdir -p $(SYNTH_DIR)
 	TMPDIR=/tmp $(SYNTH) --top bol_top $(SYNTH_LIB_FLAGS) --sdc syn/bol_top.sdc \
 	  --same-polarity --threads $(NPROC) -F $(RTL_LIST) $(PARAMS_$(SYNTH_BUILD)) \
