@@ -100,7 +100,8 @@ Registers
 ---------
 
 The AXI4-Lite port is 32 bits wide with byte addresses. Reads of addresses
-that are not in the table below return zero with SLVERR. Writes to them are
+that are not in the table below, including addresses that are not 4-byte
+aligned, return zero with SLVERR. Writes to them are
 ignored and answered with SLVERR. Writes to read-only registers are ignored
 and answered with OKAY. Byte strobes apply to every writable register.
 
@@ -158,8 +159,9 @@ The BP and readout registers are present and latched with every round in
 every build, but a build without those units does not use them.
 
 The geometry registers are writable only in load mode before the first
-table word of the load has been accepted. Any other write to them is
-ignored and answered with SLVERR.
+table word of the load has been accepted, and not while a commit is being
+evaluated. Any other write to them is ignored and answered with SLVERR. A
+table word answered with SLVERR still counts as the first word.
 
 CONTROL
 ~~~~~~~
@@ -174,6 +176,9 @@ Bit  Name             Command
 0    LOAD_REQUEST     Start a code load (section "Loading a code"). Also
                       accepted in load mode, where it starts the clear again.
                       Ignored while a load is pending or the clear runs.
+                      During a commit evaluation it waits for the verdict.
+                      It replaces a pending frame clear, since the load
+                      clears the frame as well.
 1    LOAD_COMMIT      End a load. Ignored outside load mode.
 2    FRAME_CLEAR      Clear the Pauli frame of both lanes between rounds
                       (section "Clearing the frame"). Ignored while a load is
@@ -202,7 +207,9 @@ Bit  Name                Meaning
 9    VIOLATION           A table violation is recorded (VIOLATION bit 31)
 ===  ==================  =======================================================
 
-Bits 5, 7 and 8 are cleared by the next LOAD_REQUEST.
+Bits 5, 7 and 8 are cleared by the next LOAD_REQUEST and by an accepted
+commit. A commit refused for its geometry is not evaluated further, so it
+reports BAD_GEOMETRY with UNWRITTEN clear.
 
 VIOLATION
 ~~~~~~~~~
@@ -280,8 +287,9 @@ A code is loaded in a fixed sequence:
    lanes are idle, LOAD_PENDING falls, CODE_VALID is cleared and CLEAR_BUSY
    is set. The clear zeroes every table entry of both lanes, the Pauli
    frame, both syndromes, every record of which entries were written, and
-   the VIOLATION register. ``s_axi_awready`` is low while it runs. It takes
-   at most ``MAX_QUBITS + 16`` cycles.
+   the VIOLATION register. ``s_axi_awready`` is low while it runs and
+   until LOAD_MODE is set. It takes ``max(MAX_QUBITS, MAX_GENS)`` cycles and
+   a few more.
 3. CLEAR_BUSY falls and LOAD_MODE is set in the same cycle. Software
    writes the geometry registers, then the tables through the AXI4 port.
 4. Software writes LOAD_COMMIT. The block then refuses the commit if a
@@ -347,7 +355,9 @@ Entry assembly
 An entry is assembled from its words in order, starting at word 0. Word 0
 starts a new entry and discards any entry left incomplete, which then simply
 counts as not written. Any other word must be the next word of the entry
-being assembled, in the same lane and table. If it is not, the word is
+being assembled, in the same lane and table. A beat dropped with SLVERR
+takes no part in this, so it neither continues nor breaks an entry. If a
+word is out of order, the word is
 dropped, the entry being assembled is discarded and a WORD_ORDER violation
 is recorded for the entry the word addresses. An entry may be spread over
 several bursts, as long as no other word of the same table port comes in
@@ -531,7 +541,8 @@ beat is accepted, so time spent waiting in a buffer counts. Let ``D`` be the
 round's DEADLINE and ``G`` the guard given in FEATURES. A lane starts a
 commit only while fewer than ``D - G`` cycles have passed. Once ``D - G``
 cycles have passed, it discards any selection whose commit has not started,
-lets a commit in progress complete, and stops with DEADLINE. When the
+lets a commit in progress complete, and stops with DEADLINE, even when the
+last selection found no candidate. When the
 correction port is not stalled, the Z status beat of a decoded round is
 therefore presented at most ``D`` cycles after the last syndrome beat, for
 any ``D >= G``.

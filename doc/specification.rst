@@ -1,0 +1,229 @@
+Bollard-SSF specification
+=========================
+
+Bollard-SSF is a real-time syndrome decoder for quantum LDPC memories built
+from CSS codes. It has two lanes. The X lane reads the Z-check syndrome and
+corrects X errors, and the Z lane reads the X-check syndrome and corrects Z
+errors. Each lane runs a small-set-flip (SSF) decoder under a per-round
+deadline and keeps its part of the Pauli frame. A min-sum belief-propagation
+pre-decoder and a final-readout decoder are planned and are not part of this
+release.
+
+This document states what the block must do as numbered requirements. What
+is seen at the ports, the register map and every format are in the
+Bollard-SSF interface document, which is part of this specification. Each
+requirement is traced to the tests that check it in the verification plan.
+
+Overview
+--------
+
+::
+
+                     +------------------------------------------------+
+   s_axil ---------->| host registers   (parameters, load, counters)  |--> irq
+   s_axi (tables) -->| table loader                                   |
+                     |        |                   |                    |
+   s_axis_syn ------>| syndrome ingest (2 round buffers)               |
+                     |        |                   |                    |
+                     |   +----v-----+        +----v-----+              |
+                     |   |  X lane  |        |  Z lane  |              |
+                     |   | tables   |        | tables   |              |
+                     |   | tracker  |        | tracker  |              |
+                     |   | collector|        | collector|              |
+                     |   | engines  |        | engines  |              |
+                     |   | selector |        | selector |              |
+                     |   | commit   |        | commit   |              |
+                     |   +----+-----+        +----+-----+              |
+                     |        +-------+   +-------+                    |
+                     |            correction output                   |--> m_axis_cor
+                     +------------------------------------------------+
+
+A round arrives as one frame that carries the syndrome of both lanes. Both
+lanes start the round together, each decodes its half, and the correction
+output returns the flipped qubits of both lanes and then one status beat per
+lane.
+
+Code
+----
+
+**SPEC-CODE-1.** The block decodes CSS codes of up to ``MAX_QUBITS`` qubits
+(2,048 at full size) and up to ``MAX_GENS`` generators of each type (1,024
+at full size). A generator has weight 1 to 8 and at most 16 adjacent checks
+of the other type. A check lists at most 16 generators, and a qubit lies in
+at most 8 checks of each type and in at most 8 of the adjacency masks of one
+generator.
+
+**SPEC-CODE-2.** For each lane the code is given as three tables: the
+generator table (support qubits in slot order, and each adjacent check with
+the mask of the support slots it covers), the check-to-generator table and
+the qubit-to-check table. Formats and addresses are given in the interface
+document, section "Table port".
+
+**SPEC-CODE-3.** The loader checks every entry against the limits of
+SPEC-CODE-1 and against the geometry, records the first violation, and never
+writes an entry that breaks a limit.
+
+**SPEC-CODE-4.** A code becomes valid only through an accepted commit. The
+commit is refused when a violation is recorded, when a geometry register is
+zero or above the build maximum, or when any entry below the geometry was
+never written.
+
+**SPEC-CODE-5.** A load request waits until every accepted frame has been
+answered with the old code, then clears every table entry, the Pauli frame
+and the syndromes of both lanes before load mode begins, and no table write
+is accepted while the clear runs. A code loaded after a larger one therefore
+reads no stale entry or frame bit.
+
+Decoding algorithm
+------------------
+
+**SPEC-ALG-1.** To correct X errors, the X lane reads the Z-check syndrome.
+A candidate is any non-empty subset F of one X generator's support. Its gain
+is the drop in syndrome weight when F is flipped. The Z lane is the same with
+X and Z exchanged.
+
+**SPEC-ALG-2.** The lane keeps flipping the candidate with the largest gain
+per flipped qubit. Ties are broken in this order: larger gain, then fewer
+qubits, then lower generator index, then lower subset mask. A subset mask has
+bit ``i`` set when support slot ``i`` of the generator is in the subset.
+Only candidates with positive gain are flipped, so every flip lowers the
+syndrome weight and the number of flips never exceeds the starting weight.
+
+**SPEC-ALG-3.** Decoding stops when no candidate has positive gain
+(CONVERGED), when FLIP_CAP flips have been made (FLIP_CAP), or at the
+deadline (DEADLINE). The checks are made in this order. At round start: a
+zero live syndrome gives ZERO, then a FLIP_CAP of zero gives FLIP_CAP, then
+an expired deadline gives DEADLINE. After each flip: a zero live syndrome
+gives CONVERGED, then FLIP_CAP flips give FLIP_CAP, and otherwise the next
+candidate is selected.
+
+**SPEC-ALG-4.** Decoding is single-shot. Each round decodes the live
+syndrome, which is the measured syndrome XOR the syndrome of the current
+Pauli frame, and every flip of the round toggles the frame. The frame
+persists from round to round until it is cleared by FRAME_CLEAR or by a
+code load.
+
+**SPEC-ALG-5.** The result of a round depends only on the code, the frame,
+the measured syndrome and the round's latched parameters, and on the
+deadline only through the number of flips made before it. A round cut by the
+deadline after ``k`` flips has made exactly the first ``k`` flips of the
+uncut round.
+
+Invariants
+----------
+
+**SPEC-INV-1.** The live syndrome always equals the measured syndrome XOR
+H times the frame, outside the cycles in which a flip is being applied.
+
+**SPEC-INV-2.** Every commit lowers the live syndrome weight by exactly its
+gain, and the gain is positive.
+
+**SPEC-INV-3.** Every generator adjacent to a check changed since the last
+selection is rescored exactly once before the next selection.
+
+These are checked by bound assertions in every simulation. A formal proof on
+a small code with weight-4 generators is planned and not yet run.
+
+Rounds and timing
+-----------------
+
+**SPEC-RND-1.** Frames are checked against the committed geometry. A frame
+of the wrong length, or a final-readout frame in a build without the readout
+decoder, is answered with two status beats with stop code FRAMING. A frame
+that arrives with no valid code is answered with stop code NO_CODE. Neither
+changes the frame, and both keep their place in the order of rounds.
+
+**SPEC-RND-2.** Two round buffers hold one round ahead of the one being
+decoded. A frame is held off only at its first beat, and a frame held off by
+full buffers is counted once as an overrun.
+
+**SPEC-RND-3.** The per-round parameters are latched at a frame's first
+accepted beat.
+
+**SPEC-RND-4.** Both lanes start a round in the same cycle, only once both
+have finished the previous round and are clean: no valid selector entry, no
+collector work and no engine result in flight.
+
+**SPEC-RND-5.** The deadline counts from the cycle after the round's last
+syndrome beat. A lane starts a commit only while fewer than ``D - G`` cycles
+have passed, where ``D`` is DEADLINE and ``G`` the guard in FEATURES. A
+commit that has started completes, and a selection whose commit has not
+started is discarded. With an unstalled output, the round's last status beat
+is presented at most ``D`` cycles after its last syndrome beat.
+
+**SPEC-RND-6.** A round whose live syndrome is zero at its start is answered
+within 40 cycles of its last syndrome beat when the block is idle and the
+output is not stalled.
+
+**SPEC-RND-7.** Every stop clears the lane's selector, collector and hash
+state and drops engine results in flight, so nothing of one round affects
+the next except the frame.
+
+**SPEC-RND-8.** FRAME_CLEAR takes effect between rounds: after every round
+whose first beat was accepted before the command and before any later one.
+
+Output
+------
+
+**SPEC-OUT-1.** Each commit starts a new correction beat of its lane and
+lists its qubits in support-slot order, four to a beat. Within a lane, beats
+follow the order of the frame toggles. The two lanes' correction beats may
+interleave.
+
+**SPEC-OUT-2.** After all correction beats of a round come the X status beat
+and then the Z status beat with ``tlast``, with the fields of the interface
+document.
+
+**SPEC-OUT-3.** A commit starts only when its lane's output FIFO has room
+for its beats and its status beat. A stall never loses, duplicates or
+reorders a beat.
+
+Host port
+---------
+
+**SPEC-HOST-1.** The registers, their reset values and access, and the
+commands behave as the interface document's register map says.
+
+**SPEC-HOST-2.** The error flags are sticky until written with one, and the
+interrupt is high while an enabled flag is set.
+
+**SPEC-HOST-3.** The counters count rounds, overruns, deadline stops per
+lane, framing errors and no-code rounds, and are cleared together.
+
+Reset
+-----
+
+**SPEC-RST-1.** The block has one clock domain, so reset always applies to
+all of it. No port accepts a transfer while reset is asserted, and every
+valid output is low.
+
+**SPEC-RST-2.** Reset returns control state and registers to their reset
+values, drops every transfer and round in flight, and clears CODE_VALID.
+Tables, frame and syndromes keep whatever they held and are cleared by the
+next load.
+
+**SPEC-RST-3.** From the first cycle after reset, every port may accept a
+transfer, which is then handled normally.
+
+Planned units
+-------------
+
+The following rules bind the units that are not built yet, so that the
+tables and formats already fixed can carry them.
+
+**SPEC-PLAN-1.** The BP pre-decoder's posterior banks are addressed by qubit
+index. The host must number the qubits of a code, and build the BP schedule,
+so that no check of either type has more than two qubits in the banks of one
+processor port. Otherwise a check needs more than two beats, and one
+iteration of the 1,600-qubit code exceeds its 60-cycle budget. Schedules of
+60 cycles or less must be shown for both lanes before the BP RTL is written.
+
+**SPEC-PLAN-2.** The logical mask width of the readout decoder is a build
+parameter of at least 256 bits at full size, with a loaded operator count
+and as many parity beats as that count needs. A code within the limits of
+SPEC-CODE-1 can have 196 or more logical qubits (the hypergraph product of a
+(3,5)-regular code of length 35 has 1,666 qubits and 735 generators of each
+type), so 128 bits are not enough.
+
+**SPEC-PLAN-3.** A final readout runs under its own limit register instead of
+the round deadline, and clears the frame when it ends.
