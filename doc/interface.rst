@@ -356,10 +356,9 @@ An entry is assembled from its words in order, starting at word 0. Word 0
 starts a new entry and discards any entry left incomplete, which then simply
 counts as not written. Any other word must be the next word of the entry
 being assembled, in the same lane and table. A beat dropped with SLVERR
-takes no part in this, so it neither continues nor breaks an entry. If a
-word is out of order, the word is
-dropped, the entry being assembled is discarded and a WORD_ORDER violation
-is recorded for the entry the word addresses. An entry may be spread over
+takes no part in this, so it neither continues nor breaks an entry. A word
+out of order is dropped, the entry being assembled is discarded and a
+WORD_ORDER violation is recorded for the entry the word addresses. An entry may be spread over
 several bursts, as long as no other word of the same table port comes in
 between.
 
