@@ -1,0 +1,288 @@
+# Host driver for the Bollard-SSF register and table ports
+
+import random
+
+from bfm import RESP_OKAY
+
+# Register map (name: address, access)
+REGISTERS = {
+    "ID": (0x00, "RO"),
+    "FEATURES": (0x04, "RO"),
+    "SIZE": (0x08, "RO"),
+    "CONTROL": (0x10, "WO"),
+    "STATUS": (0x14, "RO"),
+    "VIOLATION": (0x18, "RO"),
+    "FLIP_CAP": (0x20, "RW"),
+    "DEADLINE": (0x24, "RW"),
+    "BP_ITERATIONS": (0x28, "RW"),
+    "BP_SCALE": (0x2C, "RW"),
+    "BP_PRIOR": (0x30, "RW"),
+    "BP_RESERVE": (0x34, "RW"),
+    "READOUT_LIMIT": (0x38, "RW"),
+    "NUM_QUBITS": (0x40, "RW"),
+    "X_GENERATORS": (0x44, "RW"),
+    "Z_GENERATORS": (0x48, "RW"),
+    "ROUNDS": (0x50, "RO"),
+    "OVERRUNS": (0x54, "RO"),
+    "DEADLINE_STOPS": (0x58, "RO"),
+    "FRAMING_ERRORS": (0x5C, "RO"),
+    "NO_CODE_ROUNDS": (0x60, "RO"),
+    "ERRORS": (0x70, "RW1C"),
+    "IRQ_ENABLE": (0x74, "RW"),
+}
+
+RESET_VALUES = {
+    "ID": 0x424F4C01,
+    "CONTROL": 0,
+    "STATUS": 0,
+    "VIOLATION": 0,
+    "FLIP_CAP": 1024,
+    "DEADLINE": 1000,
+    "BP_ITERATIONS": 8,
+    "BP_SCALE": 12,
+    "BP_PRIOR": 32,
+    "BP_RESERVE": 300,
+    "READOUT_LIMIT": 8000,
+    "NUM_QUBITS": 0,
+    "X_GENERATORS": 0,
+    "Z_GENERATORS": 0,
+    "ROUNDS": 0,
+    "OVERRUNS": 0,
+    "DEADLINE_STOPS": 0,
+    "FRAMING_ERRORS": 0,
+    "NO_CODE_ROUNDS": 0,
+    "ERRORS": 0,
+    "IRQ_ENABLE": 0,
+}
+
+CONTROL_BITS = {
+    "LOAD_REQUEST": 0,
+    "LOAD_COMMIT": 1,
+    "FRAME_CLEAR": 2,
+    "COUNTER_CLEAR": 3,
+}
+
+STATUS_BITS = {
+    "LOAD_PENDING": 0,
+    "CLEAR_BUSY": 1,
+    "LOAD_MODE": 2,
+    "CODE_VALID": 3,
+    "FRAME_CLEAR_BUSY": 4,
+    "COMMIT_REFUSED": 5,
+    "IDLE": 6,
+    "UNWRITTEN": 7,
+    "BAD_GEOMETRY": 8,
+    "VIOLATION": 9,
+}
+
+ERROR_BITS = {
+    "OVERRUN": 0,
+    "FRAMING": 1,
+    "VIOLATION": 2,
+    "COMMIT_REFUSED": 3,
+    "DEADLINE": 4,
+    "NO_CODE": 5,
+    "BP_FAULT": 6,
+    "READOUT_DONE": 7,
+}
+
+# Per-round parameters and their register fields (name: register, width)
+ROUND_PARAMETERS = {
+    "flip_cap": ("FLIP_CAP", 11),
+    "deadline": ("DEADLINE", 16),
+    "bp_iterations": ("BP_ITERATIONS", 5),
+    "bp_scale": ("BP_SCALE", 4),
+    "bp_prior": ("BP_PRIOR", 7),
+    "bp_reserve": ("BP_RESERVE", 16),
+    "readout_limit": ("READOUT_LIMIT", 16),
+}
+
+TABLE_WORDS = {0: 11, 1: 5, 2: 3}
+
+
+def default_parameters():
+    return {
+        "flip_cap": RESET_VALUES["FLIP_CAP"],
+        "deadline": RESET_VALUES["DEADLINE"],
+        "bp_iterations": RESET_VALUES["BP_ITERATIONS"],
+        "bp_scale": RESET_VALUES["BP_SCALE"],
+        "bp_prior": RESET_VALUES["BP_PRIOR"],
+        "bp_reserve": RESET_VALUES["BP_RESERVE"],
+        "readout_limit": RESET_VALUES["READOUT_LIMIT"],
+    }
+
+
+def table_address(lane, table, entry, word=0):
+    shift = {0: 7, 1: 6, 2: 5}[table]
+    return (lane << 20) | (table << 18) | (entry << shift) | (word << 3)
+
+
+def split_table_address(address):
+    lane = (address >> 20) & 1
+    table = (address >> 18) & 3
+    shift = {0: 7, 1: 6, 2: 5, 3: 5}[table]
+    entry = (address & 0x3FFFF) >> shift
+    word = (address >> 3) & ((1 << (shift - 3)) - 1)
+    return lane, table, entry, word
+
+
+class DriverError(AssertionError):
+    pass
+
+
+class HostDriver:
+    def __init__(self, dut, clock, lite, tables_port, log, seed=5):
+        self.dut = dut
+        self.clock = clock
+        self.lite = lite
+        self.tables_port = tables_port
+        self.log = log
+        self.rng = random.Random(seed)
+        self.parameters = default_parameters()
+        self.features = None
+        self.size = None
+
+    # Reset
+
+    async def reset(self, cycles=10):
+        self.lite.idle()
+        self.tables_port.idle()
+        self.dut.rst_n.value = 0
+        await self.clock.wait(cycles)
+        self.dut.rst_n.value = 1
+        self.parameters = default_parameters()
+
+    # Register access by name
+
+    async def read(self, name, expect_response=RESP_OKAY):
+        address = REGISTERS[name][0]
+        data, response = await self.lite.read(address)
+        if expect_response is not None and response != expect_response:
+            raise DriverError(f"read {name} answered {response}, expected {expect_response}")
+        return data
+
+    async def write(self, name, value, strobe=0xF, expect_response=RESP_OKAY):
+        address = REGISTERS[name][0]
+        response = await self.lite.write(address, value, strobe)
+        if expect_response is not None and response != expect_response:
+            raise DriverError(f"write {name} answered {response}, expected {expect_response}")
+        return response
+
+    async def command(self, *names):
+        value = 0
+        for name in names:
+            value |= 1 << CONTROL_BITS[name]
+        await self.write("CONTROL", value)
+
+    async def status(self):
+        value = await self.read("STATUS")
+        return {name: (value >> bit) & 1 for name, bit in STATUS_BITS.items()}
+
+    async def wait_status(self, name, level=1, timeout_cycles=20000):
+        start = self.clock.cycle()
+        while True:
+            value = await self.read("STATUS")
+            if (value >> STATUS_BITS[name]) & 1 == level:
+                return value
+            if self.clock.cycle() - start > timeout_cycles:
+                raise DriverError(
+                    f"STATUS.{name} not {level} after {timeout_cycles} cycles (STATUS 0x{value:03x})"
+                )
+            await self.clock.wait(4)
+
+    async def read_build(self):
+        features = await self.read("FEATURES")
+        size = await self.read("SIZE")
+        self.features = {
+            "bp": features & 1,
+            "readout": (features >> 1) & 1,
+            "engines": (features >> 4) & 7,
+            "guard": (features >> 8) & 0xFF,
+        }
+        self.size = {"max_qubits": size & 0xFFF, "max_gens": (size >> 16) & 0xFFF}
+        return self.features, self.size
+
+    # Per-round parameters
+
+    async def set_parameters(self, **values):
+        for key, value in values.items():
+            register, width = ROUND_PARAMETERS[key]
+            await self.write(register, value)
+            stored = value & ((1 << width) - 1)
+            if key == "bp_iterations":
+                stored = min(stored, 16)
+            self.parameters[key] = stored
+
+    def snapshot_parameters(self):
+        return dict(self.parameters)
+
+    # Code load
+
+    def shuffled_entries(self, writes):
+        entries = list(writes)
+        self.rng.shuffle(entries)
+        return entries
+
+    async def write_entry(self, address, words, max_burst):
+        # Bursts of one entry go back to back, so no other word lands between them
+        offset = 0
+        while offset < len(words):
+            length = min(self.rng.randint(1, max_burst), len(words) - offset)
+            result = await self.tables_port.write_burst(
+                address + 8 * offset, words[offset : offset + length]
+            )
+            if result.response != RESP_OKAY:
+                lane, table, entry, word = split_table_address(address + 8 * offset)
+                raise DriverError(
+                    f"table write lane {lane} table {table} entry {entry} word {word}"
+                    f" answered {result.response}"
+                )
+            offset += length
+
+    async def request_load(self, timeout_cycles=200000):
+        await self.command("LOAD_REQUEST")
+        await self.wait_status("LOAD_MODE", 1, timeout_cycles)
+
+    async def write_geometry(self, num_qubits, x_generators, z_generators):
+        await self.write("NUM_QUBITS", num_qubits)
+        await self.write("X_GENERATORS", x_generators)
+        await self.write("Z_GENERATORS", z_generators)
+
+    async def commit_load(self, expect_valid=True):
+        await self.command("LOAD_COMMIT")
+        for _ in range(1000):
+            status = await self.status()
+            if status["CODE_VALID"] or status["COMMIT_REFUSED"]:
+                break
+            await self.clock.wait(2)
+        else:
+            raise DriverError("LOAD_COMMIT neither accepted nor refused")
+        if expect_valid and not status["CODE_VALID"]:
+            violation = await self.read("VIOLATION")
+            raise DriverError(f"code commit refused: STATUS {status}, VIOLATION 0x{violation:08x}")
+        if expect_valid and status["LOAD_MODE"]:
+            raise DriverError("LOAD_MODE still set after an accepted commit")
+        return status
+
+    async def load_code(self, num_qubits, x_generators, z_generators, writes, max_burst=16):
+        start = self.clock.cycle()
+        await self.request_load()
+        await self.write_geometry(num_qubits, x_generators, z_generators)
+        entries = self.shuffled_entries(writes)
+        for index, (address, words) in enumerate(entries):
+            await self.write_entry(address, words, max_burst)
+            if (index + 1) % 2000 == 0:
+                self.log.info("table load: %d of %d entries", index + 1, len(entries))
+        status = await self.commit_load()
+        violation = await self.read("VIOLATION")
+        if violation != 0:
+            raise DriverError(f"VIOLATION 0x{violation:08x} after a clean load")
+        self.log.info(
+            "code loaded: n=%d mX=%d mZ=%d, %d entries in %d cycles",
+            num_qubits,
+            x_generators,
+            z_generators,
+            len(entries),
+            self.clock.cycle() - start,
+        )
+        return status

@@ -1,0 +1,390 @@
+# Correction stream scoreboard
+
+from collections import deque
+from dataclasses import dataclass, field
+
+import numpy as np
+from cocotb.triggers import Event, First, Timer
+
+KIND_CORRECTION = 0
+KIND_STATUS = 1
+KIND_READOUT = 2
+
+STOP_ZERO = 0
+STOP_CONVERGED = 1
+STOP_FLIP_CAP = 2
+STOP_DEADLINE = 3
+STOP_FRAMING = 4
+STOP_NO_CODE = 5
+STOP_BP_FAULT = 6
+STOP_READOUT_LIMIT = 7
+
+STOP_NAMES = {
+    STOP_ZERO: "ZERO",
+    STOP_CONVERGED: "CONVERGED",
+    STOP_FLIP_CAP: "FLIP_CAP",
+    STOP_DEADLINE: "DEADLINE",
+    STOP_FRAMING: "FRAMING",
+    STOP_NO_CODE: "NO_CODE",
+    STOP_BP_FAULT: "BP_FAULT",
+    STOP_READOUT_LIMIT: "READOUT_LIMIT",
+}
+
+LANE_NAMES = ("X", "Z")
+ZERO_ANSWER_LIMIT = 40
+
+
+def stop_name(code):
+    return STOP_NAMES.get(code, f"stop {code}")
+
+
+def beat_kind(user):
+    return user & 3
+
+
+def beat_lane(user):
+    return (user >> 2) & 1
+
+
+@dataclass
+class StatusFields:
+    round_number: int
+    flips: int
+    bp_iterations: int
+    seeded: int
+    cycles: int
+    stop: int
+
+    @classmethod
+    def from_beat(cls, data):
+        return cls(
+            data & 0xFFFF,
+            (data >> 16) & 0x7FF,
+            (data >> 27) & 0x1F,
+            (data >> 32) & 0xFFF,
+            (data >> 44) & 0xFFFF,
+            (data >> 60) & 0xF,
+        )
+
+    def describe(self):
+        return (
+            f"round {self.round_number} {stop_name(self.stop)} flips {self.flips}"
+            f" seeded {self.seeded} bp {self.bp_iterations} cycles {self.cycles}"
+        )
+
+
+@dataclass
+class SentFrame:
+    beats: list
+    tuser: int
+    parameters: dict
+    record: object = None
+    label: str = ""
+
+
+@dataclass
+class RoundResult:
+    index: int
+    frame: SentFrame
+    kind: str = ""
+    status: list = field(default_factory=lambda: [None, None])
+    lane_beats: list = field(default_factory=lambda: [[], []])
+    status_cycles: list = field(default_factory=lambda: [None, None])
+    status_presented: list = field(default_factory=lambda: [None, None])
+    latency: int = None
+    stall_cycles: int = 0
+    errors: list = field(default_factory=list)
+
+
+class ScoreboardError(AssertionError):
+    pass
+
+
+class Scoreboard:
+    def __init__(self, model, clock, sink, guard, log, shadow=None, report_limit=8):
+        self.model = model
+        self.shadow = shadow
+        self.clock = clock
+        self.sink = sink
+        self.guard = guard
+        self.log = log
+        self.report_limit = report_limit
+        self.pending = deque()
+        self.current = []
+        self.results = []
+        self.errors = []
+        self.deadline_stops = [0, 0]
+        self.round_event = Event()
+        self.last_round_end = -1
+        self.last_window_start = 0
+        self.check_zero_answer = True
+        sink.add_listener(self.on_beat)
+
+    # Expected frames
+
+    def expect(self, frame):
+        self.pending.append(frame)
+        return frame
+
+    @property
+    def rounds_checked(self):
+        return len(self.results)
+
+    @property
+    def mismatches(self):
+        return len(self.errors)
+
+    def error(self, result, message):
+        text = f"round #{result.index} ({result.frame.label or 'frame'}): {message}"
+        result.errors.append(text)
+        self.errors.append(text)
+        if len(self.errors) <= self.report_limit:
+            self.log.error("scoreboard: %s", text)
+
+    # Output beats
+
+    def on_beat(self, beat):
+        self.current.append(beat)
+        if beat.last:
+            beats = self.current
+            self.current = []
+            self.check_round(beats)
+            self.round_event.set()
+
+    async def wait_rounds(self, count, timeout_cycles):
+        deadline = self.clock.cycle() + timeout_cycles
+        while self.rounds_checked < count:
+            remaining = deadline - self.clock.cycle()
+            if remaining <= 0:
+                raise ScoreboardError(
+                    f"only {self.rounds_checked} of {count} rounds answered within"
+                    f" {timeout_cycles} cycles ({len(self.current)} beats of a partial round)"
+                )
+            self.round_event.clear()
+            await First(self.round_event.wait(), Timer(remaining * self.clock.period_ps, "ps"))
+
+    # Round checks
+
+    def check_order(self, result, beats):
+        kinds = [beat_kind(beat.user) for beat in beats]
+        for position, beat in enumerate(beats):
+            if kinds[position] not in (KIND_CORRECTION, KIND_STATUS):
+                self.error(result, f"beat {position} has kind {kinds[position]} (tuser {beat.user})")
+            if beat.user >> 3:
+                self.error(result, f"beat {position} has tuser 0x{beat.user:x} above bit 2")
+        status_positions = [index for index, kind in enumerate(kinds) if kind == KIND_STATUS]
+        if len(beats) < 2 or status_positions != [len(beats) - 2, len(beats) - 1]:
+            self.error(
+                result,
+                f"status beats at {status_positions} of {len(beats)} beats,"
+                " expected the X status then the Z status at the end",
+            )
+        else:
+            if beat_lane(beats[-2].user) != 0 or beat_lane(beats[-1].user) != 1:
+                self.error(result, "status beats not in X then Z order")
+
+        # Split by lane, status beat last
+        for beat in beats:
+            lane = beat_lane(beat.user)
+            kind = beat_kind(beat.user)
+            if kind == KIND_STATUS:
+                if result.status[lane] is not None:
+                    self.error(result, f"second {LANE_NAMES[lane]} status beat")
+                    continue
+                result.status[lane] = StatusFields.from_beat(beat.data)
+                result.status_cycles[lane] = beat.cycle
+                result.status_presented[lane] = beat.presented
+            elif kind == KIND_CORRECTION:
+                if result.status[lane] is not None:
+                    self.error(result, f"{LANE_NAMES[lane]} correction beat after its status")
+                result.lane_beats[lane].append(beat.data)
+
+    def check_slots(self, result, lane, beats):
+        for position, data in enumerate(beats):
+            slots = [(data >> (16 * slot)) & 0xFFFF for slot in range(4)]
+            valid = [(slot >> 15) & 1 for slot in slots]
+            if valid[0] == 0:
+                self.error(result, f"{LANE_NAMES[lane]} correction beat {position} has no qubit")
+            seen_empty = False
+            for slot, flag in zip(slots, valid):
+                if not flag:
+                    seen_empty = True
+                    if slot != 0:
+                        self.error(result, f"{LANE_NAMES[lane]} empty slot not zero: 0x{data:016x}")
+                elif seen_empty:
+                    self.error(result, f"{LANE_NAMES[lane]} valid slot after an empty one: 0x{data:016x}")
+
+    def check_round(self, beats):
+        result = RoundResult(len(self.results), None)
+        if not self.pending:
+            result.frame = SentFrame([], 0, {}, label="unexpected")
+            self.results.append(result)
+            self.error(result, f"output round of {len(beats)} beats with no frame sent")
+            return
+        frame = self.pending.popleft()
+        result.frame = frame
+        self.results.append(result)
+        self.check_order(result, beats)
+        if None in result.status:
+            self.apply_without_prediction(result)
+            return
+
+        # Stall window reaches back over a round whose output overlapped this frame
+        record = frame.record
+        window_start = record.first_offer_cycle if record and record.first_offer_cycle is not None else 0
+        if self.last_round_end >= window_start:
+            window_start = min(window_start, self.last_window_start)
+        window_end = max(result.status_cycles)
+        result.stall_cycles = self.sink.ready_low_count(window_start, window_end)
+        idle_before = self.last_round_end < window_start and len(self.pending) == 0
+        self.last_round_end = window_end
+        self.last_window_start = window_start
+        if record is not None and record.last_cycle is not None:
+            result.latency = result.status_presented[1] - record.last_cycle
+
+        prediction = self.model.predict(frame.beats, frame.tuser, frame.parameters)
+        result.kind = prediction.kind
+        flips = [0, 0]
+        for lane in (0, 1):
+            flips[lane] = self.check_lane(result, prediction, lane)
+        self.check_timing(result, idle_before)
+        self.model.apply(prediction, flips=tuple(flips))
+        if self.shadow is not None:
+            self.advance_shadow(frame)
+
+    def check_lane(self, result, prediction, lane):
+        name = LANE_NAMES[lane]
+        status = result.status[lane]
+        beats = result.lane_beats[lane]
+        expected_round = prediction.number & 0xFFFF
+        if status.round_number != expected_round:
+            self.error(result, f"{name} status round {status.round_number}, expected {expected_round}")
+        if status.seeded != 0 or status.bp_iterations != 0:
+            self.error(result, f"{name} status reports BP work: {status.describe()}")
+
+        # Rounds that are not decoded
+        if prediction.kind != "decode":
+            expected_stop = STOP_FRAMING if prediction.kind == "framing" else STOP_NO_CODE
+            if status.stop != expected_stop or status.flips != 0 or beats:
+                self.error(
+                    result,
+                    f"{name} {status.describe()} with {len(beats)} beats,"
+                    f" expected {stop_name(expected_stop)} and no flips",
+                )
+            return 0
+
+        # Decoded rounds
+        lane_prediction = prediction.lanes[lane]
+        plan = lane_prediction.plan
+        planned = len(plan.commits) if plan is not None else 0
+        model_stop = lane_prediction.stop
+        deadline = prediction.deadline
+        if status.stop == STOP_DEADLINE:
+            self.deadline_stops[lane] += 1
+            taken = status.flips
+            if taken > planned:
+                self.error(
+                    result,
+                    f"{name} DEADLINE after {taken} flips, model plans only {planned}"
+                    f" ({stop_name(model_stop)})",
+                )
+                taken = planned
+            elif not prediction.cut(lane, taken):
+                self.error(
+                    result,
+                    f"{name} DEADLINE after {taken} flips where the model's plan"
+                    f" ({stop_name(model_stop)} after {planned}) allows no cut",
+                )
+            expected_beats = lane_prediction.correction_beats(taken)
+            self.compare_beats(result, lane, beats, expected_beats)
+            slack = result.stall_cycles
+            low = deadline - self.guard
+            if not (low <= status.cycles <= deadline + slack):
+                self.error(
+                    result,
+                    f"{name} DEADLINE cut at {status.cycles} cycles, allowed {low} to"
+                    f" {deadline + slack} (D {deadline}, G {self.guard}, stalled {slack})",
+                )
+            return taken
+
+        if status.stop != model_stop or status.flips != planned:
+            self.error(
+                result,
+                f"{name} {status.describe()}, expected {stop_name(model_stop)} flips {planned}",
+            )
+        taken = min(status.flips, planned)
+        expected_beats = lane_prediction.correction_beats(planned)
+        self.compare_beats(result, lane, beats, expected_beats)
+        return taken
+
+    def compare_beats(self, result, lane, beats, expected):
+        self.check_slots(result, lane, beats)
+        expected = [int(value) for value in expected]
+        if beats == expected:
+            return
+        name = LANE_NAMES[lane]
+        for position in range(max(len(beats), len(expected))):
+            seen = beats[position] if position < len(beats) else None
+            wanted = expected[position] if position < len(expected) else None
+            if seen != wanted:
+                seen_text = "none" if seen is None else f"0x{seen:016x}"
+                wanted_text = "none" if wanted is None else f"0x{wanted:016x}"
+                self.error(
+                    result,
+                    f"{name} correction beat {position} of {len(beats)} is {seen_text},"
+                    f" expected {wanted_text} (model {len(expected)} beats)",
+                )
+                return
+
+    def check_timing(self, result, idle_before):
+        if result.kind != "decode" or result.latency is None or result.stall_cycles:
+            return
+        deadline = result.frame.parameters.get("deadline", 1000)
+        if deadline >= self.guard and result.latency > deadline:
+            self.error(result, f"Z status presented {result.latency} cycles after the last beat, D {deadline}")
+        both_zero = all(status.stop == STOP_ZERO for status in result.status)
+        if both_zero and idle_before and self.check_zero_answer and result.latency > ZERO_ANSWER_LIMIT:
+            self.error(result, f"zero syndrome answered after {result.latency} cycles")
+
+    def apply_without_prediction(self, result):
+        # Keep the model's round count in step after a broken round
+        prediction = self.model.predict(result.frame.beats, result.frame.tuser, result.frame.parameters)
+        self.model.apply(prediction, flips=(0, 0))
+        if self.shadow is not None:
+            self.advance_shadow(result.frame)
+
+    def advance_shadow(self, frame):
+        prediction = self.shadow.predict(frame.beats, frame.tuser, frame.parameters)
+        flips = []
+        for lane in (0, 1):
+            plan = prediction.lanes[lane].plan if prediction.kind == "decode" else None
+            flips.append(len(plan.commits) if plan is not None else 0)
+        self.shadow.apply(prediction, flips=tuple(flips))
+
+    # End of test
+
+    def frame_differences(self):
+        if self.shadow is None:
+            return None
+        return [
+            int(np.count_nonzero(np.asarray(self.model.frame[lane]) != np.asarray(self.shadow.frame[lane])))
+            for lane in (0, 1)
+        ]
+
+    def finish(self):
+        problems = list(self.errors)
+        if self.current:
+            problems.append(f"{len(self.current)} beats of an unfinished output round")
+        if self.pending:
+            problems.append(f"{len(self.pending)} frames sent but never answered")
+        self.log.info(
+            "scoreboard: %d rounds checked, %d mismatches, deadline stops X %d Z %d",
+            self.rounds_checked,
+            len(self.errors),
+            self.deadline_stops[0],
+            self.deadline_stops[1],
+        )
+        if problems:
+            raise ScoreboardError(
+                f"{len(problems)} scoreboard problems, first: {problems[0]}"
+            )
