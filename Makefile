@@ -18,7 +18,7 @@ include tools/flow.mk
 
 all: lint test elab
 
-# Lint every shipped build with Verilator and slang
+# Lint every shipped build with Verilator and slang, and check formatting
 lint:
 	@for b in $(BUILDS); do \
 	  params=$$(eval echo \$$PARAMS_$$b); \
@@ -26,6 +26,10 @@ lint:
 	  verilator --lint-only -Wall $(LINT_WAIVERS) -F $(RTL_LIST) -F $(SIM_LIST) --top-module bol_top $$params || exit 1; \
 	  echo "lint: slang $$b"; \
 	  slang -q -F $(RTL_LIST) -F $(SIM_LIST) --top bol_top $$params || exit 1; \
+	done
+	@echo "lint: Verible formatting"
+	@for f in rtl/*.v rtl/*.vh rtl/sim/*.v; do \
+	  verible-verilog-format --verify $$f > /dev/null 2>&1 || { echo "lint: $$f is not formatted"; exit 1; }; \
 	done
 	@echo "lint: rank table up to date"
 	@$(PYTHON) scripts/gen_rank_table.py --check
