@@ -72,6 +72,40 @@ tool-synth-unit:
 	  || { tail -30 $(UNIT_DIR)/synth.log; exit 1; }
 	$(PYTHON) tools/synth_summary.py $(UNIT_DIR)/synth.log
 
+# Top-level cocotb tests on Poppy
+# SIM_TOP_TESTS holds MODULE::TEST entries, or a bare MODULE for all of its
+# tests, each run in a simulation of its own. The parameters are those of the
+# testbench's test build.
+SIM_TOP_TESTS ?= test_corners::test_zero_syndrome_latency \
+  test_ports::test_register_access test_reset::test_first_cycle_after_reset \
+  test_reset::test_reset_during_output test_ports::test_random_handshakes \
+  test_usecases::test_case2_streaming
+SIM_TOP_DIR ?= $(BUILD)/sim-top
+SIM_TOP_SEED ?= 1
+SIM_TOP_THREADS ?= 1
+SIM_TOP_ARGS ?=
+SIM_TOP_CHECKERS ?= dv/sva/checkers.f
+SIM_TOP_BUILD := test
+SIM_TOP_PARAMS := -GMAX_QUBITS=512 -GMAX_GENS=256 -GNUM_ENGINES=2 -GHAS_BP=0 -GHAS_READOUT=0
+SIM_TOP_LISTS = $(foreach list,$(RTL_LIST) $(SIM_LIST) $(SIM_TOP_CHECKERS),-F $(abspath $(list)))
+SIM_TOP_PYTHONPATH = $(CURDIR)/dv/tb:$(CURDIR)/dv
+
+.PHONY: tool-sim-top
+tool-sim-top:
+	@for list in $(RTL_LIST) $(SIM_LIST) $(SIM_TOP_CHECKERS); do test -f $$list || { echo "sim-top: missing file list $$list"; exit 1; }; done
+	@runs=""; \
+	for entry in $(SIM_TOP_TESTS); do \
+	  module=$${entry%%::*}; \
+	  tests=$${entry#"$$module"}; \
+	  tests=$${tests#::}; \
+	  run=$(SIM_TOP_DIR)/$$module$${tests:+.$$tests}; \
+	  BOL_BUILD=$(SIM_TOP_BUILD) BOL_SEED=$(SIM_TOP_SEED) COCOTB_RANDOM_SEED=$(SIM_TOP_SEED) \
+	    tools/cocotb_sim.sh $$run bol_top $$module "$$tests" $(SIM_TOP_PYTHONPATH) \
+	    $(SIM_TOP_LISTS) $(SIM_TOP_PARAMS) --seed $(SIM_TOP_SEED) --threads $(SIM_TOP_THREADS) $(SIM_TOP_ARGS); \
+	  runs="$$runs $$run"; \
+	done; \
+	$(PYTHON) dv/tb/check_runs.py --build $(SIM_TOP_BUILD) $$runs
+
 # Presence of the team tools
 .PHONY: tool-check
 tool-check:
