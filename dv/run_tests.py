@@ -18,6 +18,8 @@ PYTHON = sys.executable
 SUITES = [
     ("top_full", [PYTHON, str(DV_DIR / "tb" / "run.py"), "--suite", "ci", "--only-build", "full"]),
     ("top", [PYTHON, str(DV_DIR / "tb" / "run.py"), "--suite", "ci", "--only-build", "test"]),
+    # A short set of the top-level tests on the team simulator (tools/)
+    ("top_sim", ["make", "-s", "-C", str(ROOT), "tool-sim-top", "BUILD={build}"]),
     ("lane", [PYTHON, str(DV_DIR / "unit" / "lane" / "run.py"), "engines2", "tracker"]),
     ("selector", [PYTHON, str(DV_DIR / "unit" / "selector" / "run_selector.py"),
                   "--config", "64x1", "--config", "64x2", "--config", "64x4",

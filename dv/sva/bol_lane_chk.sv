@@ -65,9 +65,11 @@ module bol_lane_chk #(
       shadow_valid && !track_busy |-> live == (measured_shadow ^ frame_syndrome))
   else $error("lane %0d: live differs from measured XOR frame syndrome", LANE);
 
+  // The frame keeps its value through reset and is unknown until the first
+  // clear or round, so the check waits for the shadow
   a_toggle_hits_both :
   assert property (@(posedge clk) disable iff (!rst_n)
-      !track_load && !frame_clear |=>
+      shadow_valid && !track_load && !frame_clear |=>
       (live ^ $past(
       live
   )) == (frame_syndrome ^ $past(

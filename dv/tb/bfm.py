@@ -51,6 +51,7 @@ def in_reset(reset):
 
 
 def data_value(handle, clock=None):
+    # Payload is read only at a transfer, where X or Z always fails
     value = handle.value
     try:
         return int(value)
@@ -60,9 +61,8 @@ def data_value(handle, clock=None):
 
 
 def control_value(handle, reset, clock=None):
-    # A four-state simulator starts every flop at X, so a valid or ready
-    # output reads as low until the first reset edge has cleared it. Once
-    # reset is released an unknown level is a failure.
+    # Read an X or Z valid or ready as low while reset is asserted, because a
+    # four-state simulator starts every flop at X. Out of reset it fails.
     value = handle.value
     try:
         return int(value)

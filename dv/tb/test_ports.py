@@ -786,7 +786,9 @@ class HandshakeMonitor:
         while True:
             await self.tb.clock.edge
             for name, (valid, ready, payload) in self.channels.items():
-                now = (int(valid.value), int(ready.value), [int(signal.value) for signal in payload])
+                # Payload may be unknown while valid is low, so read it only with valid
+                valid_now = int(valid.value)
+                now = (valid_now, int(ready.value), [int(signal.value) for signal in payload] if valid_now else None)
                 before = previous.get(name)
                 if before is not None and before[0] and not before[1]:
                     if (not now[0] or now[2] != before[2]) and len(self.problems) < 10:
