@@ -10,7 +10,7 @@ from cocotb.triggers import Event
 
 from bfm import FrameRecord
 from env import Testbench, code_table_writes
-from model import codes, ssf, tables
+from model import block, codes, ssf, tables
 from scoreboard import (
     STOP_CONVERGED,
     STOP_DEADLINE,
@@ -353,6 +353,89 @@ def r1_choice(code, lane, candidates, rng, big_code=None, big_candidates=None):
 
 
 # Tests
+
+
+def flipped_qubits(result, lane):
+    return [q for beat in result.lane_beats[lane] for q in block.unpack_correction(beat)]
+
+
+def checks_of(code, lane, qubit):
+    _, checks = code.lane_matrices(lane)
+    return set(int(c) for c in np.flatnonzero(checks[:, qubit]))
+
+
+@cocotb.test()
+async def test_single_error(dut):
+    tb = await open_bench(dut, "hgp8")
+    rng = np.random.default_rng(150 + tb.seed)
+    problems = []
+    await tb.driver.set_parameters(deadline=NO_DEADLINE)
+
+    # One error on one lane, the other lane zero, then one error on each
+    qubits = [0, tb.code.n - 1] + random_qubits(tb.code, rng, 6)
+    cases = [(lane, [q]) for lane in (0, 1) for q in qubits[:4]]
+    cases += [(None, [q, r]) for q, r in zip(qubits[4:6], qubits[6:8])]
+    for lane, errors in cases:
+        if lane is None:
+            live = live_pattern(tb.code, [errors[0]], [errors[1]])
+            wanted = [[errors[0]], [errors[1]]]
+        else:
+            live = live_pattern(tb.code, errors if lane == 0 else [], errors if lane == 1 else [])
+            wanted = [errors if lane == 0 else [], errors if lane == 1 else []]
+        result = await decode(tb, live, f"single error {errors} on lane {lane}")
+        tb.log.info("single error %s: %s", errors, describe(result))
+
+        # The error's own qubit has gain equal to its degree, which no other subset reaches
+        for index in (0, 1):
+            expected_stop = STOP_CONVERGED if wanted[index] else STOP_ZERO
+            if result.status[index].stop != expected_stop or flipped_qubits(result, index) != wanted[index]:
+                problems.append(
+                    f"{LANES[index]} lane, error {wanted[index]}: flipped {flipped_qubits(result, index)}, "
+                    f"{describe(result)}"
+                )
+    finish(tb, problems, "single error")
+
+
+@cocotb.test()
+async def test_two_errors_sharing_a_check(dut):
+    tb = await open_bench(dut, "hgp8")
+    rng = np.random.default_rng(160 + tb.seed)
+    problems = []
+    await tb.driver.set_parameters(deadline=NO_DEADLINE)
+
+    # Pairs of qubits with exactly one check in common, so that check reads zero
+    for lane in (0, 1):
+        pairs = []
+        order = rng.permutation(tb.code.n)
+        for q in order:
+            for r in order:
+                if q < r and len(checks_of(tb.code, lane, int(q)) & checks_of(tb.code, lane, int(r))) == 1:
+                    pairs.append((int(q), int(r)))
+                    break
+            if len(pairs) == 4:
+                break
+        if len(pairs) < 4:
+            problems.append(f"{LANES[lane]} lane: only {len(pairs)} pairs share one check")
+        for q, r in pairs:
+            live = live_pattern(tb.code, [q, r] if lane == 0 else [], [q, r] if lane == 1 else [])
+            shared = checks_of(tb.code, lane, q) & checks_of(tb.code, lane, r)
+            if any(live[lane][c] for c in shared):
+                problems.append(f"pair {q}, {r}: shared check {shared} is not zero")
+            result = await decode(tb, live, f"{LANES[lane]} errors {q} and {r}")
+            flipped = flipped_qubits(result, lane)
+            tb.log.info("%s lane, errors %d and %d sharing check %s: flipped %s, %s",
+                        LANES[lane], q, r, sorted(shared), flipped, describe(result))
+
+            # The flips must cancel the syndrome, whichever qubits they are
+            _, checks = tb.code.lane_matrices(lane)
+            residual = np.zeros(tb.code.n, dtype=np.int64)
+            for qubit in [q, r] + flipped:
+                residual[qubit] ^= 1
+            if result.status[lane].stop != STOP_CONVERGED or np.any(checks.astype(np.int64) @ residual % 2):
+                problems.append(f"{LANES[lane]} errors {q}, {r}: flipped {flipped}, {describe(result)}")
+            if result.status[1 - lane].stop != STOP_ZERO:
+                problems.append(f"{LANES[1 - lane]} lane with no error: {describe(result)}")
+    finish(tb, problems, "two errors sharing a check")
 
 
 @cocotb.test()
