@@ -7,12 +7,14 @@ import subprocess
 import sys
 import time
 import xml.etree.ElementTree as ElementTree
+import threading
 from concurrent.futures import ThreadPoolExecutor, as_completed
 from pathlib import Path
 
 DV_DIR = Path(__file__).resolve().parent
 ROOT = DV_DIR.parent
 PYTHON = sys.executable
+PRINT_LOCK = threading.Lock()
 
 # Suites, longest first: name and command; {build} is the suite's result folder
 SUITES = [
@@ -89,7 +91,8 @@ def run_suite(name, command, build_root, jobs_per_suite):
     argv = [word.replace("{build}", str(build_dir)) for word in command]
     env = dict(os.environ, BUILD_DIR=str(build_dir), PYTHONDONTWRITEBYTECODE="1",
                MAKEFLAGS=f"-j{jobs_per_suite}")
-    print(f"run_tests: suite {name}: started, log in {build_dir / 'suite.log'}", flush=True)
+    with PRINT_LOCK:
+        print(f"run_tests: suite {name}: started, log in {build_dir / 'suite.log'}", flush=True)
     start = time.time()
     with open(build_dir / "suite.log", "w") as log:
         log.write(" ".join(argv) + "\n")
@@ -122,7 +125,8 @@ def main():
         futures = [pool.submit(run_suite, name, command, build_root, jobs_per_suite) for name, command in selected]
         for future in as_completed(futures):
             name, code, seconds, build_dir = future.result()
-            print(f"run_tests: suite {name}: exit {code}, {seconds:.0f} s", flush=True)
+            with PRINT_LOCK:
+                print(f"run_tests: suite {name}: exit {code}, {seconds:.0f} s", flush=True)
             finished.append((name, code, seconds, build_dir))
 
     passed = failed = known_failed = 0

@@ -196,8 +196,9 @@ def build(build_name, build_root, use_checkers, waves, coverage):
     control_file.write_text('`verilator_config\npublic_flat_rw -module "bol_top" -var "*"\n')
     parameters = [f"-G{name}={value}" for name, value in BUILDS[build_name].items()]
 
-    # Model threads pay off only with a spare core each
-    threads = max(1, min(4, (os.cpu_count() or 1) // 2))
+    # Model threads spin while they wait, so they pay off only on idle cores
+    # and slow everything down when several suites share the machine
+    threads = int(os.environ.get("BOL_SIM_THREADS", "1"))
     command = (
         [
             "verilator",
