@@ -3,7 +3,7 @@
 import cocotb
 
 from bfm import RESP_OKAY, RESP_SLVERR
-from driver import REGISTERS
+from driver import ERROR_BITS, REGISTERS
 from env import Testbench
 from model import codes
 
@@ -19,10 +19,13 @@ async def start_bench(dut):
 
 
 async def wait_verdict(tb):
+    # STATUS.COMMIT_REFUSED stays set from an earlier refusal, so a fresh one
+    # is told by the ERRORS flag cleared before the command
     start = tb.clock.cycle()
     while tb.clock.cycle() - start < COMMIT_TIMEOUT:
         status = await tb.driver.status()
-        if status["CODE_VALID"] or status["COMMIT_REFUSED"]:
+        flags = await tb.driver.read("ERRORS")
+        if status["CODE_VALID"] or flags & 1 << ERROR_BITS["COMMIT_REFUSED"]:
             return status
     raise AssertionError(f"LOAD_COMMIT neither accepted nor refused in {COMMIT_TIMEOUT} cycles")
 
@@ -44,6 +47,7 @@ async def test_geometry_write_during_commit(dut):
     # empty, so the commit scans every entry and is refused as UNWRITTEN.
     for name, value in geometry.items():
         other = value ^ 0x5
+        await tb.driver.write("ERRORS", 0xFF)
         await tb.driver.command("LOAD_COMMIT")
         response = await tb.lite.write(REGISTERS[name][0], other)
         status = await wait_verdict(tb)
