@@ -341,6 +341,7 @@ def main():
     parser.add_argument("--seed", default="bollard-ssf-1")
     parser.add_argument("--table", type=Path, default=TABLE)
     parser.add_argument("--add", action="store_true", help="add rows to an existing table")
+    parser.add_argument("--control", type=int, default=None, help="control lines among them, default half")
     parser.add_argument("--dry-run", action="store_true")
     args = parser.parse_args()
 
@@ -357,7 +358,8 @@ def main():
     if not units:
         say(f"no RTL units in {RTL_DIR}")
         return 1
-    seed = args.seed if not existing else f"{args.seed}:{len(existing)}"
+    drawn_before = max((int(row["id"][1:]) for row in existing), default=0)
+    seed = args.seed if not existing else f"{args.seed}:{drawn_before}"
     for path in units:
         lines, kinds = classify(path)
         in_reset = reset_lines(lines)
@@ -376,7 +378,7 @@ def main():
     # Draw half in control logic
     with tempfile.TemporaryDirectory() as folder:
         source = random_source(seed, folder)
-        control_count = args.count // 2
+        control_count = args.count // 2 if args.control is None else min(args.control, args.count)
         drawn = shuffle(candidates["control"], control_count, source)
         drawn += shuffle(candidates["other"], args.count - len(drawn), source)
     if len(drawn) < args.count:
@@ -384,7 +386,7 @@ def main():
         return 1
 
     rows = list(existing)
-    next_id = len(existing) + 1
+    next_id = max((int(row["id"][1:]) for row in existing), default=0) + 1
     for key in drawn:
         file_name, number = key.split(":")
         old, new, operator = mutations[key]
