@@ -1,0 +1,241 @@
+Design review
+=============
+
+The Bollard-SSF architecture was reviewed before any RTL was written, from
+the requirements and the plan alone. Concrete cases were worked through the
+plan step by step (operations that meet on the same state, full queues,
+errors and resets in mid-operation), its budgets were recomputed, and only
+faults that could be shown with a failing case were reported. The plan was
+then fixed. A second review of the fixed plan added the cases S1 to S4.
+
+Each row gives the failing case, its severity, the fix or the reason for
+none, and the test or run that covers it. A fix that belongs to a unit not
+built in this release is marked "Not built" and is kept as a rule in the
+specification where the unit's formats are already fixed. The tests are
+described in the Bollard-SSF verification plan (section "Tests"), which also
+says how you run them. A finding whose test does not exist yet says so.
+
+Architecture review
+-------------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 33 8 30 24
+
+   * - ID
+     - Failing case
+     - Severity
+     - Fix or reason for none
+     - Test or run
+   * - R1
+     - FLIP_CAP is 1 and three generators tie on one qubit. One commit ends
+       the round, and the other two generators keep valid selector entries
+       for the qubit just flipped. If the next round does not rescore them,
+       the selector flips the qubit back and the syndrome weight rises. A
+       zero-syndrome round, a deadline stop with engine results in flight
+       and a load of a smaller code leave the same state.
+     - Serious
+     - Every stop clears the selector, ends the collector's work and drops
+       the engine results in flight (SPEC-RND-7). A round starts only on a
+       clean lane (SPEC-RND-4). The hash set of the original fix belongs to
+       the hash collector, which is not built.
+     - ``test_corners::test_r1_after_flip_cap`` (also with a zero round
+       between), ``test_r1_after_deadline`` and ``test_r1_after_reload``.
+       Each requires the isolated error that follows to end CONVERGED and
+       match the model. ``bol_lane_chk.a_start_clean`` runs in all three.
+   * - R2
+     - A load is requested while one round decodes and another waits in its
+       buffer. Clearing the tables at once pulls them from under a running
+       commit, leaves the frame syndrome stale and decodes the waiting round
+       on the new geometry.
+     - Serious
+     - A load is a request. The syndrome port takes no new frame, the rounds
+       already accepted finish on the old code, and only then are the
+       tables, frame and syndromes cleared (SPEC-CODE-5). The geometry
+       registers are writable only in load mode.
+     - ``test_corners::test_load_request_in_flight``
+   * - R3
+     - A table burst issued right after the load request lands before the
+       row-by-row clear reaches its entries and is then zeroed. An all-zero
+       entry passes every limit check, so the commit accepts a code with a
+       dead generator.
+     - Serious
+     - ``s_axi_awready`` is low and CLEAR_BUSY is set while the clear runs,
+       table words are taken only in load mode, and a commit is refused
+       while any entry below the geometry was never written (SPEC-CODE-4).
+     - ``test_ports::test_clear_then_first_burst``,
+       ``test_commit_refusals``, ``test_table_port_errors``, and
+       ``bol_table_loader_chk.aw_closed_clearing`` in every test
+   * - R4
+     - BP ends late and its seed has 30 or more qubits. The seed runs past
+       the deadline, and without a room check a large seed overflows the
+       output FIFO.
+     - Serious
+     - Not built. Each seeded qubit is to be atomic and checked against the
+       deadline and the output room like a commit, with the seeded count in
+       the status beat and the model cut there.
+     - No test yet. The BP pre-decoder is not built.
+   * - R5
+     - A real final readout has about 800 set bits on the 1,600-qubit code,
+       so the walk alone uses most of a 1,000-cycle deadline and the
+       residual is never decoded. Readouts that carry only the error never
+       show this.
+     - Serious
+     - Not built. A readout runs under its own limit register
+       (READOUT_LIMIT) instead of the round deadline (SPEC-PLAN-3), and its
+       latency is to be stated.
+     - No test yet. A readout of that code, returning every parity beat,
+       is planned with the readout decoder.
+   * - R6
+     - Eight BP iterations that do not converge, at 80 cycles each, leave
+       about 135 cycles for SSF. Sixteen iterations pass the deadline, and
+       dropping BP there corrects nothing.
+     - Serious
+     - Not built. BP targets 60 cycles per iteration (four ports per
+       processor, 128 banks), stops early when the next iteration would eat
+       into the reserve for the seed and SSF (BP_RESERVE), and reports the
+       iterations run in the status beat.
+     - The model's ``test_flip_statistics::test_flips_per_round_hgp32``
+       measures the SSF flip counts on the case 1 code and prints them
+       against the 16-flip budget, without failing on a miss. The BP
+       non-convergence rate and a test where the reserve cuts BP short do
+       not exist yet.
+   * - R7
+     - With 4-way buckets indexed by low generator bits, the 36 generators
+       of one commit on the product code fill a bucket every time, and the
+       12-cycle walk becomes a 192-cycle sweep. Even a uniform hash
+       overflows in 1.5 to 20 percent of commits.
+     - Serious
+     - Not built. The hash collector is to use two-choice hashing with
+       mixing hashes, full only when both candidate buckets of an insert are
+       full. This build has no hash set and sweeps every generator in every
+       epoch.
+     - ``test_corners::test_hash_set_burst`` (full-size build) drives dense
+       errors that touch more than 256 generators, with every beat checked
+       against the model and ``bol_lane_chk.a_scored_once``. The count of
+       commit-epoch sweeps has no report yet.
+   * - R8
+     - Banking the adjacency table by generator index modulo 4 puts 18 to
+       27 of a commit's 36 generators on one engine on the product code, so
+       an epoch takes about 40 cycles and case 1 misses 800 cycles.
+     - Serious
+     - Eight adjacency banks selected by an XOR fold of the generator index,
+       and a dispatcher that issues up to four generators per cycle from
+       distinct banks.
+     - ``bol_collector_chk.a_distinct_banks`` and
+       ``bol_code_tables_chk.distinct_banks`` in every test.
+       ``test_usecases::test_case1_latency`` measures the 800-cycle figure
+       and logs it, but does not fail on a miss. The histogram of epoch
+       lengths has no report yet.
+   * - R9
+     - The 255-way compare tree cannot take four binary levels in one
+       stage. A level takes about 0.7 ns, so four take 2.6 to 3.2 ns
+       against the 1.876 ns clock.
+     - Serious
+     - Two binary levels per stage, or 4-ary nodes with parallel compares,
+       keep the engine at five or six stages.
+     - Synthesis of the scoring engine alone at 533 MHz (``make
+       synth-units``), outside CI. Timing after layout is not checked,
+       because the layout flow is not run.
+   * - R10
+     - The mean case 1 round without BP takes about 516 cycles, close to
+       the 533-cycle period, so streamed rounds would queue and the
+       800-cycle figure would measure the queue.
+     - Serious
+     - Case 1 sends each round after the previous status beat and measures
+       decode latency. Streaming is the job of case 2.
+     - ``test_usecases::test_case1_latency`` (paced rounds),
+       ``test_usecases::test_case2_streaming`` (533-cycle period, no overrun
+       and frame equal to the model)
+   * - R11
+     - Output packing was left free, so one commit of one qubit and a later
+       commit of two could come out as two beats or as one, and the model
+       could not predict the beats.
+     - Moderate
+     - Every beat belongs to one lane, each commit starts a new beat and
+       lists its qubits in slot order, and the X status beat comes before
+       the Z status beat (SPEC-OUT-1, SPEC-OUT-2). The dense packing of the
+       BP seed is not built.
+     - The scoreboard compares every beat in every test.
+       ``test_corners::test_stall_identical_beats`` runs the same rounds with
+       and without output stalls.
+   * - R12
+     - The answer to a framing error had no place in the order of rounds
+       and could land among the next round's beats.
+     - Moderate
+     - A malformed frame takes a buffer and its turn, and both lanes answer
+       it with a FRAMING status beat (SPEC-RND-1).
+     - ``test_corners::test_framing_error_under_stall``
+   * - R13
+     - The first epoch walked the checks that were unsatisfied at round
+       start, missing those that the BP seed made unsatisfied.
+     - Moderate
+     - Not built. The first epoch is to walk the live syndrome after the
+       seed.
+     - No test yet. The BP pre-decoder is not built.
+
+Second review
+-------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 33 8 30 24
+
+   * - ID
+     - Failing case
+     - Severity
+     - Fix or reason for none
+     - Test or run
+   * - S1
+     - The qubits of the 1,600-qubit product code are numbered row by row.
+       The four qubits of a check then fall in the banks of one processor
+       port, so a BP iteration takes 96 beats instead of 48, against a
+       budget of 60 cycles.
+     - Serious
+     - Not built. The host must number the qubits and build the BP schedule
+       so that no check has more than two qubits in the banks of one port,
+       and schedules of 60 cycles or less must be shown for both lanes
+       before the BP RTL is written (SPEC-PLAN-1).
+     - No test yet. A check of the numbering and schedule of the
+       1,600-qubit code is planned.
+   * - S2
+     - 128-bit logical masks cannot hold every logical operator of a code
+       within the limits. The hypergraph product of a (3,5)-regular code of
+       length 35 has 1,666 qubits and at least 196 logical qubits.
+     - Serious
+     - Not built. The mask width is a build parameter of at least 256 bits
+       at full size, with a loaded operator count (SPEC-PLAN-2).
+     - No test yet. A readout of that code, returning every parity beat,
+       is planned with the readout decoder.
+   * - S3
+     - FRAME_CLEAR is written while one round decodes and another is
+       buffered. Without a defined order the buffered round could decode on
+       either frame, and a frame cleared without its frame syndrome breaks
+       SPEC-INV-1.
+     - Moderate
+     - The clear is ordered after every round whose first beat was accepted
+       before the write. It is applied between rounds, to the frame and the
+       frame syndrome of both lanes in one cycle, and FRAME_CLEAR_BUSY is
+       set until then (SPEC-RND-8, and section "Clearing the frame" of the
+       interface document).
+     - ``test_corners::test_frame_clear_in_flight`` requires both rounds in
+       flight to match the model on the old frame, FRAME_CLEAR_BUSY to read
+       high right after the command while they run and low at the end, and
+       the next frame to be answered ZERO on the cleared frame. The same
+       test writes FRAME_CLEAR while a frame is half received and requires
+       FRAME_CLEAR_BUSY high and IDLE low meanwhile, that frame decoded on
+       the old frame, and the next one answered ZERO.
+   * - S4
+     - A load is requested while a frame is partly received. The load clear
+       could then remove the code under that frame.
+     - Moderate
+     - A frame counts from its first accepted beat. The load clear waits
+       until no frame is partly received, both round buffers are empty and
+       both lanes are idle (SPEC-CODE-5).
+     - ``test_corners::test_load_request_mid_frame`` requires LOAD_PENDING
+       with CLEAR_BUSY, LOAD_MODE and IDLE low while half the frame is in,
+       the frame answered with the old code, and a zero round answered ZERO
+       on the new code. ``test_corners::test_load_request_in_flight``
+       requires both accepted rounds answered with the old code before
+       LOAD_MODE, and a frame offered after the request not accepted before
+       LOAD_MODE.

@@ -1,0 +1,950 @@
+Verification plan
+=================
+
+Bollard-SSF is verified at the top level by a cocotb 2.1 testbench that
+drives all four ports and compares every output beat with a transaction-level
+Python model. The model and the tests are written from the specification and
+the interface document, never from the RTL. Where the two disagree, the
+specification decides which one is fixed. Only the units that are hardest to
+reach from the ports have a testbench of their own.
+
+Testbench
+---------
+
+The testbench runs ``bol_top`` from ``rtl/bol_lean.f`` on Verilator with
+``--assert``, so the bound checkers of ``dv/sva`` run in every top-level test
+and fail it on the first violated property. It is made of these parts:
+
+- Port models drive the AXI4-Lite register port, the AXI4 table port and the
+  syndrome stream, and take the correction stream. Each one can insert
+  random gaps, delays and ready-low cycles.
+- The host driver loads a code through the table port as software would,
+  with the entries in random order and split into random bursts.
+- The model predicts every round from the code, the frame, the measured
+  syndrome and the parameters latched for the round.
+- The scoreboard checks every correction and status beat of every round
+  against the model, in order.
+
+The scoreboard compares, for every round, each lane's correction beats, the
+status beat positions (X then Z, last in the round), the round number, the
+flip count, the stop code and the zero BP fields. The cycles-used field is
+never compared for equality. When a lane reports DEADLINE after ``k`` flips,
+the model must have planned at least ``k`` flips and must allow a cut there,
+the RTL's flips must be the model's first ``k``, the model's frame takes only
+those flips, and the cycles used must lie between ``D - G`` and ``D`` plus
+the number of cycles the output was stalled (``G`` is read from FEATURES).
+In every decoded round without an output stall, the Z status beat must come
+at most ``D`` cycles after the last syndrome beat, and a round answered ZERO
+on both lanes on an idle block must be answered within 40 cycles.
+
+The frame is seen at the ports only through its syndrome. A probe round, a
+frame whose measured syndrome equals the syndrome of the model's frame, is
+answered ZERO on both lanes only when the block's frame syndrome equals the
+model's. Several tests send one after a critical step.
+
+Two builds are tested. The full-size lean build has ``MAX_QUBITS`` 2048,
+``MAX_GENS`` 1024 and four engines per lane. The test-size build has 512,
+256 and two engines, builds faster and runs every code up to the 400-qubit
+product code. A test that needs one of the builds reads SIZE and fails on the
+other.
+
+Running the tests
+-----------------
+
+``make test`` runs every suite of the table below through
+``dv/run_tests.py``, counts the test cases from their result files and ends
+with the line ``tests: N passed, M failed``. A skipped test, a suite that
+leaves no result and a suite that exits with an error but no failed case all
+count as failures. A test listed in ``dv/known_failures.txt`` that fails
+with the message given there, and with no second problem, is counted as a
+known failure and does not fail the run. You run one suite alone with
+``--only``.
+
+.. code-block:: sh
+
+   make test
+   python3 dv/run_tests.py --build build/test --only lane --only top
+
+.. list-table::
+   :header-rows: 1
+   :widths: 14 40 46
+
+   * - Suite
+     - Runner
+     - Configurations run by ``make test``
+   * - model
+     - ``pytest dv/model/tests``
+     - All model tests
+   * - score_engine
+     - ``make -C dv/unit/score_engine``
+     - Rank table tests, then the engine at ``MAX_GENS`` 1024
+   * - selector
+     - ``dv/unit/selector/run_selector.py``
+     - 64 and 1,024 generators with 1, 2 or 4 engines (64x1, 64x2, 64x4,
+       1024x4)
+   * - commit
+     - ``dv/unit/commit/run_commit.py``
+     - One build, from random initial flop values
+   * - host_regs
+     - ``dv/unit/host_regs/run.py``
+     - Full size, and 400 qubits and 192 generators with the BP and readout
+       flags set, which the register file alone can take
+   * - ingest
+     - ``dv/unit/ingest/run.py``
+     - Full size, and ``MAX_GENS`` 100 so that the last word of a part is
+       partial
+   * - loader
+     - ``dv/unit/loader/run.py``
+     - small4, small2 and odd1 (the full-size loader runs only when named)
+   * - cor_output
+     - ``dv/unit/cor_output/run.py``
+     - One build
+   * - lane
+     - ``dv/unit/lane/run.py``
+     - engines2 and tracker (engines1, engines4, tracker_full and full run
+       only when named)
+   * - top
+     - ``dv/tb/run.py --suite ci --only-build test``
+     - Every top-level test that its module puts on the test-size build
+   * - top_full
+     - ``dv/tb/run.py --suite ci --only-build full``
+     - The top-level tests on the full-size build (``test_case1_latency``,
+       ``test_case5_reload`` and ``test_hash_set_burst``)
+   * - top_sim
+     - ``make tool-sim-top``
+     - Six top-level tests on the team simulator (see ``tools/README.rst``):
+       ``test_zero_syndrome_latency``, ``test_register_access``,
+       ``test_first_cycle_after_reset``, ``test_reset_during_output``,
+       ``test_random_handshakes`` and ``test_case2_streaming``
+
+You build and run top-level tests with ``dv/tb/run.py``. It rebuilds only
+when a source or an option has changed, and writes each run's results under
+the folder given by ``BUILD_DIR``.
+
+.. code-block:: sh
+
+   export BUILD_DIR=$PWD/build/tb
+   python3 dv/tb/run.py --suite ci
+   python3 dv/tb/run.py --suite usecases
+   python3 dv/tb/run.py --module test_corners --testcase test_exact_ties,test_flip_cap
+   python3 dv/tb/run.py --build full --module test_corners --testcase test_hash_set_burst
+   python3 dv/tb/run.py --suite ci --coverage
+
+``--suite ci`` runs every ``test_*.py`` module of ``dv/tb`` and
+``--suite usecases`` only ``test_usecases``. ``--module`` (repeatable) and
+``--testcase`` (a comma-separated list) select single tests, ``--build``
+forces one build for every selected test, ``--seed`` changes the stimulus
+seed, ``--waves`` writes a trace and ``--no-checkers`` leaves out the bound
+checkers, with a warning. ``test_reset::test_random_initial_state`` gets its
+plusargs (``+verilator+rand+reset+2 +verilator+seed+7``) from its module and
+fails when they are missing. The last line of a run reads
+``N passed, M failed``.
+
+With ``--coverage`` the runner uses separate coverage builds, merges the
+coverage files of every run with ``verilator_coverage`` and prints the share
+of covered lines and branches of each design file and in total. Coverage is
+measured but not gated: no run fails on a coverage figure, and no exclusion
+or functional cover point is defined yet.
+
+CI and full set
+~~~~~~~~~~~~~~~
+
+``make test`` is the CI set and runs every suite above. The suites run side
+by side, half as many at once as the machine has cores, and the longest
+(``top_full``, which builds the full-size design) takes about five minutes.
+Outside CI you run the configurations that ``make test`` leaves out:
+
+.. code-block:: sh
+
+   python3 dv/unit/selector/run_selector.py
+   python3 dv/unit/loader/run.py
+   python3 dv/unit/lane/run.py
+   python3 dv/tb/run.py --suite ci --coverage
+   python3 scripts/run_mutants.py
+
+What is not run
+~~~~~~~~~~~~~~~
+
+- Formal proofs. A SymbiYosys proof of the three invariants on a small code
+  with weight-4 generators is planned, with the properties of
+  ``dv/formal/bol_lane_props.sv``. It has no make target and has not been
+  run, so no proof depth can be stated. The same invariants run as bound
+  assertions in every simulation.
+- The layout flow. No routed netlist exists, so there are no timing results
+  after layout.
+- Equivalence checking of a netlist against the RTL.
+- Gate-level simulation of the synthesized netlist, including the start
+  from X.
+- Use cases 3 and 4, which need the readout decoder and the BP pre-decoder.
+
+Tests
+-----
+
+Corner cases (``test_corners``)
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+   :widths: 32 8 60
+
+   * - Test
+     - Build
+     - What it checks
+   * - ``test_single_error``
+     - test
+     - One error on one lane (qubit 0, the last qubit and random ones), then
+       one on each lane. The lane with the error must flip exactly that
+       qubit and end CONVERGED, and the other lane must answer ZERO.
+   * - ``test_two_errors_sharing_a_check``
+     - test
+     - Two errors on one lane whose qubits share exactly one check, so that
+       check reads zero. The flips must cancel the syndrome and end
+       CONVERGED, the other lane must answer ZERO, and every beat must match
+       the model.
+   * - ``test_exact_ties``
+     - test
+     - Rounds whose selections tie across generators, on masks of one
+       generator, and where index and mask order disagree, until each kind
+       has occurred often enough. An independent enumeration of every subset
+       confirms the ties and the model's plan before each round.
+   * - ``test_code_at_limits``
+     - test
+     - A product code whose generators have weight 8 and 16 adjacent checks
+       and whose checks list 16 generators (confirmed before the load),
+       decoded with syndromes that must give commits of gain 16 and of four
+       qubits.
+   * - ``test_zero_syndrome_latency``
+     - test
+     - Zero live syndromes with a clear and a set frame, with FLIP_CAP 0 and
+       with an expired deadline, answered ZERO within 40 cycles on an idle
+       block. One lane zero while the other decodes.
+   * - ``test_deadline_sweep``
+     - test
+     - One round with DEADLINE swept a cycle at a time from ``G`` past the
+       uncut length, each cut followed by a probe round. Every flip count
+       below the plan must occur as a cut point, no lane may be cut when
+       ``D - G`` exceeds its uncut length by more than 4 cycles, and
+       DEADLINE_STOPS and the
+       DEADLINE flag must match the stops seen.
+   * - ``test_flip_cap``
+     - test
+     - FLIP_CAP 0, 1 and 2 give FLIP_CAP, FLIP_CAP 0 wins over an expired
+       deadline, a cap equal to a plan that clears the syndrome gives
+       CONVERGED on the X lane (when the drawn plan does), and 2049 is stored
+       as 1.
+   * - ``test_r1_after_flip_cap``
+     - test
+     - FLIP_CAP 1 on three generators tied on one qubit, then an isolated
+       error on a higher generator, which must give CONVERGED. Repeated, and
+       once with a zero round between.
+   * - ``test_r1_after_deadline``
+     - test
+     - The tied round cut by the deadline at every cycle, each followed by
+       the isolated error.
+   * - ``test_r1_after_reload``
+     - test
+     - The tied round on the 225-qubit code, then a load of the 100-qubit
+       code, a zero round and the isolated error there.
+   * - ``test_parameters_latched_at_first_beat``
+     - test
+     - A FLIP_CAP write after a frame's first beat does not reach that
+       round, and reaches the next one.
+   * - ``test_round_during_output_stall``
+     - test
+     - A second round is accepted while the output is stalled and no round
+       is cut without a deadline. Under a stall longer than the deadline, a
+       lane that needs more than 32 beats must be cut.
+   * - ``test_framing_error_under_stall``
+     - test
+     - Short, long and final-readout frames behind a decoding round under an
+       output stall are answered FRAMING in order. FRAMING_ERRORS, ROUNDS and
+       the FRAMING flag, then a probe round for the frame.
+   * - ``test_ingest_flow_rules``
+     - test
+     - ``tuser`` on a later beat is ignored, later beats are taken every
+       cycle, OVERRUNS rises once per frame held by full buffers, and a
+       frame held by FRAME_CLEAR is held but not counted.
+   * - ``test_stall_identical_beats``
+     - test
+     - The same 24 rounds without stalls and at two stall rates, from a
+       cleared frame, give the same beats per lane.
+   * - ``test_load_request_in_flight``
+     - test
+     - LOAD_REQUEST with one round decoding and one buffered. Both are
+       answered with the old code before LOAD_MODE, a frame offered after
+       the request is not accepted before LOAD_MODE and is answered ZERO on
+       the new code, and ten rounds follow against the model.
+   * - ``test_load_request_mid_frame``
+     - test
+     - LOAD_REQUEST with a frame half received. STATUS then shows
+       LOAD_PENDING with CLEAR_BUSY, LOAD_MODE and IDLE low, the frame is
+       answered with the old code, and the new code answers a zero round
+       ZERO.
+   * - ``test_frame_clear_in_flight``
+     - test
+     - FRAME_CLEAR with one round decoding and one buffered. Both see the old
+       frame, FRAME_CLEAR_BUSY reads high right after the command while they
+       run and low at the end, and the next frame sees the cleared frame
+       (ZERO). Then a clear on an idle block and more rounds, and last a
+       clear written while a frame is half received, which must hold
+       FRAME_CLEAR_BUSY high and IDLE low, leave that frame on the old
+       Pauli frame and answer the next one ZERO.
+   * - ``test_no_code_rounds``
+     - test
+     - Frames of any length before a load and after a reset are answered
+       NO_CODE, with the counters, the NO_CODE flag, CODE_VALID and the round
+       numbers.
+   * - ``test_hash_set_burst``
+     - full
+     - Dense errors on the 1,600-qubit code that touch more than 256
+       generators, checked against the model. The hash collector is not
+       built, so this build sweeps them.
+
+Ports (``test_ports``)
+~~~~~~~~~~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+   :widths: 32 8 60
+
+   * - Test
+     - Build
+     - What it checks
+   * - ``test_register_reset_values``
+     - both
+     - Every register after reset, FEATURES and SIZE against the build,
+       SLVERR with zero data on unmapped and unaligned addresses, and
+       ``irq`` low.
+   * - ``test_register_access``
+     - test
+     - Field masks and byte strobes of every writable register, the
+       BP_ITERATIONS limit, writes to read-only and unmapped addresses,
+       geometry access in and out of load mode, LOAD_REQUEST in load mode,
+       the rule that only the lowest command bit acts, and FRAME_CLEAR with
+       COUNTER_CLEAR.
+   * - ``test_errors_irq_counters``
+     - test
+     - The NO_CODE, COMMIT_REFUSED, VIOLATION, FRAMING, DEADLINE and OVERRUN
+       flags from their events, write one to clear, ``irq`` against
+       IRQ_ENABLE, the five counters, COUNTER_CLEAR, and the two reserved
+       flags never set. OVERRUNS is only required to lie between 1 and the
+       number of held frames.
+   * - ``test_table_port_errors``
+     - test
+     - Every SLVERR case of the table port. Dropped beats record no
+       violation and leave the entry unwritten, and the committed code
+       decodes.
+   * - ``test_violation_kinds``
+     - test
+     - Every violation kind through VIOLATION, for each table and both lanes,
+       the lowest kind of an entry that breaks several rules, the first
+       violation kept, a refused commit, and the record cleared by the next
+       LOAD_REQUEST.
+   * - ``test_commit_refusals``
+     - test
+     - BAD_GEOMETRY for zero and oversized geometry, UNWRITTEN for one
+       missing entry per table, then an accepted commit that decodes.
+   * - ``test_commit_after_last_entry``
+     - test
+     - LOAD_COMMIT written as soon as the last entry is answered, once with a
+       violating entry and once with a good one.
+   * - ``test_table_garbage_ignored``
+     - test
+     - An entry cut short by another word 0 counts as unwritten. Random
+       values in every unnamed bit and unused slot, and entries written
+       twice, give no violation and decode as the clean code.
+   * - ``test_clear_then_first_burst``
+     - test
+     - A burst held ready during the load clear is taken in the first cycle
+       ``s_axi_awready`` rises, in load mode, within ``MAX_QUBITS`` plus 16
+       cycles, and its entry reads back through decoding.
+   * - ``test_random_handshakes``
+     - test
+     - Random valid and ready on all four ports through a load and 40
+       streamed rounds, with register traffic beside them, and every output
+       holding its valid and payload until taken.
+
+Host register edges (``test_host_edges``)
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+   :widths: 32 8 60
+
+   * - Test
+     - Build
+     - What it checks
+   * - ``test_geometry_write_during_commit``
+     - test
+     - Each geometry register is written right behind a LOAD_COMMIT of empty
+       tables. A write that lands while the commit is evaluated must get
+       SLVERR and leave the register unchanged, and one that lands after the
+       refusal must be stored. The test fails if no write lands inside the
+       evaluation.
+
+Reset (``test_reset``)
+~~~~~~~~~~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+   :widths: 32 8 60
+
+   * - Test
+     - Build
+     - What it checks
+   * - ``test_reset_alone``
+     - test
+     - Reset with nothing in flight: every ready and valid output low in
+       each reset cycle, reset values, ``irq`` low, no output beat, NO_CODE
+       rounds numbered from 0, then a load and rounds against a fresh model.
+   * - ``test_reset_during_register_access``
+     - test
+     - The same checks after a reset in the middle of register traffic.
+   * - ``test_reset_during_table_burst``
+     - test
+     - The same after a reset in the middle of a table burst in load mode.
+   * - ``test_reset_during_frame``
+     - test
+     - The same after a reset with a round decoding and a frame half
+       received.
+   * - ``test_reset_during_output``
+     - test
+     - The same after a reset with correction beats waiting on a stalled
+       output.
+   * - ``test_first_cycle_after_reset``
+     - test
+     - A transfer offered on every port in the cycle ``rst_n`` rises is
+       taken and handled normally.
+   * - ``test_random_initial_state``
+     - test
+     - Random initial flop values, then reset, reset values, a load and
+       normal decoding.
+
+Every input valid is held low during reset, as the AXI protocols ask of a
+master and the bound checkers require, so the reset tests check through the
+ready outputs that no port accepts a transfer in reset.
+
+Use cases (``test_usecases``)
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+   :widths: 24 8 68
+
+   * - Test
+     - Build
+     - What it checks
+   * - ``test_case1_latency``
+     - full
+     - 300 rounds at 0.5% on the 1,600-qubit code, each sent after the
+       previous Z status beat, with DEADLINE 1000. Every beat must match the
+       model and no round may pass 1,000 cycles. Then fewer than 99% of the
+       rounds within 800 cycles fails the test with the message
+       "case 1 latency target missed", which is a known failure of this
+       build (``dv/known_failures.txt``).
+   * - ``test_case2_streaming``
+     - test
+     - 200 rounds of the 400-qubit code at a 533-cycle period, with 0.1% data
+       and 0.1% measurement errors and random output stalls. No overrun, a
+       probe round answered ZERO, and the frame equal to the model's own
+       uncut decode.
+   * - ``test_case5_reload``
+     - full
+     - Rounds on the 1,600-qubit code until both frames hold bits, then a
+       load of the 400-qubit code. A zero round must be answered ZERO and 50
+       rounds must match a fresh model.
+
+Use case 3 (final readout) and use case 4 (fixed-point BP) have no test,
+because the readout decoder and the BP pre-decoder are not built.
+
+Unit tests
+~~~~~~~~~~
+
+Each unit testbench compares its unit with a model of its own or with the
+rules of the interface document.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 18 82
+
+   * - Unit
+     - Tests
+   * - Scoring engine
+     - ``test_score_engine``: ``back_to_back_random``, ``gapped_random``,
+       ``uniform_syndromes``, ``exact_ties``, ``extreme_generators``,
+       ``absent_slots_ignored``, ``reset_mid_stream``, every result against
+       ``score_model.py``. ``test_rank_table`` (pytest):
+       ``test_table_covers_feasible_pairs``,
+       ``test_infeasible_pairs_rank_zero``,
+       ``test_order_matches_rational_comparison``,
+       ``test_rank_matches_model_count``, ``test_inverse_functions``.
+   * - Selector
+     - ``test_selector``: ``random_update_stream``, ``exact_ties``,
+       ``clear_behaviour``, ``reset_mid_stream``, ``sweep_and_commit``,
+       every selection against a model, with ``bol_selector_chk`` bound.
+   * - Commit
+     - ``test_commit``: ``beat_packing``, ``toggle_masks``,
+       ``atomic_and_back_to_back``, ``reset_mid_commit``.
+   * - Host registers
+     - ``test_host_regs``: ``test_reset_values``, ``test_register_access``,
+       ``test_slverr``, ``test_errors_and_irq``, ``test_counters``,
+       ``test_load_sequence``, ``test_bad_geometry``, ``test_frame_clear``,
+       ``test_random_access``, ``test_read_during_write``,
+       ``test_reset_mid_transaction``, ``test_reload_during_commit``,
+       ``test_same_cycle_rules``.
+   * - Syndrome ingest
+     - ``test_syn_ingest``: ``test_decode_frames``, ``test_framing_errors``,
+       ``test_no_code``, ``test_overrun_counted_once``,
+       ``test_two_buffers_then_hold``, ``test_hold_mid_frame``,
+       ``test_elapsed_count``, ``test_reset_mid_frame``,
+       ``test_first_cycle_after_reset``, ``test_random_stream``.
+   * - Table loader
+     - ``test_loader``: ``test_violation_kinds``, ``test_kind_priority``,
+       ``test_slverr_cases``, ``test_word_order``, ``test_entry_two_bursts``,
+       ``test_rewrite_entry``, ``test_unwritten_commit``,
+       ``test_tables_touched``, ``test_clear_then_load``,
+       ``test_first_cycle_after_clear``, ``test_random_traffic``,
+       ``test_reset_mid_burst``, ``test_read_ports``,
+       ``test_commit_during_burst``.
+   * - Correction output
+     - ``cor_output_tests``: ``random_traffic``, ``reset_in_traffic``,
+       ``full_throughput``, ``status_waits_for_other_lane``.
+   * - Lane
+     - ``test_lane``: ``test_single_error``, ``test_framing_and_no_code``,
+       ``test_random_rounds``, ``test_flip_cap_then_fresh_error``,
+       ``test_deadline``, ``test_output_stall``, against a brute-force model
+       and with the frame flops read after every round, with
+       ``bol_lane_chk``, ``bol_collector_chk``, ``bol_selector_chk`` and
+       ``bol_code_tables_chk`` bound. ``test_tracker``:
+       ``test_tracker_random``, ``test_tracker_clear_in_flight``.
+
+Model tests
+~~~~~~~~~~~
+
+The model tests in ``dv/model/tests`` (pytest) check the model against an
+exhaustive search over every subset (``reference.py``) and against the
+specification's formats. They are ``test_ssf`` (brute-force comparisons,
+each tie rule, each stop, incremental against full rescoring),
+``test_block`` (frames, framing and no-code rounds, beat packing, status
+fields, deadline cuts, latched parameters, single-shot frame, reload),
+``test_tables`` (table words, addresses, limits, every violation kind),
+``test_codes`` (the seeded product codes) and ``test_flip_statistics``.
+``test_flip_statistics::test_flips_per_round_hgp32`` checks the invariants of
+every planned flip over 300 case 1 rounds and prints the flip counts against
+the 16-flip budget of the architecture, without failing on a miss.
+
+Bound checkers
+~~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+   :widths: 24 76
+
+   * - Checker
+     - Properties
+   * - ``bol_lane_chk``
+     - ``a_live_matches_frame``, ``a_toggle_hits_both``,
+       ``a_weight_counts_live``, ``a_zero_flag``, ``a_tracker_one_job``,
+       ``a_commit_gain_positive``, ``a_commit_lowers_weight``,
+       ``a_scored_once``, ``a_start_when_idle``, ``a_start_clean``,
+       ``a_push_with_room``
+   * - ``bol_top_chk``
+     - ``axil_aw_held``, ``axil_w_held``, ``axil_b_held``, ``axil_ar_held``,
+       ``axil_r_held``, ``axil_quiet_in_reset``, ``axil_known``,
+       ``axil_b_after_aw_and_w``, ``axil_r_after_ar``,
+       ``lanes_start_together``, ``start_only_when_idle``,
+       ``start_only_with_round``, ``lanes_leave_idle``, and
+       ``bol_axis_chk`` on both streams (``valid_held``,
+       ``payload_stable``, ``handshake_known``, ``payload_known``,
+       ``no_valid_in_reset``, ``no_ready_in_reset``)
+   * - ``bol_table_loader_chk``
+     - ``aw_held``, ``aw_stable``, ``w_held``, ``w_stable``,
+       ``wlast_on_count``, ``b_held``, ``b_stable``, ``b_error_on_drop``,
+       ``b_after_last``, ``one_burst``, ``w_inside_burst``,
+       ``aw_closed_clearing``, ``closed_in_reset``, ``write_one_lane``,
+       ``write_not_clearing``, ``commit_done_pulse``
+   * - ``bol_code_tables_chk``
+     - ``distinct_banks``, ``no_read_clearing``, ``no_read_writing``,
+       ``no_write_clearing``, ``clear_starts``, ``clear_bounded``,
+       ``clear_ends``
+   * - ``bol_collector_chk``
+     - ``a_start_idle``, ``a_num_gens_stable``, ``a_done_pulse``,
+       ``a_read_dispatch``, ``a_dispatch_read``, ``a_distinct_banks``,
+       ``a_dispatch_in_epoch``, ``a_dispatch_range``, ``a_dispatch_once``,
+       ``a_dispatch_all``, ``a_done_in_epoch``
+   * - ``bol_selector_chk``
+     - ``a_no_update_in_selection``, ``a_done_follows_start``,
+       ``a_done_has_start``, ``a_clear_empties``, ``a_empty_total``,
+       ``a_gen_range``, ``a_rank_range``, ``a_distinct_gens``,
+       ``a_total_count``, ``a_no_rank_zero``, ``a_rank_count``,
+       ``a_found_valid``, ``a_found_rank``, ``a_found_mask``,
+       ``a_found_best``, ``a_not_found_empty``
+   * - ``bol_fifo_chk``
+     - ``no_push_when_full``, ``no_pop_when_empty``, ``free_matches_count``,
+       ``full_matches_count``, ``empty_matches_count``, ``head_matches``
+
+``a_scored_once`` requires every generator below the geometry to be scored
+exactly once between two selections. This is stronger than SPEC-INV-3 and
+holds for this build, whose collector sweeps every generator in each epoch.
+It must be relaxed to the generators next to changed checks when the hash
+collector is built.
+
+Coverage of the requirements
+----------------------------
+
+The table traces every numbered requirement of the specification to the
+tests and properties that check it. A test named under "Exercised only"
+drives the case but does not fail when the requirement is broken. Test
+names are ``module::test``, unit tests are prefixed with their unit, and
+properties are ``checker.property``.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 12 50 38
+
+   * - Requirement
+     - Checked by
+     - Exercised only, and gaps
+   * - SPEC-CODE-1
+     - ``test_corners::test_code_at_limits``,
+       ``test_ports::test_violation_kinds``,
+       ``test_ports::test_commit_refusals``,
+       ``test_ports::test_table_port_errors``, loader
+       ``test_loader::test_violation_kinds`` (entries at every limit
+       accepted), model ``test_tables::test_limits_raise`` and
+       ``test_limits_at_maximum_pass``
+     - No test decodes a code of ``MAX_QUBITS`` qubits or ``MAX_GENS``
+       generators. The largest decoded codes are the 1,600-qubit code on the
+       full-size build and the 400-qubit code on the test-size build.
+   * - SPEC-CODE-2
+     - Every decoding test (tables loaded by the driver from the model's
+       own tables), ``test_ports::test_table_garbage_ignored``,
+       ``test_ports::test_clear_then_first_burst``,
+       ``test_ports::test_random_handshakes``, loader
+       ``test_loader::test_entry_two_bursts``, ``test_rewrite_entry``,
+       ``test_read_ports``, model ``test_tables::test_table_words_round_trip``
+     -
+   * - SPEC-CODE-3
+     - ``test_ports::test_violation_kinds``,
+       ``test_ports::test_commit_after_last_entry``, loader
+       ``test_loader::test_violation_kinds`` (a refused entry never reaches
+       the table RAM), ``test_kind_priority``, ``test_word_order``, model
+       ``test_tables::test_entry_violations``
+     - At the top level, an entry with a violation is shown unwritten only
+       through the refused commit.
+   * - SPEC-CODE-4
+     - ``test_ports::test_commit_refusals``,
+       ``test_ports::test_commit_after_last_entry``,
+       ``test_ports::test_table_port_errors``,
+       ``test_ports::test_table_garbage_ignored``,
+       ``test_corners::test_no_code_rounds``, loader
+       ``test_loader::test_unwritten_commit``, host registers
+       ``test_host_regs::test_bad_geometry``, ``test_load_sequence``
+     -
+   * - SPEC-CODE-5
+     - ``test_corners::test_load_request_in_flight``,
+       ``test_corners::test_load_request_mid_frame``,
+       ``test_corners::test_r1_after_reload``,
+       ``test_ports::test_clear_then_first_burst``,
+       ``test_usecases::test_case5_reload``,
+       ``bol_table_loader_chk.aw_closed_clearing``,
+       ``bol_table_loader_chk.write_not_clearing``,
+       ``bol_code_tables_chk.no_write_clearing``, loader
+       ``test_loader::test_clear_then_load``,
+       ``test_first_cycle_after_clear``, host registers
+       ``test_host_regs::test_load_sequence``,
+       ``test_reload_during_commit``
+     -
+   * - SPEC-ALG-1
+     - ``test_corners::test_single_error`` and
+       ``test_two_errors_sharing_a_check`` (expected flips from the code, not
+       the model), ``test_corners::test_exact_ties`` and ``test_code_at_limits`` (model
+       confirmed by an independent enumeration), the scoreboard in every
+       decoding test on both lanes, scoring engine ``test_score_engine``
+       (all seven tests), model ``test_ssf::test_brute_force_random_lanes``
+       and ``test_brute_force_named_codes``
+     -
+   * - SPEC-ALG-2
+     - ``test_corners::test_exact_ties``,
+       ``test_corners::test_code_at_limits``,
+       ``bol_selector_chk.a_found_best``,
+       ``bol_lane_chk.a_commit_gain_positive``, selector
+       ``test_selector::exact_ties``, scoring engine
+       ``test_score_engine::exact_ties``, model
+       ``test_ssf::test_tie_across_generators_lower_index``,
+       ``test_tie_inside_generator_lower_mask``,
+       ``test_equal_ratio_larger_gain``, ``test_ratio_beats_larger_gain``
+     -
+   * - SPEC-ALG-3
+     - ``test_corners::test_flip_cap``,
+       ``test_corners::test_zero_syndrome_latency``,
+       ``test_corners::test_deadline_sweep``, lane
+       ``test_lane::test_flip_cap_then_fresh_error``, ``test_deadline``,
+       model ``test_ssf::test_stop_zero``, ``test_stop_flip_cap``,
+       ``test_stop_converged_without_candidate``
+     - At the top level, CONVERGED at a cap equal to the plan is checked only
+       when the drawn X-lane plan ends at zero weight. The model tests check
+       it always.
+   * - SPEC-ALG-4
+     - The scoreboard in every decoding test,
+       ``test_usecases::test_case2_streaming`` (probe and frame equality),
+       ``test_corners::test_frame_clear_in_flight``,
+       ``test_usecases::test_case5_reload``,
+       ``bol_lane_chk.a_live_matches_frame``, lane
+       ``test_lane::test_random_rounds`` (frame flops read), model
+       ``test_block::test_single_shot_frame_tracks_data``
+     -
+   * - SPEC-ALG-5
+     - ``test_corners::test_deadline_sweep`` (prefix and probe after every
+       cut), ``test_corners::test_r1_after_deadline``,
+       ``test_corners::test_stall_identical_beats``, model
+       ``test_block::test_apply_cut_keeps_first_flips``,
+       ``test_deadline_cut_rules``
+     -
+   * - SPEC-INV-1
+     - ``bol_lane_chk.a_live_matches_frame``,
+       ``bol_lane_chk.a_toggle_hits_both``,
+       ``bol_lane_chk.a_weight_counts_live`` in every top-level and lane
+       test, tracker ``test_tracker::test_tracker_random``
+     - The formal proof is not run.
+   * - SPEC-INV-2
+     - ``bol_lane_chk.a_commit_gain_positive``,
+       ``bol_lane_chk.a_commit_lowers_weight`` in every top-level and lane
+       test, model ``test_ssf`` weight checks
+     - The formal proof is not run.
+   * - SPEC-INV-3
+     - ``bol_lane_chk.a_scored_once``,
+       ``bol_collector_chk.a_dispatch_once``,
+       ``bol_collector_chk.a_dispatch_all``, model
+       ``test_ssf::test_incremental_matches_full_rescore``
+     - ``test_corners::test_hash_set_burst`` drives the densest case. The
+       formal proof is not run.
+   * - SPEC-RND-1
+     - ``test_corners::test_framing_error_under_stall``,
+       ``test_corners::test_no_code_rounds``,
+       ``test_corners::test_ingest_flow_rules``, ingest
+       ``test_syn_ingest::test_framing_errors``, ``test_no_code``, lane
+       ``test_lane::test_framing_and_no_code``, model
+       ``test_block::test_framing_rounds``
+     -
+   * - SPEC-RND-2
+     - ``test_corners::test_ingest_flow_rules``,
+       ``test_corners::test_round_during_output_stall``, ingest
+       ``test_syn_ingest::test_overrun_counted_once``,
+       ``test_two_buffers_then_hold``, ``test_hold_mid_frame``,
+       ``test_random_stream``
+     - ``test_ports::test_errors_irq_counters`` bounds OVERRUNS only loosely.
+   * - SPEC-RND-3
+     - ``test_corners::test_parameters_latched_at_first_beat``, model
+       ``test_block::test_parameters_latched_as_registers``
+     - A register write in the same cycle as a first beat has no test.
+   * - SPEC-RND-4
+     - ``bol_top_chk.lanes_start_together``,
+       ``bol_top_chk.start_only_when_idle``,
+       ``bol_top_chk.lanes_leave_idle``, ``bol_lane_chk.a_start_when_idle``,
+       ``bol_lane_chk.a_start_clean``
+     - Every decoding test drives it.
+   * - SPEC-RND-5
+     - ``test_corners::test_deadline_sweep``,
+       ``test_corners::test_round_during_output_stall``,
+       ``test_corners::test_r1_after_deadline``, the scoreboard's latency
+       check in every unstalled round, ``test_usecases::test_case1_latency``
+       (no round past 1,000 cycles), lane ``test_lane::test_deadline``
+     -
+   * - SPEC-RND-6
+     - ``test_corners::test_zero_syndrome_latency``, the scoreboard in every
+       test, lane ``test_lane::test_single_error``
+     -
+   * - SPEC-RND-7
+     - ``test_corners::test_r1_after_flip_cap``,
+       ``test_corners::test_r1_after_deadline``,
+       ``test_corners::test_r1_after_reload``, ``bol_lane_chk.a_start_clean``,
+       ``bol_selector_chk.a_clear_empties``, lane
+       ``test_lane::test_flip_cap_then_fresh_error``, selector
+       ``test_selector::clear_behaviour``
+     - The hash state belongs to the hash collector, which is not built.
+   * - SPEC-RND-8
+     - ``test_corners::test_frame_clear_in_flight``,
+       ``test_corners::test_ingest_flow_rules``,
+       ``test_ports::test_register_access``, host registers
+       ``test_host_regs::test_frame_clear``, tracker
+       ``test_tracker::test_tracker_clear_in_flight``
+     -
+   * - SPEC-OUT-1
+     - The scoreboard in every decoding test,
+       ``test_corners::test_stall_identical_beats``, commit
+       ``test_commit::beat_packing``, model
+       ``test_block::test_correction_packing``,
+       ``test_lane_beats_follow_commits``
+     -
+   * - SPEC-OUT-2
+     - The scoreboard in every test, correction output
+       ``cor_output_tests::status_waits_for_other_lane``,
+       ``random_traffic``, model ``test_block::test_status_fields_and_beat``
+     - The cycles-used field is range-checked only in DEADLINE rounds at the
+       top level, and in every round by the lane tests.
+   * - SPEC-OUT-3
+     - ``bol_lane_chk.a_push_with_room``, ``bol_fifo_chk.no_push_when_full``,
+       ``bol_fifo_chk.head_matches``, ``bol_axis_chk.valid_held`` and
+       ``payload_stable`` on the correction port,
+       ``test_corners::test_round_during_output_stall``,
+       ``test_corners::test_stall_identical_beats``,
+       ``test_ports::test_random_handshakes``,
+       ``test_usecases::test_case2_streaming``, lane
+       ``test_lane::test_output_stall``, correction output
+       ``cor_output_tests::random_traffic``, ``full_throughput``
+     -
+   * - SPEC-HOST-1
+     - ``test_ports::test_register_reset_values``,
+       ``test_ports::test_register_access``,
+       ``test_host_edges::test_geometry_write_during_commit``,
+       ``test_ports::test_random_handshakes``, the ``axil_*`` properties of
+       ``bol_top_chk``, host registers ``test_host_regs`` (every test)
+     -
+   * - SPEC-HOST-2
+     - ``test_ports::test_errors_irq_counters``,
+       ``test_corners::test_deadline_sweep``,
+       ``test_corners::test_framing_error_under_stall``,
+       ``test_corners::test_no_code_rounds``, host registers
+       ``test_host_regs::test_errors_and_irq``, ``test_same_cycle_rules``
+     -
+   * - SPEC-HOST-3
+     - ``test_ports::test_errors_irq_counters``,
+       ``test_corners::test_deadline_sweep``,
+       ``test_corners::test_ingest_flow_rules``,
+       ``test_corners::test_framing_error_under_stall``,
+       ``test_corners::test_no_code_rounds``, the three use-case tests, host
+       registers ``test_host_regs::test_counters``,
+       ``test_same_cycle_rules``
+     -
+   * - SPEC-RST-1
+     - Every ``test_reset`` test, ``bol_axis_chk.no_valid_in_reset``,
+       ``bol_axis_chk.no_ready_in_reset``,
+       ``bol_top_chk.axil_quiet_in_reset``,
+       ``bol_table_loader_chk.closed_in_reset``, ingest
+       ``test_syn_ingest::test_reset_mid_frame``, correction output
+       ``cor_output_tests::reset_in_traffic``
+     -
+   * - SPEC-RST-2
+     - ``test_reset::test_reset_alone``, the four
+       ``test_reset::test_reset_during_*`` tests,
+       ``test_reset::test_random_initial_state``,
+       ``test_corners::test_no_code_rounds``, host registers
+       ``test_host_regs::test_reset_mid_transaction``, commit
+       ``test_commit::reset_mid_commit``, selector
+       ``test_selector::reset_mid_stream``, scoring engine
+       ``test_score_engine::reset_mid_stream``
+     - That tables, frame and syndromes keep their values through a reset
+       cannot be seen at the ports, because no round decodes before the next
+       load clears them.
+   * - SPEC-RST-3
+     - ``test_reset::test_first_cycle_after_reset``, ingest
+       ``test_syn_ingest::test_first_cycle_after_reset``, loader
+       ``test_loader::test_reset_mid_burst``, host registers
+       ``test_host_regs::test_reset_mid_transaction``, commit
+       ``test_commit::reset_mid_commit``
+     -
+   * - SPEC-PLAN-1
+     - None. The BP pre-decoder is not built.
+     - A check of the host's qubit numbering and BP schedule of the
+       1,600-qubit code for both lanes (two qubits or fewer per check and
+       port, 60 cycles or less per iteration) is planned before the BP RTL.
+       It has no test yet.
+   * - SPEC-PLAN-2
+     - None. The readout decoder is not built.
+     - Planned with the readout decoder: a final readout on the product of
+       a (3,5)-regular code of length 35 (1,666 qubits, at least 196
+       logical qubits per lane), which must return as many parity beats as
+       the loaded operator count needs, each equal to the model's.
+   * - SPEC-PLAN-3
+     - None. The readout decoder is not built.
+     - READOUT_LIMIT is checked only as a register by
+       ``test_ports::test_register_access``.
+
+The corner cases that the requirements name are covered as follows: exact
+ties across generators by ``test_exact_ties``, a zero syndrome answered
+within 40 cycles by ``test_zero_syndrome_latency``, deadline expiry between
+selection and commit by ``test_deadline_sweep`` (the cut falls in every
+cycle of the round, and each cut must be a prefix of the plan), and a round
+arriving while the output is stalled by ``test_round_during_output_stall``.
+A burst that fills the hash set cannot occur in this build, which has no
+hash set. ``test_hash_set_burst`` sends the burst to the sweeping collector.
+The findings of the design review and their tests are listed in the design
+review document.
+
+Mutants
+-------
+
+Deliberate one-line faults are kept in ``dv/mutants/mutants.tsv``, one row
+each with the file, the line, the old and new text, the fault operator and
+the test that must catch the fault. ``scripts/draw_mutants.py`` drew the 30
+lines once with ``shuf`` from a fixed seed across the RTL units, half of them
+control lines (inside an ``always`` block, with a branch or a state, valid,
+ready or enable name), and picks each line's fault from a fixed list of
+operators: ``==`` and ``!=`` exchanged, AND and OR exchanged, ``+`` and
+``-`` exchanged, a constant off by one, an inverted condition, swapped
+ternary arms, a stuck reset value, ``<`` to ``<=``, ``>=`` to ``>`` and a
+dropped negation. The table is committed before any run. A row leaves it
+only when it does not build or its line is gone, and later draws only add
+rows.
+
+Rows M02 and M15, both in the termination control, had moved by a few
+lines when the table was first run, and a check by line number alone took
+them for gone. M31 and M32 were drawn with ``--add`` at that point. M02 and
+M15 were then re-pointed to the lines that hold their text, so the table has
+32 rows. ``run_mutants.py`` now reports a moved line as moved, with its new
+number, and drops a row only when its text is nowhere in the file.
+
+.. code-block:: sh
+
+   python3 scripts/draw_mutants.py --dry-run           # show a draw, write nothing
+   python3 scripts/draw_mutants.py --add --count N     # add N rows to the table
+   python3 scripts/run_mutants.py --jobs 2
+   python3 scripts/run_mutants.py --ids M03,M17
+
+``run_mutants.py`` first runs every named test on the unmodified design. It
+then applies each mutant to a copy of ``rtl/`` in the build folder, builds it
+with the checkers and runs its test. A mutant is killed when its test
+reports a failure, the testbench's cycle watchdog included. A wall-clock
+time-out or a run that leaves no result decides nothing, and a test that
+already fails without the mutant makes the mutant undecided. A survivor
+needs a new test or a proof that it is equivalent. A survivor with a proof
+script in ``dv/mutants/proofs`` is run through eqy and counts as equivalent
+only when the proof passes.
+
+Results
+~~~~~~~
+
+``dv/mutants/results.tsv`` holds the last run, written by the script. Of the
+32 rows, 30 are killed and 2 are proved equivalent. None survives and none
+is waived. The baseline run of every named test passed.
+
+=====  =====================================================================
+Row    How it was settled
+=====  =====================================================================
+M03    Survived the first run. A held register write was applied again on
+       idle cycles, which shows only when the same write would later have
+       another effect. ``test_host_edges::test_geometry_write_during_commit``
+       writes the geometry while a commit is evaluated, gets SLVERR, and
+       requires the register to keep its value. It passes on the design and
+       fails on the mutant.
+M14    Survived its first named test. ``test_corners::test_stall_identical_beats``
+       kills it, because rounds come out of order.
+M17    Survived its first named test. ``test_ports::test_register_reset_values``
+       kills it (FRAMING_ERRORS reads 1 after reset).
+M31    Survived its first named test. ``test_ports::test_register_access``
+       kills it (a geometry write after a second LOAD_REQUEST gets SLVERR).
+M21    Equivalent. The changed padding condition elaborates to the same
+       logic at 256 and at 1,024 generators (eqy on ``bol_score_engine``).
+M24    Equivalent at the ports. The changed reset value of the commit verdict
+       is read only in the cycle its strobe is high. eqy proves the host
+       register file and the loader, joined as in the top level with the
+       verdict kept inside (``dv/mutants/proofs/host_loader_pair.v``), equal
+       with and without the mutant. The same proof fails when the verdict is
+       made constant.
+=====  =====================================================================
+
+A mutant build takes 76 to 109 seconds and the whole table about half an
+hour on three cores, so the mutants run outside ``make test``. The draw is thin in places: the
+termination control has two rows, and the tracker, collector, lane and code
+tables have none.
