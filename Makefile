@@ -14,7 +14,7 @@ export PARAMS_lean PARAMS_small
 
 include tools/flow.mk
 
-.PHONY: all lint test elab synth synth-units rank-table clean
+.PHONY: all lint test elab coverage mutants synth synth-units rank-table clean
 
 all: lint test elab
 
@@ -40,6 +40,14 @@ lint:
 # Unit, model and top-level tests
 test:
 	$(PYTHON) dv/run_tests.py --build $(abspath $(BUILD))/test
+
+# Line and branch coverage of the top-level tests on the test-size build
+coverage:
+	BUILD_DIR=$(abspath $(BUILD))/coverage $(PYTHON) dv/tb/run.py --suite ci --coverage --only-build test
+
+# Deliberate one-line faults on copies of the RTL (outside CI)
+mutants:
+	$(PYTHON) scripts/run_mutants.py --build-dir $(abspath $(BUILD))/mutants --jobs 2 --make-jobs 2
 
 # Elaboration checks of every shipped build
 elab: tool-elab
