@@ -14,7 +14,7 @@ export PARAMS_lean PARAMS_small
 
 include tools/flow.mk
 
-.PHONY: all lint test elab coverage mutants synth synth-units rank-table clean
+.PHONY: all lint test elab coverage mutants formal synth synth-units rank-table clean
 
 all: lint test elab
 
@@ -64,3 +64,12 @@ rank-table:
 
 clean:
 	rm -rf $(BUILD)
+
+# Bounded proof of the lane invariants on a small build
+FORMAL_DEPTH = $(shell awk '$$1 == "depth" { print $$2 }' dv/formal/bol_lane.sby)
+
+formal:
+	@echo "formal: lane invariants, bounded to $(FORMAL_DEPTH) cycles"
+	sby -f -d $(abspath $(BUILD))/formal dv/formal/bol_lane.sby
+	@grep -q '^PASS' $(abspath $(BUILD))/formal/status || { echo "formal: failed"; exit 1; }
+	@echo "formal: passed, no assertion fails within $(FORMAL_DEPTH) cycles"

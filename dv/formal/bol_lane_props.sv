@@ -57,6 +57,7 @@ module bol_lane_props #(
   always @(posedge clk) begin
     if (rst_n && shadow_valid && !track_busy) begin
       live_matches_frame : assert (live == (measured_shadow ^ frame_syndrome));
+      weight_counts_live : assert (live_weight == 11'($countones(live)));
     end
     if (rst_n && !reload_before) begin
       toggle_hits_both : assert ((live ^ live_before) == (frame_syndrome ^ frame_syndrome_before));
