@@ -121,8 +121,9 @@ gain, and the gain is positive.
 **SPEC-INV-3.** Every generator adjacent to a check changed since the last
 selection is rescored exactly once before the next selection.
 
-These are checked by bound assertions in every simulation. A formal proof on
-a small code with weight-4 generators is planned and not yet run.
+These are checked by bound assertions in every simulation, and by a bounded
+proof of the lane to a depth of 30 cycles on every code of up to 16 qubits
+and 8 generators of weight 4 or less (``make formal``).
 
 Rounds and timing
 -----------------

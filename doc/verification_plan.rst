@@ -165,11 +165,7 @@ Outside CI you run the configurations that ``make test`` leaves out:
 What is not run
 ~~~~~~~~~~~~~~~
 
-- Formal proofs. A SymbiYosys proof of the three invariants on a small code
-  with weight-4 generators is planned, with the properties of
-  ``dv/formal/bol_lane_props.sv``. It has no make target and has not been
-  run, so no proof depth can be stated. The same invariants run as bound
-  assertions in every simulation.
+- An unbounded proof of the invariants. The proof below is bounded.
 - The layout flow. No routed netlist exists, so there are no timing results
   after layout.
 - Equivalence checking of a netlist against the RTL.
@@ -705,20 +701,24 @@ properties are ``checker.property``.
      - ``bol_lane_chk.a_live_matches_frame``,
        ``bol_lane_chk.a_toggle_hits_both``,
        ``bol_lane_chk.a_weight_counts_live`` in every top-level and lane
-       test, tracker ``test_tracker::test_tracker_random``
-     - The formal proof is not run.
+       test, tracker ``test_tracker::test_tracker_random``, and
+       ``live_matches_frame``, ``toggle_hits_both``, ``weight_counts_live``
+       and ``frame_syndrome_is_code`` in ``make formal``
+     - Bounded to 30 cycles.
    * - SPEC-INV-2
      - ``bol_lane_chk.a_commit_gain_positive``,
        ``bol_lane_chk.a_commit_lowers_weight`` in every top-level and lane
-       test, model ``test_ssf`` weight checks
-     - The formal proof is not run.
+       test, model ``test_ssf`` weight checks, and ``commit_gain_positive``
+       and ``commit_lowers_weight`` in ``make formal``
+     - Bounded to 30 cycles.
    * - SPEC-INV-3
      - ``bol_lane_chk.a_scored_once``,
        ``bol_collector_chk.a_dispatch_once``,
        ``bol_collector_chk.a_dispatch_all``, model
-       ``test_ssf::test_incremental_matches_full_rescore``
+       ``test_ssf::test_incremental_matches_full_rescore``, and
+       ``scored_once`` in ``make formal``
      - ``test_corners::test_hash_set_burst`` drives the densest case. The
-       formal proof is not run.
+       proof is bounded to 30 cycles.
    * - SPEC-RND-1
      - ``test_corners::test_framing_error_under_stall``,
        ``test_corners::test_no_code_rounds``,
@@ -871,6 +871,28 @@ A burst that fills the hash set cannot occur in this build, which has no
 hash set. ``test_hash_set_burst`` sends the burst to the sweeping collector.
 The findings of the design review and their tests are listed in the design
 review document.
+
+Formal proof
+------------
+
+``make formal`` runs SymbiYosys (engine ``abc bmc3``) on the lane alone with
+``MAX_QUBITS`` 16, ``MAX_GENS`` 8 and one engine, so every table is held in
+flops. The harness (``dv/formal/bol_lane_formal.sv``) takes the code from
+free inputs in the reset cycle and holds it, writes it through the lane's
+write port and clears the frame, so the proof covers every code of 1 to 16
+qubits, 1 to 8 generators and checks, and generator weight 1 to 4. The
+properties are those of ``dv/formal/bol_lane_props.sv`` and the harness. The
+proof is bounded to 30 cycles and takes about seven minutes, so it runs
+outside ``make test``. A probe (``dv/formal/bol_lane_reach.sby``, expected to
+fail) shows that a selection can follow a finished commit within 24 cycles,
+so the bound reaches a load, a round, a commit and its rescoring.
+
+The proof assumes what the rest of the block guarantees: rounds start only
+on an idle lane after the load, a frame clear comes only on an idle lane and
+never with a round start, and the output room is at most the FIFO depth. It
+also assumes that a generator's adjacent checks are written in ascending
+order, which the loader does not require. Every undefined bit of the RTL is
+a free value in every cycle, which is sound but could give a false failure.
 
 Mutants
 -------

@@ -70,6 +70,7 @@ make synth         # full-size synthesis at the slow corner (not in CI)
 make synth-units   # scoring engine and selector alone (not in CI)
 make coverage      # line and branch coverage of the top-level tests (not in CI)
 make mutants       # the mutant table on copies of the RTL (not in CI)
+make formal        # bounded proof of the lane invariants (not in CI)
 make tool-sim-top  # a set of top-level tests on the team simulator (also run by make test)
 ```
 
@@ -95,6 +96,7 @@ synthesis, simulation and equivalence tools are in `tools/`, and
 | Selector alone (1,024 generators, 4 engines) | no negative slack | +100 ps (estimate), 135,942 cells | `make synth-units` |
 | Full-size lean build | no negative slack | +28 ps (estimate), 753,465 cells, 104 macros | `make synth` |
 | Mutant table (32 one-line faults, deliberate test bugs on copies of the RTL) | every row killed, or proved equivalent | 30 killed, 2 proved equivalent, none waived | `make mutants` (`dv/mutants/results.tsv`) |
+| Lane invariants, bounded proof (codes of up to 16 qubits and 8 generators of weight 4 or less) | proved, depth stated | no assertion fails within 30 cycles (bounded) | `make formal` |
 | Line and branch coverage of the RTL, top-level tests on the test-size build | 90% (not yet gated) | 76.2% of 1,877 points; 97.2% without the rank table (a constant evaluated at elaboration) and the RAM wrapper's branches for other sizes | `make coverage` |
 
 Synthesis figures are the synthesis tool's own estimate of the layout. No
@@ -115,7 +117,7 @@ each must fail with, so that `make test` counts them apart from new failures.
 | Full and layout builds not offered | Both need the BP pre-decoder and the readout decoder |
 | Check-to-generator and qubit-to-check tables are loaded and checked but not read | Their readers (the hash walk, BP and readout) are not built, so synthesis removes their macros from the lean build |
 | Selector masks held in flops, not in a RAM | Up to four engine results write them in one cycle. This costs about 8 kbit of flops per lane at full size |
-| Formal proofs of the three invariants not run | The invariants are checked by bound assertions in every simulation. No proof target exists yet |
+| The proof of the three invariants is bounded (30 cycles, codes of up to 16 qubits and 8 generators) and not in CI | An unbounded proof was not tried. The bounded run takes about seven minutes. It assumes that adjacent checks are written in ascending order, which the loader does not require |
 | Line and branch coverage is 76.2%, under the 90% target, and not gated | No exclusions are written yet. The constant rank table and the RAM wrapper's branches for other sizes count as missed. Without them the figure is 97.2%. No functional cover points are defined |
 | Mutant runs are not part of `make test` | A build per mutant takes over a minute, so the table does not fit the ten-minute CI. `make mutants` runs it outside CI. The draw has two rows in the termination control and none in the tracker, collector, lane or code tables |
 | Layout (make pnr), equivalence of netlists and gate-level simulation not run | Not built yet. Synthesis figures above are estimates before layout |
