@@ -63,6 +63,15 @@ localparam [1:0] BOL_TABLE_GEN = 2'd0;
 localparam [1:0] BOL_TABLE_CHECK = 2'd1;
 localparam [1:0] BOL_TABLE_QUBIT = 2'd2;
 localparam [1:0] BOL_TABLE_RESERVED = 2'd3;
+localparam [1:0] BOL_TABLE_EXTENDED = 2'd3;
+
+// Extended table: sub-table select and one 64-bit word per entry
+localparam integer BOL_TBL_SUB_LSB = 16;
+localparam integer BOL_TBL_EXT_INDEX_W = 13;
+localparam [1:0] BOL_SUB_PLACEMENT = 2'd0;
+localparam [1:0] BOL_SUB_SCHEDULE = 2'd1;
+localparam [1:0] BOL_SUB_LOGICAL = 2'd2;
+localparam [1:0] BOL_SUB_RESERVED = 2'd3;
 
 // Table address map, byte addresses on the AXI4 port
 localparam integer BOL_TBL_ADDR_W = 21;
@@ -88,6 +97,34 @@ localparam [3:0] BOL_VIOL_GEN_INDEX = 4'd8;
 localparam [3:0] BOL_VIOL_CHECKS_COUNT = 4'd9;
 localparam [3:0] BOL_VIOL_ENTRY_RANGE = 4'd10;
 localparam [3:0] BOL_VIOL_WORD_ORDER = 4'd11;
+localparam [3:0] BOL_VIOL_ADJ_ORDER = 4'd12;
+localparam [3:0] BOL_VIOL_PLACEMENT = 4'd13;
+localparam [3:0] BOL_VIOL_SCHEDULE = 4'd14;
+
+// VIOLATION register fields
+localparam integer BOL_VREG_VALID_BIT = 31;
+localparam integer BOL_VREG_LANE_BIT = 30;
+localparam integer BOL_VREG_TABLE_LSB = 28;
+localparam integer BOL_VREG_KIND_LSB = 24;
+localparam integer BOL_VREG_DETAIL_LSB = 20;
+localparam integer BOL_VREG_SUB_LSB = 18;
+localparam integer BOL_VREG_ENTRY_W = 16;
+
+// Placement violation details
+localparam [3:0] BOL_PLACE_DUPLICATE = 4'd0;
+localparam [3:0] BOL_PLACE_MISSING = 4'd1;
+
+// Schedule violation details
+localparam [3:0] BOL_SCHED_BANK = 4'd0;
+localparam [3:0] BOL_SCHED_OUTSIDE = 4'd1;
+localparam [3:0] BOL_SCHED_FIRST_OPEN = 4'd2;
+localparam [3:0] BOL_SCHED_LAST_CLOSED = 4'd3;
+localparam [3:0] BOL_SCHED_SPAN = 4'd4;
+localparam [3:0] BOL_SCHED_EDGES = 4'd5;
+localparam [3:0] BOL_SCHED_CHECKS = 4'd6;
+localparam [3:0] BOL_SCHED_EMPTY = 4'd7;
+localparam [3:0] BOL_SCHED_OPEN_END = 4'd8;
+localparam [3:0] BOL_SCHED_ROW = 4'd9;
 
 // Stop codes
 localparam [3:0] BOL_STOP_ZERO = 4'd0;
@@ -154,6 +191,7 @@ localparam [7:0] BOL_REG_READOUT_LIMIT = 8'h38;
 localparam [7:0] BOL_REG_NUM_QUBITS = 8'h40;
 localparam [7:0] BOL_REG_X_GENS = 8'h44;
 localparam [7:0] BOL_REG_Z_GENS = 8'h48;
+localparam [7:0] BOL_REG_BP_BEATS = 8'h4C;
 localparam [7:0] BOL_REG_ROUNDS = 8'h50;
 localparam [7:0] BOL_REG_OVERRUNS = 8'h54;
 localparam [7:0] BOL_REG_DEADLINE_STOPS = 8'h58;
@@ -202,6 +240,43 @@ localparam integer BOL_ERR_NO_CODE = 5;
 localparam integer BOL_ERR_BP_FAULT = 6;
 localparam integer BOL_ERR_READOUT_DONE = 7;
 localparam integer BOL_ERR_W = 8;
+
+// BP pre-decoder
+localparam integer BOL_BP_BANKS = 128;
+localparam integer BOL_BP_BANK_W = 7;
+localparam integer BOL_BP_PROCS = 32;
+localparam integer BOL_BP_PROC_W = 5;
+localparam integer BOL_BP_PORTS = 4;
+localparam integer BOL_BP_PORT_BANKS = 32;
+localparam integer BOL_BP_DELAY = 8;
+localparam integer BOL_BP_SPAN = 3;
+localparam integer BOL_BP_MAX_EDGES = 8;
+localparam integer BOL_BP_EDGE_W = 3;
+localparam integer BOL_BP_MAX_BEATS = 256;
+localparam integer BOL_BP_BEAT_W = 8;
+localparam integer BOL_BP_BEATS_W = 9;
+localparam integer BOL_BP_PROC_CHECKS = 64;
+localparam integer BOL_BP_MAG_W = 5;
+localparam integer BOL_BP_MAG_MAX = 31;
+localparam integer BOL_BP_POST_W = 8;
+localparam integer BOL_BP_POST_MAX = 127;
+localparam integer BOL_BP_ROW_W = 4;
+localparam integer BOL_BP_SEEDED_W = 12;
+localparam integer BOL_BP_ITER_OVERHEAD = 4;
+
+// BP schedule word: four port fields, check index, first and last flags
+localparam integer BOL_BP_WORD_W = 64;
+localparam integer BOL_BP_PORT_FIELD_W = 12;
+localparam integer BOL_BP_PORT_VALID_BIT = 11;
+localparam integer BOL_BP_PORT_ROW_LSB = 5;
+localparam integer BOL_BP_PORT_OFFSET_W = 5;
+localparam integer BOL_BP_CHECK_LSB = 48;
+localparam integer BOL_BP_FIRST_BIT = 60;
+localparam integer BOL_BP_LAST_BIT = 61;
+
+// BP placement word: qubit index and valid bit
+localparam integer BOL_BP_PLACE_W = 16;
+localparam integer BOL_BP_PLACE_VALID_BIT = 15;
 
 // Deadline guard: the lane stops this many cycles before the deadline so
 // that its status beat reaches the output port in time.
