@@ -35,12 +35,24 @@ module bol_table_loader (
     tbl_wr_valid,
     tbl_wr_table,
     tbl_wr_index,
-    tbl_wr_data
+    tbl_wr_data,
+    ext_wr_valid,
+    ext_wr_lane,
+    ext_wr_sub,
+    ext_wr_index,
+    ext_wr_data,
+    chk_start,
+    chk_done,
+    chk_violation_valid,
+    chk_violation_kind,
+    chk_violation_detail,
+    chk_violation_entry
 );
 
   parameter integer MAX_QUBITS = 2048;
   parameter integer MAX_GENS = 1024;
   parameter integer AXI_ID_W = 4;
+  parameter integer HAS_BP = 0;
 
   // Most constants of the shared header belong to other units.
   /* verilator lint_off UNUSEDPARAM */
@@ -86,6 +98,17 @@ module bol_table_loader (
   output wire [2-1:0] tbl_wr_table;
   output wire [BOL_QUBIT_W-1:0] tbl_wr_index;
   output wire [BOL_ENTRY_W-1:0] tbl_wr_data;
+  output wire ext_wr_valid;
+  output wire ext_wr_lane;
+  output wire [2-1:0] ext_wr_sub;
+  output wire [BOL_TBL_EXT_INDEX_W-1:0] ext_wr_index;
+  output wire [BOL_BP_WORD_W-1:0] ext_wr_data;
+  output wire [2-1:0] chk_start;
+  input wire [2-1:0] chk_done;
+  input wire [2-1:0] chk_violation_valid;
+  input wire [2*4-1:0] chk_violation_kind;
+  input wire [2*4-1:0] chk_violation_detail;
+  input wire [2*BOL_VREG_ENTRY_W-1:0] chk_violation_entry;
 
   // AXI codes
   localparam [1:0] RESP_OKAY = 2'b00;
@@ -105,6 +128,8 @@ module bol_table_loader (
   localparam [WORD_W-1:0] GEN_LAST = BOL_TBL_GEN_LAST_WORD[WORD_W-1:0];
   localparam [WORD_W-1:0] CHECK_LAST = BOL_TBL_CHECK_LAST_WORD[WORD_W-1:0];
   localparam [WORD_W-1:0] QUBIT_LAST = BOL_TBL_QUBIT_LAST_WORD[WORD_W-1:0];
+  localparam integer INDEX_W = BOL_TBL_EXT_INDEX_W;
+  localparam [INDEX_W-1:0] PLACE_ENTRIES = MAX_QUBITS[INDEX_W-1:0];
 
   // Entry field limits
   localparam [BOL_WEIGHT_W-1:0] WEIGHT_LIMIT = BOL_MAX_WEIGHT[BOL_WEIGHT_W-1:0];
@@ -114,9 +139,17 @@ module bol_table_loader (
   localparam integer DEGREE_W = BOL_ADJ_COUNT_W;
   localparam [DEGREE_W-1:0] DEGREE_LIMIT = BOL_MAX_QUBIT_CHECKS[DEGREE_W-1:0];
 
+  // Extended table words
+  // A lean build may hold fewer qubits than one bank row, and it refuses the
+  // extended table anyway, so its row limit only has to be nonzero.
+  localparam integer BP_ROWS = (MAX_QUBITS >= BOL_BP_BANKS) ? MAX_QUBITS / BOL_BP_BANKS : 1;
+  localparam integer ROW_LIMIT_W = BOL_BP_ROW_W + 1;
+  localparam [ROW_LIMIT_W-1:0] ROW_LIMIT = BP_ROWS[ROW_LIMIT_W-1:0];
+  localparam [BOL_BP_WORD_W-1:0] PLACE_KEEP = 64'h0000_0000_0000_87FF;
+  localparam [BOL_BP_WORD_W-1:0] SCHED_KEEP = 64'h33FF_9FF9_FF9F_F9FF;
+
   // Violation register fields
-  localparam integer VIOL_ENTRY_W = 12;
-  localparam integer VIOL_GAP_W = 12;
+  localparam integer VIOL_GAP_W = BOL_VREG_SUB_LSB - BOL_VREG_ENTRY_W;
 
   // Written-bit scan
   localparam integer SCAN_W = 64;
@@ -144,6 +177,8 @@ module bol_table_loader (
   localparam [2:0] COMMIT_REPORT = 3'd3;
   localparam [2:0] COMMIT_DONE = 3'd4;
   localparam [2:0] COMMIT_SETTLE = 3'd5;
+  localparam [2:0] COMMIT_CHECK = 3'd6;
+  localparam [2:0] COMMIT_RECORD = 3'd7;
 
   // Burst state
   reg burst_active_reg;
@@ -160,7 +195,7 @@ module bol_table_loader (
   reg stage_valid_reg;
   reg stage_lane_reg;
   reg [1:0] stage_table_reg;
-  reg [BOL_QUBIT_W-1:0] stage_index_reg;
+  reg [INDEX_W-1:0] stage_index_reg;
   reg [WORD_W-1:0] stage_word_reg;
   reg [BOL_ENTRY_W-1:0] stage_data_reg;
   reg [BOL_ENTRY_W-1:0] stage_data_next;
@@ -170,16 +205,20 @@ module bol_table_loader (
   reg p1_order_reg;
   reg p1_lane_reg;
   reg [1:0] p1_table_reg;
-  reg [BOL_QUBIT_W-1:0] p1_index_reg;
+  reg [1:0] p1_sub_reg;
+  reg [INDEX_W-1:0] p1_index_reg;
   reg [BOL_ENTRY_W-1:0] p1_data_reg;
 
   reg p2_valid_reg;
   reg p2_order_reg;
   reg p2_lane_reg;
   reg [1:0] p2_table_reg;
-  reg [BOL_QUBIT_W-1:0] p2_index_reg;
+  reg [1:0] p2_sub_reg;
+  reg [INDEX_W-1:0] p2_index_reg;
   reg [BOL_ENTRY_W-1:0] p2_data_reg;
   reg [BOL_VIOL_ENTRY_RANGE:BOL_VIOL_WEIGHT] p2_flags_reg;
+  reg p2_adj_order_reg;
+  reg p2_row_reg;
   reg [BOL_MAX_WEIGHT*DEGREE_W-1:0] p2_degree_reg;
 
   // Table write bus
@@ -187,6 +226,11 @@ module bol_table_loader (
   reg [1:0] wr_table_reg;
   reg [BOL_QUBIT_W-1:0] wr_index_reg;
   reg [BOL_ENTRY_W-1:0] wr_data_reg;
+  reg ext_valid_reg;
+  reg ext_lane_reg;
+  reg [1:0] ext_sub_reg;
+  reg [INDEX_W-1:0] ext_index_reg;
+  reg [BOL_BP_WORD_W-1:0] ext_data_reg;
 
   // Violation and written bits
   reg [31:0] violation_reg;
@@ -201,6 +245,12 @@ module bol_table_loader (
   reg commit_done_reg;
   reg commit_violation_reg;
   reg commit_unwritten_reg;
+  reg [1:0] chk_start_reg;
+  reg [1:0] chk_seen_reg;
+  reg [1:0] chk_found_reg;
+  reg [2*4-1:0] chk_kind_reg;
+  reg [2*4-1:0] chk_detail_reg;
+  reg [2*BOL_VREG_ENTRY_W-1:0] chk_entry_reg;
 
   // Handshakes
   wire commit_idle = commit_state_reg == COMMIT_IDLE;
@@ -230,6 +280,7 @@ module bol_table_loader (
   // Decode beat address
   wire beat_lane = beat_addr_reg[BOL_TBL_LANE_BIT];
   wire [1:0] beat_table = beat_addr_reg[BOL_TBL_TABLE_LSB+:2];
+  wire [1:0] beat_sub = beat_addr_reg[BOL_TBL_SUB_LSB+:2];
   reg [WIDE_INDEX_W-1:0] beat_wide_index;
   reg [WORD_W-1:0] beat_word;
   reg [WORD_W-1:0] beat_last_word;
@@ -272,16 +323,16 @@ module bol_table_loader (
         beat_beyond = beat_wide_index >= QUBIT_ENTRIES;
       end
       default: begin
-        beat_beyond = 1'b1;
+        beat_wide_index = beat_addr_reg[BOL_TBL_SUB_LSB-1:WORD_LSB];
+        beat_last_word = {WORD_W{1'b0}};
+        beat_beyond = (HAS_BP == 0) || (beat_sub == BOL_SUB_LOGICAL) ||
+            (beat_sub == BOL_SUB_RESERVED) ||
+            ((beat_sub == BOL_SUB_PLACEMENT) && (beat_wide_index >= PLACE_ENTRIES));
       end
     endcase
   end
 
-  // Only indices below the build maximum reach the staging entry.
-  /* verilator lint_off UNUSEDSIGNAL */
-  wire [WIDE_INDEX_W-1:0] beat_index_full = beat_wide_index;
-  /* verilator lint_on UNUSEDSIGNAL */
-  wire [BOL_QUBIT_W-1:0] beat_index = beat_index_full[BOL_QUBIT_W-1:0];
+  wire [INDEX_W-1:0] beat_index = beat_wide_index;
 
   // Classify beat
   wire beat_drop = !load_mode || burst_bad_reg || (s_axi_wstrb != STRB_FULL) || beat_beyond ||
@@ -378,7 +429,7 @@ module bol_table_loader (
           end
         end
       end
-      default: begin
+      BOL_TABLE_QUBIT: begin
         if (beat_first) begin
           stage_data_next[0+:BOL_QUBIT_CHECKS_W] = s_axi_wdata[0+:BOL_QUBIT_CHECKS_W];
         end
@@ -393,6 +444,9 @@ module bol_table_loader (
           end
         end
       end
+      default: begin
+        stage_data_next = {{(BOL_ENTRY_W - BOL_BP_WORD_W) {1'b0}}, s_axi_wdata};
+      end
     endcase
   end
 
@@ -402,7 +456,7 @@ module bol_table_loader (
       stage_valid_reg <= 1'b0;
       stage_lane_reg  <= 1'b0;
       stage_table_reg <= BOL_TABLE_GEN;
-      stage_index_reg <= {BOL_QUBIT_W{1'b0}};
+      stage_index_reg <= {INDEX_W{1'b0}};
       stage_word_reg  <= {WORD_W{1'b0}};
     end else if (beat_take) begin
       if (beat_order_bad || beat_complete) begin
@@ -430,12 +484,14 @@ module bol_table_loader (
       p1_order_reg <= 1'b0;
       p1_lane_reg  <= 1'b0;
       p1_table_reg <= BOL_TABLE_GEN;
-      p1_index_reg <= {BOL_QUBIT_W{1'b0}};
+      p1_sub_reg   <= BOL_SUB_PLACEMENT;
+      p1_index_reg <= {INDEX_W{1'b0}};
     end else begin
       p1_valid_reg <= beat_complete || beat_order_bad;
       p1_order_reg <= beat_order_bad;
       p1_lane_reg  <= beat_lane;
       p1_table_reg <= beat_table;
+      p1_sub_reg   <= beat_sub;
       p1_index_reg <= beat_index;
     end
   end
@@ -449,7 +505,6 @@ module bol_table_loader (
   // Pick lane geometry
   wire [BOL_NQ_W-1:0] lane_gens = {1'b0, p1_lane_reg ? z_gens : x_gens};
   wire [BOL_NQ_W-1:0] lane_checks = {1'b0, p1_lane_reg ? x_gens : z_gens};
-  wire [BOL_NQ_W-1:0] p1_index_wide = {1'b0, p1_index_reg};
 
   // Split entry fields
   wire [BOL_WEIGHT_W-1:0] gen_weight = p1_data_reg[0+:BOL_WEIGHT_W];
@@ -463,6 +518,8 @@ module bol_table_loader (
   reg [BOL_MAX_QUBIT_CHECKS-1:0] q2c_live;
   reg [BOL_MAX_WEIGHT-1:0] qubit_high;
   reg [BOL_MAX_ADJ-1:0] adj_check_high;
+  reg [BOL_MAX_ADJ-1:0] adj_check_order;
+  reg [BOL_BP_PORTS-1:0] sched_row_high;
   reg [BOL_MAX_ADJ-1:0] adj_mask_bad;
   reg [BOL_MAX_CHECK_GENS-1:0] c2g_gen_high;
   reg [BOL_MAX_QUBIT_CHECKS-1:0] q2c_check_high;
@@ -485,6 +542,18 @@ module bol_table_loader (
           >= lane_checks;
       mask = p1_data_reg[BOL_ADJ_SLOT_LSB+BOL_ADJ_SLOT_W*cmp_slot+BOL_CHECK_W+:BOL_MASK_W];
       adj_mask_bad[cmp_slot] = (mask == {BOL_MASK_W{1'b0}}) || ((mask & ~weight_live) != 0);
+    end
+
+    adj_check_order[0] = 1'b0;
+    for (cmp_slot = 1; cmp_slot < BOL_MAX_ADJ; cmp_slot = cmp_slot + 1) begin
+      adj_check_order[cmp_slot] = p1_data_reg[BOL_ADJ_SLOT_LSB+BOL_ADJ_SLOT_W*cmp_slot+:BOL_CHECK_W] <=
+          p1_data_reg[BOL_ADJ_SLOT_LSB+BOL_ADJ_SLOT_W*(cmp_slot-1)+:BOL_CHECK_W];
+    end
+
+    for (cmp_slot = 0; cmp_slot < BOL_BP_PORTS; cmp_slot = cmp_slot + 1) begin
+      sched_row_high[cmp_slot] = p1_data_reg[BOL_BP_PORT_FIELD_W*cmp_slot+BOL_BP_PORT_VALID_BIT] &&
+          ({1'b0, p1_data_reg[BOL_BP_PORT_FIELD_W*cmp_slot+BOL_BP_PORT_ROW_LSB+:BOL_BP_ROW_W]} >=
+           ROW_LIMIT);
     end
 
     for (cmp_slot = 0; cmp_slot < BOL_MAX_CHECK_GENS; cmp_slot = cmp_slot + 1) begin
@@ -557,11 +626,14 @@ module bol_table_loader (
           keep[BOL_C2G_GEN_LSB+BOL_GEN_W*keep_slot+:BOL_GEN_W] = {BOL_GEN_W{c2g_live[keep_slot]}};
         end
       end
-      default: begin
+      BOL_TABLE_QUBIT: begin
         keep[0+:BOL_Q2C_CHECK_LSB] = {BOL_Q2C_CHECK_LSB{1'b1}};
         for (keep_slot = 0; keep_slot < BOL_MAX_QUBIT_CHECKS; keep_slot = keep_slot + 1) begin
           keep[BOL_Q2C_CHECK_LSB+BOL_CHECK_W*keep_slot+:BOL_CHECK_W] = {BOL_CHECK_W{q2c_live[keep_slot]}};
         end
+      end
+      default: begin
+        keep[0+:BOL_BP_WORD_W] = (p1_sub_reg == BOL_SUB_PLACEMENT) ? PLACE_KEEP : SCHED_KEEP;
       end
     endcase
   end
@@ -570,41 +642,59 @@ module bol_table_loader (
   wire is_gen = p1_table_reg == BOL_TABLE_GEN;
   wire is_check = p1_table_reg == BOL_TABLE_CHECK;
   wire is_qubit = p1_table_reg == BOL_TABLE_QUBIT;
+  wire is_ext = p1_table_reg == BOL_TABLE_EXTENDED;
+  wire is_place = is_ext && (p1_sub_reg == BOL_SUB_PLACEMENT);
+  wire is_sched = is_ext && (p1_sub_reg == BOL_SUB_SCHEDULE);
   wire [BOL_NQ_W-1:0] entry_limit = is_gen ? lane_gens : is_check ? lane_checks : num_qubits;
   reg [BOL_VIOL_ENTRY_RANGE:BOL_VIOL_WEIGHT] flags;
+
+  // Split extended table words
+  wire place_valid = p1_data_reg[BOL_BP_PLACE_VALID_BIT];
+  wire [BOL_QUBIT_W-1:0] place_qubit = p1_data_reg[0+:BOL_QUBIT_W];
+  wire sched_first = p1_data_reg[BOL_BP_FIRST_BIT];
+  wire [BOL_CHECK_W-1:0] sched_check = p1_data_reg[BOL_BP_CHECK_LSB+:BOL_CHECK_W];
+  wire place_high = place_valid && ({1'b0, place_qubit} >= num_qubits);
+  wire sched_check_high = sched_first && ({2'b00, sched_check} >= lane_checks);
 
   always @* begin
     flags = {BOL_VIOL_ENTRY_RANGE{1'b0}};
     flags[BOL_VIOL_WEIGHT] = is_gen && ((gen_weight == {BOL_WEIGHT_W{1'b0}}) ||
                                         (gen_weight > WEIGHT_LIMIT));
     flags[BOL_VIOL_ADJ_COUNT] = is_gen && (gen_count > ADJ_LIMIT);
-    flags[BOL_VIOL_QUBIT_INDEX] = is_gen && |(qubit_high & weight_live);
+    flags[BOL_VIOL_QUBIT_INDEX] = (is_gen && |(qubit_high & weight_live)) ||
+        (is_place && place_high);
     flags[BOL_VIOL_CHECK_INDEX] = (is_gen && |(adj_check_high & adj_live)) ||
-        (is_qubit && |(q2c_check_high & q2c_live));
+        (is_qubit && |(q2c_check_high & q2c_live)) || (is_sched && sched_check_high);
     flags[BOL_VIOL_MASK] = is_gen && |(adj_mask_bad & adj_live);
     flags[BOL_VIOL_GENS_COUNT] = is_check && (c2g_count > CHECK_GENS_LIMIT);
     flags[BOL_VIOL_GEN_INDEX] = is_check && |(c2g_gen_high & c2g_live);
     flags[BOL_VIOL_CHECKS_COUNT] = is_qubit && (q2c_count > QUBIT_CHECKS_LIMIT);
-    flags[BOL_VIOL_ENTRY_RANGE] = p1_index_wide >= entry_limit;
+    flags[BOL_VIOL_ENTRY_RANGE] = !is_ext && (p1_index_reg >= {1'b0, entry_limit});
   end
 
   // Register checked entry
   always @(posedge clk) begin
     if (!rst_n || clear_start) begin
-      p2_valid_reg  <= 1'b0;
-      p2_order_reg  <= 1'b0;
-      p2_lane_reg   <= 1'b0;
-      p2_table_reg  <= BOL_TABLE_GEN;
-      p2_index_reg  <= {BOL_QUBIT_W{1'b0}};
-      p2_flags_reg  <= {BOL_VIOL_ENTRY_RANGE{1'b0}};
+      p2_valid_reg <= 1'b0;
+      p2_order_reg <= 1'b0;
+      p2_lane_reg <= 1'b0;
+      p2_table_reg <= BOL_TABLE_GEN;
+      p2_sub_reg <= BOL_SUB_PLACEMENT;
+      p2_index_reg <= {INDEX_W{1'b0}};
+      p2_flags_reg <= {BOL_VIOL_ENTRY_RANGE{1'b0}};
+      p2_adj_order_reg <= 1'b0;
+      p2_row_reg <= 1'b0;
       p2_degree_reg <= {BOL_MAX_WEIGHT * DEGREE_W{1'b0}};
     end else begin
-      p2_valid_reg  <= p1_valid_reg;
-      p2_order_reg  <= p1_order_reg;
-      p2_lane_reg   <= p1_lane_reg;
-      p2_table_reg  <= p1_table_reg;
-      p2_index_reg  <= p1_index_reg;
-      p2_flags_reg  <= flags;
+      p2_valid_reg <= p1_valid_reg;
+      p2_order_reg <= p1_order_reg;
+      p2_lane_reg <= p1_lane_reg;
+      p2_table_reg <= p1_table_reg;
+      p2_sub_reg <= p1_sub_reg;
+      p2_index_reg <= p1_index_reg;
+      p2_flags_reg <= flags;
+      p2_adj_order_reg <= is_gen && |(adj_check_order & adj_live);
+      p2_row_reg <= is_sched && |sched_row_high;
       p2_degree_reg <= is_gen ? degree : {BOL_MAX_WEIGHT * DEGREE_W{1'b0}};
     end
   end
@@ -647,6 +737,10 @@ module bol_table_loader (
       kind = BOL_VIOL_CHECKS_COUNT;
     end else if (p2_flags_reg[BOL_VIOL_ENTRY_RANGE]) begin
       kind = BOL_VIOL_ENTRY_RANGE;
+    end else if (p2_adj_order_reg) begin
+      kind = BOL_VIOL_ADJ_ORDER;
+    end else if (p2_row_reg) begin
+      kind = BOL_VIOL_SCHEDULE;
     end else begin
       kind = BOL_VIOL_NONE;
     end
@@ -654,6 +748,9 @@ module bol_table_loader (
 
   wire p2_write = p2_valid_reg && (kind == BOL_VIOL_NONE);
   wire p2_violation = p2_valid_reg && (kind != BOL_VIOL_NONE);
+  wire p2_ext = p2_table_reg == BOL_TABLE_EXTENDED;
+  wire [3:0] p2_detail = p2_row_reg ? BOL_SCHED_ROW : 4'd0;
+  wire [1:0] p2_sub = p2_ext ? p2_sub_reg : 2'b00;
 
   // Drive table write bus
   always @(posedge clk) begin
@@ -662,9 +759,9 @@ module bol_table_loader (
       wr_table_reg <= BOL_TABLE_GEN;
       wr_index_reg <= {BOL_QUBIT_W{1'b0}};
     end else begin
-      wr_valid_reg <= {p2_write && p2_lane_reg, p2_write && !p2_lane_reg};
+      wr_valid_reg <= {p2_write && !p2_ext && p2_lane_reg, p2_write && !p2_ext && !p2_lane_reg};
       wr_table_reg <= p2_table_reg;
-      wr_index_reg <= p2_index_reg;
+      wr_index_reg <= p2_index_reg[BOL_QUBIT_W-1:0];
     end
   end
 
@@ -679,6 +776,42 @@ module bol_table_loader (
   assign tbl_wr_index = wr_index_reg;
   assign tbl_wr_data  = wr_data_reg;
 
+  // Drive extended table write bus
+  always @(posedge clk) begin
+    if (!rst_n || clear_start) begin
+      ext_valid_reg <= 1'b0;
+      ext_lane_reg  <= 1'b0;
+      ext_sub_reg   <= BOL_SUB_PLACEMENT;
+      ext_index_reg <= {INDEX_W{1'b0}};
+    end else begin
+      ext_valid_reg <= p2_write && p2_ext;
+      ext_lane_reg  <= p2_lane_reg;
+      ext_sub_reg   <= p2_sub_reg;
+      ext_index_reg <= p2_index_reg;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (p2_valid_reg) begin
+      ext_data_reg <= p2_data_reg[0+:BOL_BP_WORD_W];
+    end
+  end
+
+  assign ext_wr_valid = ext_valid_reg;
+  assign ext_wr_lane  = ext_lane_reg;
+  assign ext_wr_sub   = ext_sub_reg;
+  assign ext_wr_index = ext_index_reg;
+  assign ext_wr_data  = ext_data_reg;
+
+  // Pick first lane violation of the commit check
+  wire chk_pick_z = !chk_found_reg[0];
+  wire [3:0] chk_kind = chk_pick_z ? chk_kind_reg[4+:4] : chk_kind_reg[0+:4];
+  wire [3:0] chk_detail = chk_pick_z ? chk_detail_reg[4+:4] : chk_detail_reg[0+:4];
+  wire [1:0] chk_sub = (chk_kind == BOL_VIOL_SCHEDULE) ? BOL_SUB_SCHEDULE : BOL_SUB_PLACEMENT;
+  wire [BOL_VREG_ENTRY_W-1:0] chk_entry = chk_pick_z ? chk_entry_reg[BOL_VREG_ENTRY_W+:BOL_VREG_ENTRY_W] :
+      chk_entry_reg[0+:BOL_VREG_ENTRY_W];
+  wire chk_record = (commit_state_reg == COMMIT_RECORD) && (|chk_found_reg);
+
   // Record first violation
   always @(posedge clk) begin
     if (!rst_n || clear_start) begin
@@ -689,9 +822,22 @@ module bol_table_loader (
         p2_lane_reg,
         p2_table_reg,
         kind,
+        p2_detail,
+        p2_sub,
         {VIOL_GAP_W{1'b0}},
-        {(VIOL_ENTRY_W - BOL_QUBIT_W) {1'b0}},
+        {(BOL_VREG_ENTRY_W - INDEX_W) {1'b0}},
         p2_index_reg
+      };
+    end else if (chk_record && !violation_reg[31]) begin
+      violation_reg <= {
+        1'b1,
+        chk_pick_z,
+        BOL_TABLE_EXTENDED,
+        chk_kind,
+        chk_detail,
+        chk_sub,
+        {VIOL_GAP_W{1'b0}},
+        chk_entry
       };
     end
   end
@@ -700,7 +846,7 @@ module bol_table_loader (
   assign violation = violation_reg;
 
   // Mark written entries
-  wire [SLOT_W-1:0] p2_index_wide = {{(SLOT_W - BOL_QUBIT_W) {1'b0}}, p2_index_reg};
+  wire [SLOT_W-1:0] p2_index_wide = p2_index_reg;
   // Indices on the write path are below the build maximum.
   /* verilator lint_off UNUSEDSIGNAL */
   wire [SLOT_W-1:0] gen_slot_wide = p2_lane_reg ? GEN_LANE_BASE + p2_index_wide : p2_index_wide;
@@ -716,9 +862,11 @@ module bol_table_loader (
       qubit_written_reg <= {2 * MAX_QUBITS{1'b0}};
     end else if (p2_write) begin
       case (p2_table_reg)
-        BOL_TABLE_GEN: gen_written_reg[gen_slot] <= 1'b1;
+        BOL_TABLE_GEN:   gen_written_reg[gen_slot] <= 1'b1;
         BOL_TABLE_CHECK: check_written_reg[gen_slot] <= 1'b1;
-        default: qubit_written_reg[qubit_slot] <= 1'b1;
+        BOL_TABLE_QUBIT: qubit_written_reg[qubit_slot] <= 1'b1;
+        default: begin
+        end
       endcase
     end
   end
@@ -800,8 +948,10 @@ module bol_table_loader (
       commit_done_reg <= 1'b0;
       commit_violation_reg <= 1'b0;
       commit_unwritten_reg <= 1'b0;
+      chk_start_reg <= 2'b00;
     end else begin
       commit_done_reg <= 1'b0;
+      chk_start_reg   <= 2'b00;
       case (commit_state_reg)
         COMMIT_IDLE: begin
           if (commit_request) begin
@@ -819,8 +969,17 @@ module bol_table_loader (
           unwritten_reg  <= unwritten_reg || (|chunk_unwritten);
           scan_chunk_reg <= scan_chunk_reg + 1'b1;
           if (scan_chunk_reg == CHUNK_LAST) begin
-            commit_state_reg <= COMMIT_REPORT;
+            commit_state_reg <= (HAS_BP != 0) ? COMMIT_CHECK : COMMIT_REPORT;
+            chk_start_reg <= {2{HAS_BP != 0}};
           end
+        end
+        COMMIT_CHECK: begin
+          if (!(|chk_start_reg) && (&(chk_seen_reg | chk_done))) begin
+            commit_state_reg <= COMMIT_RECORD;
+          end
+        end
+        COMMIT_RECORD: begin
+          commit_state_reg <= COMMIT_REPORT;
         end
         COMMIT_REPORT: begin
           commit_done_reg <= 1'b1;
@@ -838,6 +997,30 @@ module bol_table_loader (
     end
   end
 
+  // Collect lane check results
+  always @(posedge clk) begin
+    if (!rst_n || (|chk_start_reg)) begin
+      chk_seen_reg  <= 2'b00;
+      chk_found_reg <= 2'b00;
+    end else begin
+      chk_seen_reg  <= chk_seen_reg | chk_done;
+      chk_found_reg <= chk_found_reg | (chk_done & chk_violation_valid);
+    end
+  end
+
+  integer chk_lane;
+  always @(posedge clk) begin
+    for (chk_lane = 0; chk_lane < 2; chk_lane = chk_lane + 1) begin
+      if (chk_done[chk_lane]) begin
+        chk_kind_reg[4*chk_lane+:4] <= chk_violation_kind[4*chk_lane+:4];
+        chk_detail_reg[4*chk_lane+:4] <= chk_violation_detail[4*chk_lane+:4];
+        chk_entry_reg[BOL_VREG_ENTRY_W*chk_lane+:BOL_VREG_ENTRY_W] <=
+            chk_violation_entry[BOL_VREG_ENTRY_W*chk_lane+:BOL_VREG_ENTRY_W];
+      end
+    end
+  end
+
+  assign chk_start = chk_start_reg;
   assign commit_done = commit_done_reg;
   assign commit_violation = commit_violation_reg;
   assign commit_unwritten = commit_unwritten_reg;
