@@ -24,6 +24,8 @@ module bol_host_regs (
     num_qubits,
     x_gens,
     z_gens,
+    x_bp_beats,
+    z_bp_beats,
     ingest_hold,
     quiet,
     clear_start,
@@ -64,11 +66,8 @@ module bol_host_regs (
   input wire [BOL_REG_ADDR_W-1:0] s_axil_awaddr;
   input wire s_axil_awvalid;
   output wire s_axil_awready;
-  // The upper half of the write data and its strobes hold no writable field.
-  /* verilator lint_off UNUSEDSIGNAL */
   input wire [32-1:0] s_axil_wdata;
   input wire [4-1:0] s_axil_wstrb;
-  /* verilator lint_on UNUSEDSIGNAL */
   input wire s_axil_wvalid;
   output wire s_axil_wready;
   output wire [2-1:0] s_axil_bresp;
@@ -85,6 +84,8 @@ module bol_host_regs (
   output wire [BOL_NQ_W-1:0] num_qubits;
   output wire [BOL_NG_W-1:0] x_gens;
   output wire [BOL_NG_W-1:0] z_gens;
+  output wire [BOL_BP_BEATS_W-1:0] x_bp_beats;
+  output wire [BOL_BP_BEATS_W-1:0] z_bp_beats;
   output wire ingest_hold;
   input wire quiet;
   output wire clear_start;
@@ -121,14 +122,16 @@ module bol_host_regs (
 
   // Register widths
   localparam integer DATA_W = 32;
-  localparam integer WRITE_W = 16;
-  localparam integer STRB_W = 2;
+  localparam integer WRITE_W = 32;
+  localparam integer STRB_W = 4;
   localparam integer COUNTER_W = 32;
   localparam integer FLIP_CAP_W = BOL_FLIPS_W;
   localparam integer DEADLINE_W = BOL_CYCLES_W;
   localparam integer RESERVE_W = 16;
   localparam integer READOUT_LIMIT_W = 16;
   localparam integer STATUS_W = 10;
+  localparam integer Z_BEATS_LSB = 16;
+  localparam [BOL_BP_BEATS_W-1:0] BEATS_LIMIT = BOL_BP_MAX_BEATS[BOL_BP_BEATS_W-1:0];
 
   // Build constants
   localparam [DATA_W-1:0] FEATURES_VALUE = BOL_DEADLINE_GUARD * 256 + NUM_ENGINES * 16 +
@@ -182,6 +185,10 @@ module bol_host_regs (
   reg [BOL_NG_W-1:0] x_gens_next;
   reg [BOL_NG_W-1:0] z_gens_reg;
   reg [BOL_NG_W-1:0] z_gens_next;
+  reg [BOL_BP_BEATS_W-1:0] x_bp_beats_reg;
+  reg [BOL_BP_BEATS_W-1:0] x_bp_beats_next;
+  reg [BOL_BP_BEATS_W-1:0] z_bp_beats_reg;
+  reg [BOL_BP_BEATS_W-1:0] z_bp_beats_next;
 
   // Counters
   reg [COUNTER_W-1:0] rounds_reg;
@@ -225,7 +232,10 @@ module bol_host_regs (
   wire ar_fire;
   wire write_fire;
   wire [WRITE_W-1:0] merge_mask;
+  // No writable field reaches the top byte.
+  /* verilator lint_off UNUSEDSIGNAL */
   wire [WRITE_W-1:0] data_bits;
+  /* verilator lint_on UNUSEDSIGNAL */
   wire geometry_writable;
   wire control_write;
   wire [3:0] command;
@@ -247,7 +257,9 @@ module bol_host_regs (
   assign write_fire = aw_have_reg & w_have_reg & ~bvalid_reg;
 
   // Byte strobes
-  assign merge_mask = {{8{w_strb_reg[1]}}, {8{w_strb_reg[0]}}};
+  assign merge_mask = {
+    {8{w_strb_reg[3]}}, {8{w_strb_reg[2]}}, {8{w_strb_reg[1]}}, {8{w_strb_reg[0]}}
+  };
   assign data_bits = w_data_reg & merge_mask;
 
   // Decode commands
@@ -265,7 +277,8 @@ module bol_host_regs (
       (x_gens_reg == {BOL_NG_W{1'b0}}) |
       ({{(DATA_W - BOL_NG_W) {1'b0}}, x_gens_reg} > MAX_GENS) |
       (z_gens_reg == {BOL_NG_W{1'b0}}) |
-      ({{(DATA_W - BOL_NG_W) {1'b0}}, z_gens_reg} > MAX_GENS);
+      ({{(DATA_W - BOL_NG_W) {1'b0}}, z_gens_reg} > MAX_GENS) |
+      ((HAS_BP != 0) & ((x_bp_beats_reg > BEATS_LIMIT) | (z_bp_beats_reg > BEATS_LIMIT)));
 
   assign geometry_writable = (state_reg == STATE_LOAD_MODE) & ~tables_touched;
 
@@ -300,7 +313,7 @@ module bol_host_regs (
         BOL_REG_NO_CODE_ROUNDS, BOL_REG_ERRORS, BOL_REG_IRQ_ENABLE: begin
           bresp_next = RESP_OKAY;
         end
-        BOL_REG_NUM_QUBITS, BOL_REG_X_GENS, BOL_REG_Z_GENS: begin
+        BOL_REG_NUM_QUBITS, BOL_REG_X_GENS, BOL_REG_Z_GENS, BOL_REG_BP_BEATS: begin
           bresp_next = geometry_writable ? RESP_OKAY : RESP_SLVERR;
         end
         default: begin
@@ -354,6 +367,8 @@ module bol_host_regs (
     num_qubits_next = num_qubits_reg;
     x_gens_next = x_gens_reg;
     z_gens_next = z_gens_reg;
+    x_bp_beats_next = x_bp_beats_reg;
+    z_bp_beats_next = z_bp_beats_reg;
     irq_enable_next = irq_enable_reg;
 
     if (write_fire) begin
@@ -400,6 +415,14 @@ module bol_host_regs (
             z_gens_next = (z_gens_reg & ~merge_mask[BOL_NG_W-1:0]) | data_bits[BOL_NG_W-1:0];
           end
         end
+        BOL_REG_BP_BEATS: begin
+          if (geometry_writable) begin
+            x_bp_beats_next = (x_bp_beats_reg & ~merge_mask[BOL_BP_BEATS_W-1:0]) |
+                data_bits[BOL_BP_BEATS_W-1:0];
+            z_bp_beats_next = (z_bp_beats_reg & ~merge_mask[Z_BEATS_LSB+:BOL_BP_BEATS_W]) |
+                data_bits[Z_BEATS_LSB+:BOL_BP_BEATS_W];
+          end
+        end
         BOL_REG_IRQ_ENABLE: begin
           irq_enable_next = (irq_enable_reg & ~merge_mask[BOL_ERR_W-1:0]) |
               data_bits[BOL_ERR_W-1:0];
@@ -422,6 +445,8 @@ module bol_host_regs (
       num_qubits_reg <= {BOL_NQ_W{1'b0}};
       x_gens_reg <= {BOL_NG_W{1'b0}};
       z_gens_reg <= {BOL_NG_W{1'b0}};
+      x_bp_beats_reg <= {BOL_BP_BEATS_W{1'b0}};
+      z_bp_beats_reg <= {BOL_BP_BEATS_W{1'b0}};
       irq_enable_reg <= {BOL_ERR_W{1'b0}};
     end else begin
       flip_cap_reg <= flip_cap_next;
@@ -434,6 +459,8 @@ module bol_host_regs (
       num_qubits_reg <= num_qubits_next;
       x_gens_reg <= x_gens_next;
       z_gens_reg <= z_gens_next;
+      x_bp_beats_reg <= x_bp_beats_next;
+      z_bp_beats_reg <= z_bp_beats_next;
       irq_enable_reg <= irq_enable_next;
     end
   end
@@ -657,6 +684,10 @@ module bol_host_regs (
       BOL_REG_NUM_QUBITS: read_data[BOL_NQ_W-1:0] = num_qubits_reg;
       BOL_REG_X_GENS: read_data[BOL_NG_W-1:0] = x_gens_reg;
       BOL_REG_Z_GENS: read_data[BOL_NG_W-1:0] = z_gens_reg;
+      BOL_REG_BP_BEATS: begin
+        read_data[0+:BOL_BP_BEATS_W] = x_bp_beats_reg;
+        read_data[Z_BEATS_LSB+:BOL_BP_BEATS_W] = z_bp_beats_reg;
+      end
       BOL_REG_ROUNDS: read_data = rounds_reg;
       BOL_REG_OVERRUNS: read_data = overruns_reg;
       BOL_REG_DEADLINE_STOPS: read_data = deadline_stops_reg;
@@ -727,6 +758,8 @@ module bol_host_regs (
   assign num_qubits = num_qubits_reg;
   assign x_gens = x_gens_reg;
   assign z_gens = z_gens_reg;
+  assign x_bp_beats = x_bp_beats_reg;
+  assign z_bp_beats = z_bp_beats_reg;
 
   assign load_mode = (state_reg == STATE_LOAD_MODE) | (state_reg == STATE_COMMITTING);
   assign ingest_hold = state_reg != STATE_IDLE;
