@@ -137,6 +137,26 @@ module bol_top (
   wire [BOL_QUBIT_W-1:0] tbl_wr_index;
   wire [BOL_ENTRY_W-1:0] tbl_wr_data;
 
+  // BP tables and their commit check
+  // The lanes take the extended table writes and the schedule lengths once
+  // their BP units are in place. Until then nothing reads them, and the
+  // commit check of each lane answers at once with no violation.
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [BOL_BP_BEATS_W-1:0] x_bp_beats;
+  wire [BOL_BP_BEATS_W-1:0] z_bp_beats;
+  wire ext_wr_valid;
+  wire ext_wr_lane;
+  wire [2-1:0] ext_wr_sub;
+  wire [BOL_TBL_EXT_INDEX_W-1:0] ext_wr_index;
+  wire [BOL_BP_WORD_W-1:0] ext_wr_data;
+  /* verilator lint_on UNUSEDSIGNAL */
+  wire [2-1:0] chk_start;
+  wire [2-1:0] chk_done;
+  wire [2-1:0] chk_violation_valid;
+  wire [2*4-1:0] chk_violation_kind;
+  wire [2*4-1:0] chk_violation_detail;
+  wire [2*BOL_VREG_ENTRY_W-1:0] chk_violation_entry;
+
   // Rounds
   wire ingest_empty;
   wire round_valid;
@@ -175,6 +195,12 @@ module bol_top (
   assign round_take = round_valid & x_idle & z_idle;
 
   assign clear_busy = x_clear_busy | z_clear_busy;
+
+  assign chk_done = chk_start;
+  assign chk_violation_valid = 2'b00;
+  assign chk_violation_kind = {2 * 4{1'b0}};
+  assign chk_violation_detail = {2 * 4{1'b0}};
+  assign chk_violation_entry = {2 * BOL_VREG_ENTRY_W{1'b0}};
 
   // Register quiet
   // A first beat accepted in this cycle leaves the ingest non-empty only from
@@ -221,6 +247,8 @@ module bol_top (
       .num_qubits(num_qubits),
       .x_gens(x_gens),
       .z_gens(z_gens),
+      .x_bp_beats(x_bp_beats),
+      .z_bp_beats(z_bp_beats),
       .ingest_hold(ingest_hold),
       .quiet(quiet_reg),
       .clear_start(clear_start),
@@ -246,8 +274,9 @@ module bol_top (
 
   bol_table_loader #(
       .MAX_QUBITS(MAX_QUBITS),
-      .MAX_GENS  (MAX_GENS),
-      .AXI_ID_W  (AXI_ID_W)
+      .MAX_GENS(MAX_GENS),
+      .AXI_ID_W(AXI_ID_W),
+      .HAS_BP(HAS_BP)
   ) u_table_loader (
       .clk(clk),
       .rst_n(rst_n),
@@ -283,7 +312,18 @@ module bol_top (
       .tbl_wr_valid(tbl_wr_valid),
       .tbl_wr_table(tbl_wr_table),
       .tbl_wr_index(tbl_wr_index),
-      .tbl_wr_data(tbl_wr_data)
+      .tbl_wr_data(tbl_wr_data),
+      .ext_wr_valid(ext_wr_valid),
+      .ext_wr_lane(ext_wr_lane),
+      .ext_wr_sub(ext_wr_sub),
+      .ext_wr_index(ext_wr_index),
+      .ext_wr_data(ext_wr_data),
+      .chk_start(chk_start),
+      .chk_done(chk_done),
+      .chk_violation_valid(chk_violation_valid),
+      .chk_violation_kind(chk_violation_kind),
+      .chk_violation_detail(chk_violation_detail),
+      .chk_violation_entry(chk_violation_entry)
   );
 
   // The X lane reads the Z checks and the Z lane the X checks
