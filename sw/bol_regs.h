@@ -22,6 +22,7 @@
 #define BOL_REG_NUM_QUBITS 0x40u
 #define BOL_REG_X_GENERATORS 0x44u
 #define BOL_REG_Z_GENERATORS 0x48u
+#define BOL_REG_BP_BEATS 0x4Cu
 #define BOL_REG_ROUNDS 0x50u
 #define BOL_REG_OVERRUNS 0x54u
 #define BOL_REG_DEADLINE_STOPS 0x58u
@@ -41,6 +42,12 @@
 /* SIZE fields */
 #define BOL_SIZE_MAX_QUBITS(v) ((v) & 0xFFFu)
 #define BOL_SIZE_MAX_GENS(v) (((v) >> 16) & 0xFFFu)
+
+/* BP_BEATS fields, schedule beats per lane */
+#define BOL_BP_BEATS_VALUE(x, z) (((uint32_t)(x) & 0x1FFu) | (((uint32_t)(z) & 0x1FFu) << 16))
+#define BOL_BP_BEATS_X(v) ((v) & 0x1FFu)
+#define BOL_BP_BEATS_Z(v) (((v) >> 16) & 0x1FFu)
+#define BOL_BP_MAX_BEATS 256u
 
 /* CONTROL commands */
 #define BOL_CONTROL_LOAD_REQUEST (1u << 0)
@@ -65,7 +72,9 @@
 #define BOL_VIOLATION_LANE(v) (((v) >> 30) & 0x1u)
 #define BOL_VIOLATION_TABLE(v) (((v) >> 28) & 0x3u)
 #define BOL_VIOLATION_KIND(v) (((v) >> 24) & 0xFu)
-#define BOL_VIOLATION_ENTRY(v) ((v) & 0xFFFu)
+#define BOL_VIOLATION_DETAIL(v) (((v) >> 20) & 0xFu)
+#define BOL_VIOLATION_SUB(v) (((v) >> 18) & 0x3u)
+#define BOL_VIOLATION_ENTRY(v) ((v) & 0xFFFFu)
 
 /* Violation kinds */
 #define BOL_VIOL_WEIGHT 1u
@@ -79,6 +88,25 @@
 #define BOL_VIOL_CHECKS_COUNT 9u
 #define BOL_VIOL_ENTRY_RANGE 10u
 #define BOL_VIOL_WORD_ORDER 11u
+#define BOL_VIOL_ADJ_ORDER 12u
+#define BOL_VIOL_PLACEMENT 13u
+#define BOL_VIOL_SCHEDULE 14u
+
+/* PLACEMENT details */
+#define BOL_PLACE_DUPLICATE 0u
+#define BOL_PLACE_MISSING 1u
+
+/* SCHEDULE details */
+#define BOL_SCHED_BANK 0u
+#define BOL_SCHED_OUTSIDE 1u
+#define BOL_SCHED_FIRST_OPEN 2u
+#define BOL_SCHED_LAST_CLOSED 3u
+#define BOL_SCHED_SPAN 4u
+#define BOL_SCHED_EDGES 5u
+#define BOL_SCHED_CHECKS 6u
+#define BOL_SCHED_EMPTY 7u
+#define BOL_SCHED_OPEN_END 8u
+#define BOL_SCHED_ROW 9u
 
 /* ERRORS and IRQ_ENABLE bits */
 #define BOL_ERR_OVERRUN (1u << 0)
@@ -96,6 +124,7 @@
 #define BOL_TABLE_GENERATOR 0u
 #define BOL_TABLE_CHECK 1u
 #define BOL_TABLE_QUBIT 2u
+#define BOL_TABLE_EXTENDED 3u
 
 #define BOL_TABLE_ADDR(lane, table, entry, shift, word) \
   (((uint32_t)(lane) << 20) | ((uint32_t)(table) << 18) | \
@@ -107,6 +136,27 @@
   BOL_TABLE_ADDR(lane, BOL_TABLE_CHECK, check, 6, word)
 #define BOL_QUBIT_ADDR(lane, qubit, word) \
   BOL_TABLE_ADDR(lane, BOL_TABLE_QUBIT, qubit, 5, word)
+
+#define BOL_EXT_ADDR(lane, sub, entry) \
+  (((uint32_t)(lane) << 20) | ((uint32_t)BOL_TABLE_EXTENDED << 18) | \
+   ((uint32_t)(sub) << 16) | ((uint32_t)(entry) << 3))
+
+#define BOL_SUB_PLACEMENT 0u
+#define BOL_SUB_SCHEDULE 1u
+#define BOL_PLACEMENT_ADDR(lane, slot) BOL_EXT_ADDR(lane, BOL_SUB_PLACEMENT, slot)
+#define BOL_SCHEDULE_ADDR(lane, proc, beat) \
+  BOL_EXT_ADDR(lane, BOL_SUB_SCHEDULE, ((uint32_t)(proc) << 8) | (uint32_t)(beat))
+
+/* BP placement word: the qubit held in a slot */
+#define BOL_PLACEMENT_WORD(qubit) ((uint64_t)0x8000u | ((uint64_t)(qubit) & 0x7FFu))
+
+/* BP schedule word of one processor at one beat */
+#define BOL_SCHED_PORT(k, row, offset) \
+  (((uint64_t)0x800u | (((uint64_t)(row) & 0xFu) << 5) | ((uint64_t)(offset) & 0x1Fu)) \
+   << (12u * (k)))
+#define BOL_SCHED_CHECK(check) (((uint64_t)(check) & 0x3FFu) << 48)
+#define BOL_SCHED_FIRST ((uint64_t)1u << 60)
+#define BOL_SCHED_LAST ((uint64_t)1u << 61)
 
 #define BOL_GEN_WORDS 11u
 #define BOL_CHECK_WORDS 5u
