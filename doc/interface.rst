@@ -24,7 +24,9 @@ Parameter           Values      Meaning
 ``MAX_QUBITS``      up to 2048  Largest ``n`` the tables hold
 ``MAX_GENS``        up to 1024  Largest ``mX`` and ``mZ`` the tables hold
 ``NUM_ENGINES``     1, 2, 4     Scoring engines per lane
-``HAS_BP``          0           BP pre-decoder present (not built yet)
+``HAS_BP``          0, 1        BP tables and their commit checks present.
+                                ``MAX_QUBITS`` must then be a multiple of 128.
+                                The pre-decoder itself is not built yet.
 ``HAS_READOUT``     0           Readout decoder present (not built yet)
 ``AXI_ID_W``        1 to 8      Width of the AXI4 ID signals
 ==================  ==========  =============================================
@@ -140,6 +142,8 @@ Address   Name                Access  Reset         Fields
 0x40      NUM_QUBITS          RW      0             Bits 11:0, ``n``
 0x44      X_GENERATORS        RW      0             Bits 10:0, ``mX``
 0x48      Z_GENERATORS        RW      0             Bits 10:0, ``mZ``
+0x4C      BP_BEATS            RW      0             Bits 8:0 X lane, bits 24:16 Z
+                                                    lane: schedule beats ``L``
 0x50      ROUNDS              RO      0             Frames accepted
 0x54      OVERRUNS            RO      0             Frames held off by full buffers
 0x58      DEADLINE_STOPS      RO      0             Lane rounds stopped by the
@@ -158,9 +162,9 @@ the same cycle. An event in that cycle is lost.
 The BP and readout registers are present and latched with every round in
 every build, but a build without those units does not use them.
 
-The geometry registers are writable only in load mode before the first
-table word of the load has been accepted, and not while a commit is being
-evaluated. Any other write to them is ignored and answered with SLVERR. A
+The geometry registers (NUM_QUBITS, X_GENERATORS, Z_GENERATORS and
+BP_BEATS) are writable only in load mode before the first table word of the
+load has been accepted, and not while a commit is being evaluated. Any other write to them is ignored and answered with SLVERR. A
 table word answered with SLVERR still counts as the first word.
 
 CONTROL
@@ -203,7 +207,8 @@ Bit  Name                Meaning
 7    UNWRITTEN           The last refused commit found an entry below the
                          geometry that was never written
 8    BAD_GEOMETRY        The last refused commit found a geometry register of
-                         zero or above the build maximum
+                         zero or above the build maximum, or in a build with BP
+                         a BP_BEATS field above 256
 9    VIOLATION           A table violation is recorded (VIOLATION bit 31)
 ===  ==================  =======================================================
 
@@ -222,13 +227,15 @@ Bits     Name      Meaning
 =======  ========  =============================================================
 31       VALID     A violation is recorded
 30       LANE      0 for the X lane, 1 for the Z lane
-29:28    TABLE     0 generator, 1 check, 2 qubit
+29:28    TABLE     0 generator, 1 check, 2 qubit, 3 extended
 27:24    KIND      See the table below
-11:0     ENTRY     Entry index within the table
+23:20    DETAIL    The rule within PLACEMENT and SCHEDULE, otherwise 0
+19:18    SUB       Sub-table of the extended table, otherwise 0
+15:0     ENTRY     Entry index within the table or sub-table
 =======  ========  =============================================================
 
 When one entry breaks several rules, KIND is the lowest kind number among
-them.
+them, and within PLACEMENT or SCHEDULE, DETAIL is the lowest detail.
 
 ====  ================  ========================================================
 Kind  Name              Rule broken
@@ -249,7 +256,18 @@ Kind  Name              Rule broken
 10    ENTRY_RANGE       The entry index is ``>=`` the geometry for its table
 11    WORD_ORDER        A word other than word 0 does not continue the entry
                         being assembled
+12    ADJ_ORDER         The check indices below the count of a generator's
+                        adjacency are not strictly ascending
+13    PLACEMENT         The BP placement breaks a commit rule (section "BP
+                        commit checks")
+14    SCHEDULE          The BP schedule breaks a rule (section "BP commit
+                        checks"), or a valid port of a schedule word names a
+                        row ``>= MAX_QUBITS / 128`` (detail 9)
 ====  ================  ========================================================
+
+For the extended table, kind 3 (QUBIT_INDEX) means a valid placement word
+names a qubit ``>= n``, and kind 4 (CHECK_INDEX) means a schedule word with
+its first flag set names a check ``>=`` the lane's check count.
 
 ERRORS and the interrupt
 ~~~~~~~~~~~~~~~~~~~~~~~~
@@ -295,7 +313,9 @@ A code is loaded in a fixed sequence:
 4. Software writes LOAD_COMMIT. The block then refuses the commit if a
    geometry register is zero or above the build maximum (BAD_GEOMETRY), if
    a violation is recorded, or if any entry below the geometry, in any of
-   the three tables of either lane, was never written (UNWRITTEN). A refused
+   the three tables of either lane, was never written (UNWRITTEN). In a
+   build with BP it also runs the BP commit checks of both lanes, and a
+   violation they find is recorded and refuses the commit. A refused
    commit sets COMMIT_REFUSED and ERRORS bit 3 and leaves the block in load
    mode. Software can write the missing entries and commit again. A
    recorded violation can only be removed by a new LOAD_REQUEST. An
@@ -323,8 +343,10 @@ dropped, and the burst's response is SLVERR, when:
 - ``awburst`` is not INCR, ``awsize`` is not 3 or ``awaddr`` is not 8-byte
   aligned (all beats of such a burst are dropped),
 - ``wstrb`` is not 0xFF,
-- the address falls in the reserved table, at an entry index at or above
-  the build maximum, or at a word index past the entry's last word.
+- the address falls at an entry index at or above the build maximum, or at
+  a word index past the entry's last word,
+- the address falls in the extended table in a build without BP, or in its
+  sub-table 2 or 3.
 
 Otherwise the response is OKAY. A beat with bad data, such as an index out
 of range, still gets OKAY and is reported through VIOLATION instead.
@@ -335,14 +357,14 @@ Address map
 A byte address is formed as ``lane << 20 | table << 18 | entry << s | word
 << 3``, where lane 0 is the X lane and 1 the Z lane.
 
-======  ============================  ==========  ====  ========  ===========
-Table   Content                       Entries     s     Words     Last word
-======  ============================  ==========  ====  ========  ===========
-0       Generator                     lane gens   7     16        10
-1       Check-to-generator            lane checks 6     8         4
-2       Qubit-to-check                ``n``       5     4         2
-3       Reserved                      none
-======  ============================  ==========  ====  ========  ===========
+======  ============================  ===========  ====  ========  ===========
+Table   Content                       Entries      s     Words     Last word
+======  ============================  ===========  ====  ========  ===========
+0       Generator                     lane gens    7     16        10
+1       Check-to-generator            lane checks  6     8         4
+2       Qubit-to-check                ``n``        5     4         2
+3       Extended, see below
+======  ============================  ===========  ====  ========  ===========
 
 For the X lane the generators are the ``mX`` X generators and the checks the
 ``mZ`` Z checks. For the Z lane the generators are the ``mZ`` Z generators
@@ -375,17 +397,20 @@ Entry formats
 Generator entry (16-word stride, words 0 to 10). The qubit slots list the
 generator's support. Slot ``i`` is bit ``i`` of every subset mask.
 
-======  ===========  ==================================================
-Word    Bits         Field
-======  ===========  ==================================================
-0       3:0          Weight ``w``, 1 to 8
-0       12:8         Adjacent check count ``c``, 0 to 16
-1       16i+10:16i   Qubit slot ``i``, for ``i`` = 0 to 3
-2       16i+10:16i   Qubit slot ``4 + i``, for ``i`` = 0 to 3
-3..10   32j+9:32j    Check index of adjacency slot ``2(word-3) + j``
+======  =============  ================================================
+Word    Bits           Field
+======  =============  ================================================
+0       3:0            Weight ``w``, 1 to 8
+0       12:8           Adjacent check count ``c``, 0 to 16
+1       16i+10:16i     Qubit slot ``i``, for ``i`` = 0 to 3
+2       16i+10:16i     Qubit slot ``4 + i``, for ``i`` = 0 to 3
+3..10   32j+9:32j      Check index of adjacency slot ``2(word-3) + j``
 3..10   32j+23:32j+16  Mask of adjacency slot ``2(word-3) + j``: bit ``i``
                        is set when qubit slot ``i`` is in the check
-======  ===========  ==================================================
+======  =============  ================================================
+
+The check indices of adjacency slots 0 to ``c - 1`` must be strictly
+ascending, so that no check is listed, and counted in a gain, twice.
 
 Check-to-generator entry (8-word stride, words 0 to 4).
 
@@ -411,6 +436,110 @@ check-to-generator and qubit-to-check tables as the transposes of the
 generator table's adjacency, and every generator of one type must commute
 with every generator of the other. The decoder never hangs on inconsistent
 tables, but its corrections are then unspecified.
+
+Extended table
+~~~~~~~~~~~~~~
+
+Table 3 holds the BP placement and schedule of each lane, one 64-bit word
+per entry at byte address ``lane << 20 | 3 << 18 | sub << 16 | entry << 3``.
+A word is written as it arrives and needs no assembly, so it is never
+"unwritten": an entry that was not written reads as zero, which is an empty
+placement slot or an idle schedule beat. The load clear zeroes both
+sub-tables. A word of the extended table between two words of another
+table's entry breaks that entry like any other word (WORD_ORDER).
+
+===  ===============  ==============================  =========================
+Sub  Content          Entries                         SLVERR
+===  ===============  ==============================  =========================
+0    BP placement     Slot ``0`` to ``MAX_QUBITS-1``  Entry ``>= MAX_QUBITS``
+1    BP schedule      ``processor * 256 + beat``      Never (8,192 entries)
+2    Logical masks    Reserved for the readout        Always
+                      decoder
+3    Reserved                                         Always
+===  ===============  ==============================  =========================
+
+The posterior store has 128 banks of ``MAX_QUBITS / 128`` rows. Slot ``s`` is
+row ``s div 128`` of bank ``s mod 128``. The placement word of a slot names
+the qubit whose posterior it holds.
+
+======  ==================================================================
+Bits    Field
+======  ==================================================================
+10:0    Qubit index
+15      Valid: the slot holds that qubit
+======  ==================================================================
+
+The schedule word of processor ``p`` at beat ``b`` gives the posterior
+slot that each of its four ports reads, and the check that the processor
+starts or ends. Port ``k`` reaches banks ``32k`` to ``32k + 31``.
+
+==============  ==========================================================
+Bits            Field
+==============  ==========================================================
+12k+11          Port ``k`` valid, for ``k`` = 0 to 3
+12k+8:12k+5     Port ``k`` row
+12k+4:12k       Port ``k`` bank offset (bank ``32k + offset``)
+57:48           Check index, used on a first beat
+60              First: this beat starts a check
+61              Last: this beat ends the check (may be the first beat)
+==============  ==========================================================
+
+Bits not named are ignored and are stored as zero. Each word is checked
+when it arrives, and a word that breaks a rule is recorded in VIOLATION
+(TABLE 3, SUB, ENTRY) and not written:
+
+======================================================  =============  ======
+Rule broken                                             KIND           DETAIL
+======================================================  =============  ======
+Placement word valid with a qubit ``>= n``              QUBIT_INDEX    0
+Schedule word with first set and a check ``>=`` the     CHECK_INDEX    0
+lane's check count
+Valid port with a row ``>= MAX_QUBITS / 128``           SCHEDULE       9
+======================================================  =============  ======
+
+BP commit checks
+~~~~~~~~~~~~~~~~
+
+In a build with BP, LOAD_COMMIT checks the placement and the first ``L``
+beats of the schedule of each lane, where ``L`` is the lane's BP_BEATS
+field. A lane with ``L = 0`` is not checked. A commit with ``L > 256`` in
+either lane is refused as BAD_GEOMETRY before any check runs. Both lanes
+are checked at the same time, and ``s_axi_wready`` stays low until the
+verdict. The walk of one lane takes about ``MAX_QUBITS + L`` cycles.
+
+Each lane reports the first violation in this walk order: placement slots
+in ascending order, then the lowest missing qubit, then schedule beats in
+ascending order and, within a beat, processors in ascending order. A word
+that breaks several rules reports the lowest detail. When both lanes find a
+violation, the X lane's is recorded. A violation recorded earlier stands.
+ENTRY is the slot or qubit for PLACEMENT (SUB 0) and ``processor * 256 +
+beat`` of the word where the rule breaks for SCHEDULE (SUB 1).
+
+The checks of one processor follow its schedule words. A check runs from a
+word with first set to the word with last set, and its edges are the valid
+ports of those words. A valid port of a word with first set belongs to the
+new check.
+
+==============  ======  ===================================================
+Kind            Detail  Rule broken
+==============  ======  ===================================================
+PLACEMENT       0       A qubit ``< n`` is in a second slot (ENTRY is the
+                        later slot)
+PLACEMENT       1       A qubit ``< n`` is in no slot (ENTRY is the lowest
+                        such qubit)
+SCHEDULE        0       Two valid ports of one beat, of any processors, name
+                        one bank. The word of the higher processor reports it.
+SCHEDULE        1       A valid port lies outside a check
+SCHEDULE        2       First is set while a check is open
+SCHEDULE        3       Last is set with no check open or starting
+SCHEDULE        4       A valid port is more than 3 beats after its check's
+                        first beat
+SCHEDULE        5       A check has more than 8 edges
+SCHEDULE        6       A processor starts more than 64 checks
+SCHEDULE        7       A check ends with no edge
+SCHEDULE        8       A check is still open after beat ``L - 1`` (ENTRY is
+                        the processor's word at beat ``L - 1``)
+==============  ======  ===================================================
 
 Syndrome port
 -------------

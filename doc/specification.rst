@@ -66,13 +66,37 @@ writes an entry that breaks a limit.
 **SPEC-CODE-4.** A code becomes valid only through an accepted commit. The
 commit is refused when a violation is recorded, when a geometry register is
 zero or above the build maximum, or when any entry below the geometry was
-never written.
+never written. In a build with BP it is also refused when a lane's BP_BEATS
+field is above 256, or when the BP commit checks of SPEC-CODE-7 and
+SPEC-CODE-8 find a violation.
 
 **SPEC-CODE-5.** A load request waits until every accepted frame has been
 answered with the old code, then clears every table entry, the Pauli frame
 and the syndromes of both lanes before load mode begins, and no table write
 is accepted while the clear runs. A code loaded after a larger one therefore
 reads no stale entry or frame bit.
+
+**SPEC-CODE-6.** The check indices of a generator's adjacency, in the slots
+below its count, are strictly ascending. The loader refuses an entry that
+breaks this order (ADJ_ORDER), so that no check is listed twice and counted
+twice in a gain.
+
+**SPEC-CODE-7.** In a build with BP, the placement of each lane holds every
+qubit below ``n`` in exactly one posterior slot. A placement word that names
+a qubit at or above ``n`` is refused as it arrives. For a lane whose
+BP_BEATS is not zero, the commit is refused when a qubit is placed twice or
+not at all, and the first such slot or qubit is recorded.
+
+**SPEC-CODE-8.** In a build with BP, the schedule of each lane lets every
+check finish before its first write-back and loses no write. A schedule word
+that starts a check outside the lane's checks, or reads a row outside the
+posterior store, is refused as it arrives. For a lane whose BP_BEATS ``L`` is
+not zero, the commit is refused when, within the first ``L`` beats, two ports
+of one beat name one bank, a read falls outside a check or more than 3 beats
+after its check's first beat, a check has no edge or more than 8, a
+processor starts more than 64 checks, or the first and last flags do not
+pair up. The rules and the order in which the first violation is chosen are
+given in the interface document, section "BP commit checks".
 
 Decoding algorithm
 ------------------
