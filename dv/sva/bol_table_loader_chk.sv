@@ -23,7 +23,9 @@ module bol_table_loader_chk (
     clear_busy,
     load_mode,
     commit_done,
-    tbl_wr_valid
+    tbl_wr_valid,
+    ext_wr_valid,
+    chk_start
 );
 
   parameter integer AXI_ID_W = 4;
@@ -55,6 +57,8 @@ module bol_table_loader_chk (
   input logic load_mode;
   input logic commit_done;
   input logic [2-1:0] tbl_wr_valid;
+  input logic ext_wr_valid;
+  input logic [2-1:0] chk_start;
 
   // Hold the checks off until the first reset, since the state before it
   // is random in simulation.
@@ -159,6 +163,18 @@ module bol_table_loader_chk (
   assert property (@(posedge clk) disable iff (!checking) $onehot0(tbl_wr_valid));
   write_not_clearing :
   assert property (@(posedge clk) disable iff (!checking) (|tbl_wr_valid) |-> !clear_busy);
+  ext_not_clearing :
+  assert property (@(posedge clk) disable iff (!checking) ext_wr_valid |-> !clear_busy);
+  one_write_bus :
+  assert property (@(posedge clk) disable iff (!checking) !(ext_wr_valid && (|tbl_wr_valid)));
+
+  // Lane checks start together, once per commit
+  check_start_both :
+  assert property (@(posedge clk) disable iff (!checking) (|chk_start) |-> (&chk_start));
+  check_start_pulse :
+  assert property (@(posedge clk) disable iff (!checking) (|chk_start) |=> !(|chk_start));
+  check_start_in_load_mode :
+  assert property (@(posedge clk) disable iff (!checking) (|chk_start) |-> load_mode);
   commit_done_pulse :
   assert property (@(posedge clk) disable iff (!checking) commit_done |=> !commit_done);
 
@@ -189,5 +205,7 @@ bind bol_table_loader bol_table_loader_chk #(
     .clear_busy(clear_busy),
     .load_mode(load_mode),
     .commit_done(commit_done),
-    .tbl_wr_valid(tbl_wr_valid)
+    .tbl_wr_valid(tbl_wr_valid),
+    .ext_wr_valid(ext_wr_valid),
+    .chk_start(chk_start)
 );

@@ -36,6 +36,17 @@ module bol_loader_tb (
     tbl_wr_table,
     tbl_wr_index,
     tbl_wr_data,
+    ext_wr_valid,
+    ext_wr_lane,
+    ext_wr_sub,
+    ext_wr_index,
+    ext_wr_data,
+    chk_start,
+    chk_done,
+    chk_violation_valid,
+    chk_violation_kind,
+    chk_violation_detail,
+    chk_violation_entry,
     rd_lane,
     g2q_rd_en,
     g2q_rd_index,
@@ -55,6 +66,7 @@ module bol_loader_tb (
   parameter integer MAX_GENS = 32;
   parameter integer NUM_ENGINES = 4;
   parameter integer AXI_ID_W = 4;
+  parameter integer HAS_BP = 0;
 
   /* verilator lint_off UNUSEDPARAM */
   `include "bol_defs.vh"
@@ -95,6 +107,17 @@ module bol_loader_tb (
   output wire [2-1:0] tbl_wr_table;
   output wire [BOL_QUBIT_W-1:0] tbl_wr_index;
   output wire [BOL_ENTRY_W-1:0] tbl_wr_data;
+  output wire ext_wr_valid;
+  output wire ext_wr_lane;
+  output wire [2-1:0] ext_wr_sub;
+  output wire [BOL_TBL_EXT_INDEX_W-1:0] ext_wr_index;
+  output wire [BOL_BP_WORD_W-1:0] ext_wr_data;
+  output wire [2-1:0] chk_start;
+  input wire [2-1:0] chk_done;
+  input wire [2-1:0] chk_violation_valid;
+  input wire [2*4-1:0] chk_violation_kind;
+  input wire [2*4-1:0] chk_violation_detail;
+  input wire [2*BOL_VREG_ENTRY_W-1:0] chk_violation_entry;
   input wire rd_lane;
   input wire g2q_rd_en;
   input wire [BOL_GEN_W-1:0] g2q_rd_index;
@@ -126,43 +149,55 @@ module bol_loader_tb (
   bol_table_loader #(
       .MAX_QUBITS(MAX_QUBITS),
       .MAX_GENS  (MAX_GENS),
-      .AXI_ID_W  (AXI_ID_W)
+      .AXI_ID_W  (AXI_ID_W),
+      .HAS_BP    (HAS_BP)
   ) u_loader (
-      .clk             (clk),
-      .rst_n           (rst_n),
-      .s_axi_awid      (s_axi_awid),
-      .s_axi_awaddr    (s_axi_awaddr),
-      .s_axi_awlen     (s_axi_awlen),
-      .s_axi_awsize    (s_axi_awsize),
-      .s_axi_awburst   (s_axi_awburst),
-      .s_axi_awvalid   (s_axi_awvalid),
-      .s_axi_awready   (s_axi_awready),
-      .s_axi_wdata     (s_axi_wdata),
-      .s_axi_wstrb     (s_axi_wstrb),
-      .s_axi_wlast     (s_axi_wlast),
-      .s_axi_wvalid    (s_axi_wvalid),
-      .s_axi_wready    (s_axi_wready),
-      .s_axi_bid       (s_axi_bid),
-      .s_axi_bresp     (s_axi_bresp),
-      .s_axi_bvalid    (s_axi_bvalid),
-      .s_axi_bready    (s_axi_bready),
-      .load_mode       (load_mode),
-      .clear_start     (clear_start),
-      .clear_busy      (clear_busy),
-      .num_qubits      (num_qubits),
-      .x_gens          (x_gens),
-      .z_gens          (z_gens),
-      .tables_touched  (tables_touched),
-      .commit_request  (commit_request),
-      .commit_done     (commit_done),
-      .commit_violation(commit_violation),
-      .commit_unwritten(commit_unwritten),
-      .violation_valid (violation_valid),
-      .violation       (violation),
-      .tbl_wr_valid    (tbl_wr_valid),
-      .tbl_wr_table    (tbl_wr_table),
-      .tbl_wr_index    (tbl_wr_index),
-      .tbl_wr_data     (tbl_wr_data)
+      .clk                 (clk),
+      .rst_n               (rst_n),
+      .s_axi_awid          (s_axi_awid),
+      .s_axi_awaddr        (s_axi_awaddr),
+      .s_axi_awlen         (s_axi_awlen),
+      .s_axi_awsize        (s_axi_awsize),
+      .s_axi_awburst       (s_axi_awburst),
+      .s_axi_awvalid       (s_axi_awvalid),
+      .s_axi_awready       (s_axi_awready),
+      .s_axi_wdata         (s_axi_wdata),
+      .s_axi_wstrb         (s_axi_wstrb),
+      .s_axi_wlast         (s_axi_wlast),
+      .s_axi_wvalid        (s_axi_wvalid),
+      .s_axi_wready        (s_axi_wready),
+      .s_axi_bid           (s_axi_bid),
+      .s_axi_bresp         (s_axi_bresp),
+      .s_axi_bvalid        (s_axi_bvalid),
+      .s_axi_bready        (s_axi_bready),
+      .load_mode           (load_mode),
+      .clear_start         (clear_start),
+      .clear_busy          (clear_busy),
+      .num_qubits          (num_qubits),
+      .x_gens              (x_gens),
+      .z_gens              (z_gens),
+      .tables_touched      (tables_touched),
+      .commit_request      (commit_request),
+      .commit_done         (commit_done),
+      .commit_violation    (commit_violation),
+      .commit_unwritten    (commit_unwritten),
+      .violation_valid     (violation_valid),
+      .violation           (violation),
+      .tbl_wr_valid        (tbl_wr_valid),
+      .tbl_wr_table        (tbl_wr_table),
+      .tbl_wr_index        (tbl_wr_index),
+      .tbl_wr_data         (tbl_wr_data),
+      .ext_wr_valid        (ext_wr_valid),
+      .ext_wr_lane         (ext_wr_lane),
+      .ext_wr_sub          (ext_wr_sub),
+      .ext_wr_index        (ext_wr_index),
+      .ext_wr_data         (ext_wr_data),
+      .chk_start           (chk_start),
+      .chk_done            (chk_done),
+      .chk_violation_valid (chk_violation_valid),
+      .chk_violation_kind  (chk_violation_kind),
+      .chk_violation_detail(chk_violation_detail),
+      .chk_violation_entry (chk_violation_entry)
   );
 
   // Lane tables

@@ -160,6 +160,8 @@ class Monitor:
         self.bursts = deque()
         self.beats = 0
         self.writes_seen = 0
+        self.ext_writes_seen = 0
+        self.check_starts = 0
         self.task = None
 
     def error(self, text):
@@ -205,6 +207,31 @@ class Monitor:
                         self.error(f"table write {got[:3]} {got[3]:#x}, want {want[:3]} {want[3]:#x}")
                 self.writes_seen += 1
 
+            # Compare extended table writes
+            if dut.ext_wr_valid.value == 1:
+                got = (
+                    int(dut.ext_wr_lane.value),
+                    int(dut.ext_wr_sub.value),
+                    int(dut.ext_wr_index.value),
+                    int(dut.ext_wr_data.value),
+                )
+                if not model.ext_writes:
+                    self.error(f"unexpected extended write {got[:3]}")
+                else:
+                    want = model.ext_writes.pop(0)
+                    if got != want:
+                        self.error(f"extended write {got[:3]} {got[3]:#x}, want {want[:3]} {want[3]:#x}")
+                self.ext_writes_seen += 1
+
+            # Count commit check starts
+            start = int(dut.chk_start.value)
+            if start:
+                if start != 3:
+                    self.error(f"chk_start {start:#b} starts one lane only")
+                if not model.has_bp:
+                    self.error("commit check started in a build without BP")
+                self.check_starts += 1
+
             # Apply transfers
             if dut.s_axi_awvalid.value == 1 and dut.s_axi_awready.value == 1:
                 self.bursts.append(
@@ -239,7 +266,7 @@ class Monitor:
                     if bid != burst.awid or bresp != want:
                         self.error(f"response id {bid} resp {bresp}, want {burst.awid} {want}")
             if dut.clear_start.value == 1:
-                if model.writes:
+                if model.writes or model.ext_writes:
                     self.error("clear with table writes pending")
                 model.clear()
 
@@ -247,14 +274,18 @@ class Monitor:
 class LoaderEnv:
     """Clock, reset, host side, master and model around the harness."""
 
-    def __init__(self, dut, max_qubits, max_gens, engines, seed):
+    def __init__(self, dut, max_qubits, max_gens, engines, seed, has_bp=False):
         self.dut = dut
         self.max_qubits = max_qubits
         self.max_gens = max_gens
         self.engines = engines
+        self.has_bp = has_bp
         self.rng = random.Random(seed)
         self.log = dut._log
-        self.model = lm.LoaderModel(max_qubits, max_gens)
+        self.model = lm.LoaderModel(max_qubits, max_gens, has_bp)
+        # Lane commit check answers: (kind, detail, entry) or None, and delays
+        self.check_results = [None, None]
+        self.check_delays = [3, 3]
         self.master = AxiMaster(dut, self.rng)
         self.monitor = Monitor(dut, self.model, self.log)
         self.next_id = 0
@@ -268,7 +299,13 @@ class LoaderEnv:
         dut.num_qubits.value = 0
         dut.x_gens.value = 0
         dut.z_gens.value = 0
+        dut.chk_done.value = 0
+        dut.chk_violation_valid.value = 0
+        dut.chk_violation_kind.value = 0
+        dut.chk_violation_detail.value = 0
+        dut.chk_violation_entry.value = 0
         self.idle_reads()
+        start_soon(self._lane_checks())
 
         # Start low so that reset is applied before the first edge
         Clock(dut.clk, CLOCK_NS, unit="ns").start(start_high=False)
@@ -277,6 +314,36 @@ class LoaderEnv:
         dut.rst_n.value = 1
         self.master.start()
         await self.cycles(1)
+
+    async def _lane_checks(self):
+        """Answer each lane's commit check after its delay, as the lanes' BP units do."""
+        dut = self.dut
+        while True:
+            await RisingEdge(dut.clk)
+            await ReadOnly()
+            if dut.chk_start.value == 0 or dut.rst_n.value == 0:
+                continue
+            results = list(self.check_results)
+            delays = list(self.check_delays)
+            await RisingEdge(dut.clk)
+            for cycle in range(max(delays) + 1):
+                done = valid = kind = detail = entry = 0
+                for lane in range(2):
+                    if delays[lane] == cycle:
+                        done |= 1 << lane
+                        if results[lane] is not None:
+                            valid |= 1 << lane
+                            kind |= results[lane][0] << (4 * lane)
+                            detail |= results[lane][1] << (4 * lane)
+                            entry |= results[lane][2] << (16 * lane)
+                dut.chk_done.value = done
+                dut.chk_violation_valid.value = valid
+                dut.chk_violation_kind.value = kind
+                dut.chk_violation_detail.value = detail
+                dut.chk_violation_entry.value = entry
+                await RisingEdge(dut.clk)
+            dut.chk_done.value = 0
+            dut.chk_violation_valid.value = 0
 
     def idle_reads(self):
         dut = self.dut
@@ -326,6 +393,7 @@ class LoaderEnv:
     async def commit(self):
         """Request a commit and return (violation, unwritten, accepted)."""
         dut = self.dut
+        starts = self.monitor.check_starts
         dut.commit_request.value = 1
         await RisingEdge(dut.clk)
         dut.commit_request.value = 0
@@ -341,6 +409,11 @@ class LoaderEnv:
             await RisingEdge(dut.clk)
         violation = int(dut.commit_violation.value)
         unwritten = int(dut.commit_unwritten.value)
+        started = self.monitor.check_starts - starts
+        if started != int(self.has_bp):
+            self.monitor.error(f"commit ran the lane checks {started} times")
+        if self.has_bp:
+            self.model.commit_check(self.check_results)
         await RisingEdge(dut.clk)
         await ReadOnly()
         if dut.commit_done.value == 1:
@@ -358,9 +431,9 @@ class LoaderEnv:
         return violation, unwritten, accepted
 
     async def expect_commit(self, label):
+        violation, unwritten, accepted = await self.commit()
         want_violation = int(self.model.violation is not None)
         want_unwritten = int(self.model.unwritten())
-        violation, unwritten, accepted = await self.commit()
         assert (violation, unwritten) == (want_violation, want_unwritten), (
             f"{label}: commit gave violation {violation} unwritten {unwritten}, "
             f"want {want_violation} {want_unwritten}"
@@ -390,10 +463,14 @@ class LoaderEnv:
         await RisingEdge(self.dut.clk)
         return valid, value
 
-    async def expect_violation(self, label, lane, table, kind, index):
+    async def write_ext(self, lane, sub, index, words, **kwargs):
+        addr = lm.ext_address(lane, sub, index)
+        return await self.master.write(Burst(addr, words, awid=self.new_id(), **kwargs))
+
+    async def expect_violation(self, label, lane, table, kind, index, detail=0, sub=0):
         await self.settle()
         valid, value = await self.violation()
-        want = (1 << 31) | (lane << 30) | (table << 28) | (kind << 24) | index
+        want = (1 << 31) | (lane << 30) | (table << 28) | (kind << 24) | (detail << 20) | (sub << 18) | index
         assert valid == 1 and value == want, (
             f"{label}: VIOLATION {value:#010x} valid {valid}, want {want:#010x} ({lm.KIND_NAMES[kind]})"
         )
@@ -467,10 +544,10 @@ def random_gen(rng, geometry, lane):
     checks = geometry.checks(lane)
     while True:
         weight = rng.randint(1, 8)
-        count = rng.randint(0, 16) if checks else 0
+        count = rng.randint(0, min(16, checks))
         qubits = [rng.randrange(geometry.num_qubits) for _ in range(weight)]
         qubits += [rng.randrange(2048) for _ in range(8 - weight)]
-        adj_checks = [rng.randrange(checks) for _ in range(count)]
+        adj_checks = sorted(rng.sample(range(checks), count))
         adj_checks += [rng.randrange(1024) for _ in range(16 - count)]
         masks = []
         for _ in range(count):

@@ -6,7 +6,15 @@ from dataclasses import dataclass, field
 GEN = 0
 CHECK = 1
 QUBIT = 2
-RESERVED = 3
+EXTENDED = 3
+RESERVED = EXTENDED
+
+# Extended table sub-tables
+PLACEMENT_SUB = 0
+SCHEDULE_SUB = 1
+LOGICAL_SUB = 2
+RESERVED_SUB = 3
+SCHEDULE_ENTRIES = 8192
 
 # Entry strides and last words per table
 STRIDE_LOG2 = {GEN: 7, CHECK: 6, QUBIT: 5}
@@ -25,6 +33,16 @@ GEN_INDEX = 8
 CHECKS_COUNT = 9
 ENTRY_RANGE = 10
 WORD_ORDER = 11
+ADJ_ORDER = 12
+PLACEMENT = 13
+SCHEDULE = 14
+
+# Schedule detail of a port row past the posterior rows
+ROW_DETAIL = 9
+
+# Stored bits of extended table words
+PLACE_KEEP = 0x87FF
+SCHED_KEEP = 0x33FF_9FF9_FF9F_F9FF
 
 KIND_NAMES = {
     WEIGHT: "WEIGHT",
@@ -38,6 +56,9 @@ KIND_NAMES = {
     CHECKS_COUNT: "CHECKS_COUNT",
     ENTRY_RANGE: "ENTRY_RANGE",
     WORD_ORDER: "WORD_ORDER",
+    ADJ_ORDER: "ADJ_ORDER",
+    PLACEMENT: "PLACEMENT",
+    SCHEDULE: "SCHEDULE",
 }
 
 # AXI codes
@@ -61,6 +82,11 @@ Q2C_W = 4 + 8 * 10
 def address(lane, table, index, word=0):
     """Byte address of one table word."""
     return (lane << 20) | (table << 18) | (index << STRIDE_LOG2[table]) | (word << 3)
+
+
+def ext_address(lane, sub, index):
+    """Byte address of one extended table word."""
+    return (lane << 20) | (EXTENDED << 18) | (sub << 16) | (index << 3)
 
 
 def bits(value, lsb, width):
@@ -182,6 +208,8 @@ def entry_kinds(geometry, lane, table, index, words):
                 kinds.add(QUBIT_DEGREE)
         if index >= gens:
             kinds.add(ENTRY_RANGE)
+        if any(entry.checks[k] <= entry.checks[k - 1] for k in range(1, live_adj)):
+            kinds.add(ADJ_ORDER)
     elif table == CHECK:
         entry = decode_list(CHECK, words)
         if entry.count > 16:
@@ -198,6 +226,21 @@ def entry_kinds(geometry, lane, table, index, words):
             kinds.add(CHECK_INDEX)
         if index >= geometry.num_qubits:
             kinds.add(ENTRY_RANGE)
+    return kinds
+
+
+def ext_kinds(geometry, lane, sub, word, rows):
+    """Every arrival rule an extended word breaks, as a set of (kind, detail)."""
+    kinds = set()
+    if sub == PLACEMENT_SUB:
+        if word >> 15 & 1 and (word & 0x7FF) >= geometry.num_qubits:
+            kinds.add((QUBIT_INDEX, 0))
+    else:
+        if word >> 60 & 1 and bits(word, 48, 10) >= geometry.checks(lane):
+            kinds.add((CHECK_INDEX, 0))
+        for port in range(4):
+            if word >> (12 * port + 11) & 1 and bits(word, 12 * port + 5, 4) >= rows:
+                kinds.add((SCHEDULE, ROW_DETAIL))
     return kinds
 
 
@@ -241,11 +284,13 @@ class Burst:
 class LoaderModel:
     max_qubits: int
     max_gens: int
+    has_bp: bool = False
     geometry: Geometry = field(default_factory=lambda: Geometry(0, 0, 0))
     violation: tuple = None
     written: set = field(default_factory=set)
     rams: dict = field(default_factory=dict)
     writes: list = field(default_factory=list)
+    ext_writes: list = field(default_factory=list)
     stage: tuple = None
     stage_words: list = field(default_factory=list)
     touched: bool = False
@@ -254,6 +299,7 @@ class LoaderModel:
         self.violation = None
         self.written = set()
         self.writes = []
+        self.ext_writes = []
         self.stage = None
         self.stage_words = []
         self.touched = False
@@ -265,15 +311,23 @@ class LoaderModel:
     def build_max(self, table):
         return self.max_qubits if table == QUBIT else self.max_gens
 
-    def record(self, lane, table, index, kind):
+    def record(self, lane, table, index, kind, detail=0, sub=0):
         if self.violation is None:
-            self.violation = (lane, table, kind, index)
+            self.violation = (lane, table, kind, index, detail, sub)
 
     def violation_word(self):
         if self.violation is None:
             return 0
-        lane, table, kind, index = self.violation
-        return (1 << 31) | (lane << 30) | (table << 28) | (kind << 24) | index
+        lane, table, kind, index, detail, sub = self.violation
+        return (1 << 31) | (lane << 30) | (table << 28) | (kind << 24) | (detail << 20) | (sub << 18) | index
+
+    def commit_check(self, results):
+        """Record the lanes' BP commit check results, X lane first."""
+        for lane, result in enumerate(results):
+            if result is not None:
+                kind, detail, entry = result
+                sub = SCHEDULE_SUB if kind == SCHEDULE else PLACEMENT_SUB
+                self.record(lane, EXTENDED, entry, kind, detail, sub)
 
     def beat(self, burst, data, strobe, load_mode):
         """Apply one accepted beat. Returns True when the beat is dropped."""
@@ -284,7 +338,18 @@ class LoaderModel:
         lane = (addr >> 20) & 1
         table = (addr >> 18) & 3
         bad_burst = burst.kind != BURST_INCR or burst.size != 3 or (burst.addr & 7) != 0
-        drop = not load_mode or bad_burst or strobe != 0xFF or table == RESERVED
+        drop = not load_mode or bad_burst or strobe != 0xFF
+        if not drop and table == EXTENDED:
+            sub = bits(addr, 16, 2)
+            index = bits(addr, 3, 13)
+            if (not self.has_bp or sub in (LOGICAL_SUB, RESERVED_SUB)
+                    or (sub == PLACEMENT_SUB and index >= self.max_qubits)):
+                burst.error = True
+                return True
+            self.stage = None
+            self.stage_words = []
+            self.complete_ext(lane, sub, index, data)
+            return False
         if not drop:
             index = bits(addr, STRIDE_LOG2[table], 18 - STRIDE_LOG2[table])
             word = bits(addr, 3, WORDS_LOG2[table])
@@ -321,6 +386,15 @@ class LoaderModel:
         self.written.add((lane, table, index))
         for ram, value in rows.items():
             self.rams[(lane, ram, index)] = value
+
+    def complete_ext(self, lane, sub, index, word):
+        kinds = ext_kinds(self.geometry, lane, sub, word, self.max_qubits // 128)
+        if kinds:
+            kind, detail = min(kinds)
+            self.record(lane, EXTENDED, index, kind, detail, sub)
+            return
+        keep = PLACE_KEEP if sub == PLACEMENT_SUB else SCHED_KEEP
+        self.ext_writes.append((lane, sub, index, word & keep))
 
     def unwritten(self):
         for lane in range(2):

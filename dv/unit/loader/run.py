@@ -15,12 +15,13 @@ RTL_DIR = Path(os.environ.get("BOL_RTL_DIR", ROOT / "rtl"))
 SVA_DIR = ROOT / "dv" / "sva"
 TOPLEVEL = "bol_loader_tb"
 
-# Name: (MAX_QUBITS, MAX_GENS, NUM_ENGINES, random traffic rounds)
+# Name: (MAX_QUBITS, MAX_GENS, NUM_ENGINES, random traffic rounds, HAS_BP)
 CONFIGS = {
-    "small4": (64, 32, 4, 3),
-    "small2": (64, 32, 2, 2),
-    "odd1": (48, 24, 1, 1),
-    "full": (2048, 1024, 4, 1),
+    "small4": (64, 32, 4, 3, 0),
+    "small2": (64, 32, 2, 2, 0),
+    "odd1": (48, 24, 1, 1, 0),
+    "bp": (256, 64, 2, 2, 1),
+    "full": (2048, 1024, 4, 1, 0),
 }
 
 
@@ -33,7 +34,7 @@ def count_results(results_xml):
 
 
 def run(name, seed, testcase=None):
-    max_qubits, max_gens, engines, rounds = CONFIGS[name]
+    max_qubits, max_gens, engines, rounds, has_bp = CONFIGS[name]
     build_root = Path(os.environ.get("BUILD_DIR", "/work/build/d2"))
     build_dir = build_root / f"loader_{name}"
     sources = [
@@ -51,13 +52,13 @@ def run(name, seed, testcase=None):
         sys.path.insert(0, str(HERE))
 
     print(f"loader [{name}]: building MAX_QUBITS={max_qubits} MAX_GENS={max_gens} "
-          f"NUM_ENGINES={engines} in {build_dir}", flush=True)
+          f"NUM_ENGINES={engines} HAS_BP={has_bp} in {build_dir}", flush=True)
     runner = get_runner("verilator")
     runner.build(
         sources=sources,
         includes=[RTL_DIR],
         hdl_toplevel=TOPLEVEL,
-        parameters={"MAX_QUBITS": max_qubits, "MAX_GENS": max_gens, "NUM_ENGINES": engines},
+        parameters={"MAX_QUBITS": max_qubits, "MAX_GENS": max_gens, "NUM_ENGINES": engines, "HAS_BP": has_bp},
         build_args=["--assert", "-Wno-fatal", "-Wno-lint", "-Wno-style", "--x-assign", "unique",
                     "--x-initial", "unique", "-O2"],
         build_dir=build_dir,
@@ -80,6 +81,7 @@ def run(name, seed, testcase=None):
             "LOADER_MAX_GENS": str(max_gens),
             "LOADER_ENGINES": str(engines),
             "LOADER_RANDOM_ROUNDS": str(rounds),
+            "LOADER_HAS_BP": str(has_bp),
             "PYTHONDONTWRITEBYTECODE": "1",
         },
         results_xml=str(results_xml),

@@ -20,7 +20,8 @@ def make_env(dut):
     max_qubits = int(os.environ.get("LOADER_MAX_QUBITS", "64"))
     max_gens = int(os.environ.get("LOADER_MAX_GENS", "32"))
     engines = int(os.environ.get("LOADER_ENGINES", "4"))
-    return LoaderEnv(dut, max_qubits, max_gens, engines, cocotb.RANDOM_SEED)
+    has_bp = int(os.environ.get("LOADER_HAS_BP", "0")) != 0
+    return LoaderEnv(dut, max_qubits, max_gens, engines, cocotb.RANDOM_SEED, has_bp)
 
 
 def default_geometry(env):
@@ -37,7 +38,8 @@ def good_gen(env, lane, weight=4, count=3):
     geometry = env.model.geometry
     checks = geometry.checks(lane)
     qubits = [(7 * i + 1) % geometry.num_qubits for i in range(8)]
-    adj_checks = [(5 * k + 2) % checks for k in range(16)]
+    first = max(0, min(2, checks - count))
+    adj_checks = [first + k for k in range(16)]
     masks = [1 << (k % weight) for k in range(16)]
     return lm.GenEntry(weight, count, qubits, adj_checks, masks)
 
@@ -47,9 +49,16 @@ async def load_code(env, label, order=None, skip=()):
     entries = list(all_entries(env.model.geometry))
     if order == "shuffle":
         env.rng.shuffle(entries)
+    if env.has_bp:
+        entries += [(lane, lm.EXTENDED, index) for lane in range(2) for index in range(4)]
+        env.rng.shuffle(entries)
     written = 0
     for lane, table, index in entries:
         if (lane, table, index) in skip:
+            continue
+        if table == lm.EXTENDED:
+            sub, slot, word = random_ext(env, lane)
+            assert await env.write_ext(lane, sub, slot, [word]) == lm.OKAY
             continue
         entry = random_entry(env.rng, env.model.geometry, lane, table)
         await write_split(env, lane, table, index, entry.words(env.rng.getrandbits(64)))
@@ -57,6 +66,20 @@ async def load_code(env, label, order=None, skip=()):
         if written % 200 == 0:
             env.log.info(f"{label}: {written} of {len(entries)} entries written")
     env.log.info(f"{label}: {written} entries written")
+
+
+def random_ext(env, lane):
+    """A placement or schedule word that breaks no arrival rule, with junk in ignored bits."""
+    geometry = env.model.geometry
+    rows = env.max_qubits // 128
+    if env.rng.random() < 0.5:
+        word = env.rng.getrandbits(64) & ~0x87FF | (1 << 15) | env.rng.randrange(geometry.num_qubits)
+        return lm.PLACEMENT_SUB, env.rng.randrange(env.max_qubits), word
+    word = env.rng.getrandbits(64) & ~(0x3FF << 48)
+    word |= env.rng.randrange(geometry.checks(lane)) << 48
+    for port in range(4):
+        word = word & ~(0xF << (12 * port + 5)) | (env.rng.randrange(rows) << (12 * port + 5))
+    return lm.SCHEDULE_SUB, env.rng.randrange(lm.SCHEDULE_ENTRIES), word
 
 
 async def write_split(env, lane, table, index, words):
@@ -129,10 +152,13 @@ async def test_violation_kinds(dut):
 
     # Entries at every limit are good
     await fresh_load(env)
+    x_count = min(16, z_gens)
     limit_cases = [
-        (0, lm.GEN, x_gens - 1, lm.GenEntry(8, 16, [num_qubits - 1] * 8, [z_gens - 1] * 16,
+        (0, lm.GEN, x_gens - 1, lm.GenEntry(8, x_count, [num_qubits - 1] * 8,
+                                            list(range(z_gens - x_count, z_gens)) + [0] * (16 - x_count),
                                             [0x80, 0x7F] + [0x01, 0x02, 0x04, 0x08, 0x10, 0x20, 0x40] * 2)),
-        (1, lm.GEN, z_gens - 1, lm.GenEntry(1, 8, [0] + [2047] * 7, [x_gens - 1] * 16, [1] * 8 + [0xFF] * 8)),
+        (1, lm.GEN, z_gens - 1, lm.GenEntry(1, 8, [0] + [2047] * 7, list(range(x_gens - 8, x_gens)) + [0] * 8,
+                                            [1] * 8 + [0xFF] * 8)),
         (0, lm.CHECK, z_gens - 1, lm.ListEntry(lm.CHECK, 16, [x_gens - 1] * 16)),
         (1, lm.QUBIT, num_qubits - 1, lm.ListEntry(lm.QUBIT, 8, [x_gens - 1] * 8)),
     ]
@@ -259,7 +285,8 @@ async def test_slverr_cases(dut):
                         Burst(lm.address(0, lm.GEN, 5), words[:1], strobes=[0x00], awid=9)) == 0
 
     # Reserved table and indices past the build maximum
-    assert await expect("reserved table", lm.SLVERR, Burst((1 << 19) | (1 << 18), words, awid=10)) == 0
+    reserved = lm.ext_address(0, lm.LOGICAL_SUB if env.has_bp else lm.PLACEMENT_SUB, 0)
+    assert await expect("reserved table", lm.SLVERR, Burst(reserved, words, awid=10)) == 0
     assert await expect("generator past build max", lm.SLVERR,
                         Burst(lm.address(0, lm.GEN, env.max_gens), words, awid=11)) == 0
     assert await expect("check past build max", lm.SLVERR,
@@ -394,7 +421,8 @@ async def test_rewrite_entry(dut):
     await env.start()
     await fresh_load(env)
     geometry = env.model.geometry
-    first = lm.GenEntry(8, 16, [geometry.num_qubits - 1] * 8, [1] * 16, [1 << (k % 8) for k in range(16)])
+    count = min(16, geometry.checks(0))
+    first = lm.GenEntry(8, count, [geometry.num_qubits - 1] * 8, list(range(16)), [1 << (k % 8) for k in range(16)])
     second = lm.GenEntry(2, 3, [4, 5] + [0x7FF] * 6, [3, 4, 5] + [0x3FF] * 13, [1, 2, 3] + [0xFF] * 13)
     await env.write_entry(0, lm.GEN, 9, first)
     await env.write_entry(0, lm.GEN, 9, second)
@@ -763,4 +791,218 @@ async def test_commit_during_burst(dut):
     env.log.info("commit requested with the last word accepted counts that entry")
     env.master.start()
     await env.settle()
+    env.check()
+
+
+@cocotb.test()
+async def test_adjacency_order(dut):
+    """Adjacent checks below the count must be strictly ascending, else ADJ_ORDER."""
+    env = make_env(dut)
+    await env.start()
+    num_qubits, x_gens, z_gens = default_geometry(env)
+
+    def entry(count, checks, weight=2):
+        masks = [1 << (k % weight) for k in range(16)]
+        return lm.GenEntry(weight, count, list(range(8)), checks + [0] * (16 - len(checks)), masks)
+
+    cases = [
+        ("equal pair", 0, 2, entry(3, [1, 4, 4]), lm.ADJ_ORDER),
+        ("descending pair", 1, 3, entry(2, [5, 2]), lm.ADJ_ORDER),
+        ("last slot of sixteen", 0, 4, entry(16, list(range(15)) + [3], weight=8), lm.ADJ_ORDER),
+        ("check index before order", 1, 5, entry(3, [x_gens, 1, 0]), lm.CHECK_INDEX),
+        ("entry range before order", 0, x_gens, entry(2, [3, 1]), lm.ENTRY_RANGE),
+    ]
+    for label, lane, index, gen, kind in cases:
+        await fresh_load(env)
+        assert min(lm.entry_kinds(env.model.geometry, lane, lm.GEN, index, gen.words())) == kind
+        await env.write_entry(lane, lm.GEN, index, gen)
+        await env.expect_violation(label, lane, lm.GEN, kind, index)
+        assert env.monitor.writes_seen == 0, f"{label}: refused entry written"
+        violation, _, accepted = await env.commit()
+        assert violation == 1 and not accepted, f"{label}: commit not refused"
+
+    # Order past the count is not checked, and one check has no order
+    await fresh_load(env)
+    checks = env.model.geometry.checks(0)
+    good = [
+        entry(2, [0, 1, 0, 0]),
+        entry(1, [5]),
+        entry(0, [9, 3]),
+        entry(min(16, checks), list(range(checks - min(16, checks), checks)), weight=8),
+    ]
+    for index, gen in enumerate(good):
+        assert await env.write_entry(0, lm.GEN, index, gen) == lm.OKAY
+    await env.settle()
+    valid, value = await env.violation()
+    assert valid == 0, f"ascending entries refused: {value:#010x}"
+    assert env.monitor.writes_seen == len(good)
+    env.log.info("ascending checks and unchecked slots accepted")
+    env.check()
+
+
+@cocotb.test()
+async def test_extended_table_access(dut):
+    """Extended table words: SLVERR cases, the write bus and stored bits."""
+    env = make_env(dut)
+    await env.start()
+    await fresh_load(env)
+    place = (1 << 15) | 5 | (0xF << 11) | (0xABCD << 16)
+    sched = lm.SCHED_KEEP ^ ((0xF << 5) | (0xF << 17) | (0xF << 29) | (0xF << 41)) | (0x3 << 9) | (1 << 63)
+
+    async def expect(label, resp_want, addr, words, written, strobes=None):
+        before = env.monitor.ext_writes_seen
+        resp = await env.master.write(Burst(addr, words, strobes=strobes, awid=env.new_id()))
+        await env.settle()
+        assert resp == resp_want, f"{label}: response {resp}, want {resp_want}"
+        got = env.monitor.ext_writes_seen - before
+        assert got == written, f"{label}: {got} extended writes, want {written}"
+        env.log.info(f"{label}: response {resp} with {got} extended writes")
+
+    if not env.has_bp:
+        for sub in range(4):
+            await expect(f"sub-table {sub} without BP", lm.SLVERR, lm.ext_address(sub % 2, sub, 1), [place], 0)
+        assert env.model.violation is None
+        env.check()
+        return
+
+    # Good words of both sub-tables and lanes, at the ends of their ranges
+    await expect("placement slot 0", lm.OKAY, lm.ext_address(0, lm.PLACEMENT_SUB, 0), [place], 1)
+    await expect("last placement slot", lm.OKAY, lm.ext_address(1, lm.PLACEMENT_SUB, env.max_qubits - 1),
+                 [place], 1)
+    rows = env.max_qubits // 128
+    sched_good = sched & ~(0xF << 5) | ((rows - 1) << 5)
+    sched_good &= ~(0x3FF << 48)
+    await expect("schedule word", lm.OKAY, lm.ext_address(0, lm.SCHEDULE_SUB, 7 * 256 + 3), [sched_good], 1)
+    await expect("last schedule word", lm.OKAY, lm.ext_address(1, lm.SCHEDULE_SUB, lm.SCHEDULE_ENTRIES - 1),
+                 [sched_good], 1)
+    await expect("burst of schedule words", lm.OKAY, lm.ext_address(1, lm.SCHEDULE_SUB, 31 * 256),
+                 [sched_good ^ (1 << 11 + 12 * (k % 4)) for k in range(16)], 16)
+
+    # Refused addresses
+    await expect("logical mask sub-table", lm.SLVERR, lm.ext_address(0, lm.LOGICAL_SUB, 0), [place], 0)
+    await expect("reserved sub-table", lm.SLVERR, lm.ext_address(1, lm.RESERVED_SUB, 9), [place], 0)
+    await expect("placement past the build", lm.SLVERR, lm.ext_address(0, lm.PLACEMENT_SUB, env.max_qubits),
+                 [place], 0)
+    await expect("burst across the placement end", lm.SLVERR,
+                 lm.ext_address(1, lm.PLACEMENT_SUB, env.max_qubits - 2), [place] * 4, 2)
+    await expect("partial strobe", lm.SLVERR, lm.ext_address(0, lm.SCHEDULE_SUB, 2), [sched_good], 0,
+                 strobes=[0xEF])
+
+    # An extended word inside a generator entry breaks the entry
+    words = good_gen(env, 0).words()
+    await env.write_words(0, lm.GEN, 6, words[:4])
+    await env.write_ext(0, lm.PLACEMENT_SUB, 3, [place])
+    await env.write_words(0, lm.GEN, 6, words[4:], first_word=4)
+    await env.expect_violation("extended word inside an entry", 0, lm.GEN, lm.WORD_ORDER, 6)
+    env.check()
+
+
+@cocotb.test()
+async def test_extended_arrival_checks(dut):
+    """Placement and schedule words are checked as they arrive."""
+    env = make_env(dut)
+    await env.start()
+    if not env.has_bp:
+        env.log.info("no extended table in a build without BP")
+        return
+    num_qubits, x_gens, z_gens = default_geometry(env)
+    rows = env.max_qubits // 128
+
+    def sched_word(check=0, first=True, rows_used=(0, 0, 0, 0), valid=0xF):
+        word = (check << 48) | (int(first) << 60) | (1 << 61)
+        for port in range(4):
+            word |= ((valid >> port & 1) << 11 | rows_used[port] << 5 | port) << (12 * port)
+        return word
+
+    cases = [
+        ("placement qubit n", 0, lm.PLACEMENT_SUB, 12, (1 << 15) | num_qubits, lm.QUBIT_INDEX, 0),
+        ("placement qubit 2047", 1, lm.PLACEMENT_SUB, env.max_qubits - 1, (1 << 15) | 0x7FF, lm.QUBIT_INDEX, 0),
+        ("X schedule check index", 0, lm.SCHEDULE_SUB, 300, sched_word(z_gens), lm.CHECK_INDEX, 0),
+        ("Z schedule check index", 1, lm.SCHEDULE_SUB, 8191, sched_word(x_gens), lm.CHECK_INDEX, 0),
+        ("port row past the rows", 0, lm.SCHEDULE_SUB, 2, sched_word(rows_used=(0, 0, rows, 0)),
+         lm.SCHEDULE, lm.ROW_DETAIL),
+        ("row 15", 1, lm.SCHEDULE_SUB, 4 * 256 + 9, sched_word(first=False, rows_used=(15, 0, 0, 0)),
+         lm.SCHEDULE, lm.ROW_DETAIL),
+        ("check index before row", 0, lm.SCHEDULE_SUB, 5, sched_word(1023, rows_used=(rows,) * 4),
+         lm.CHECK_INDEX, 0),
+    ]
+    for label, lane, sub, index, word, kind, detail in cases:
+        await fresh_load(env)
+        assert min(lm.ext_kinds(env.model.geometry, lane, sub, word, rows)) == (kind, detail)
+        assert await env.write_ext(lane, sub, index, [word]) == lm.OKAY
+        await env.expect_violation(label, lane, lm.EXTENDED, kind, index, detail, sub)
+        assert env.monitor.ext_writes_seen == 0, f"{label}: refused word written"
+        violation, _, accepted = await env.commit()
+        assert violation == 1 and not accepted, f"{label}: commit not refused"
+
+    # Fields that are not checked
+    await fresh_load(env)
+    unchecked = [
+        (0, lm.PLACEMENT_SUB, 1, num_qubits),
+        (0, lm.PLACEMENT_SUB, 2, 0x7FF | (0xFFFF << 16)),
+        (1, lm.SCHEDULE_SUB, 3, sched_word(1023, first=False)),
+        (1, lm.SCHEDULE_SUB, 4, sched_word(x_gens - 1, rows_used=(15, rows - 1, 15, 15), valid=0x2)),
+        (0, lm.SCHEDULE_SUB, 5, sched_word(z_gens - 1, rows_used=(rows - 1,) * 4)),
+    ]
+    for lane, sub, index, word in unchecked:
+        assert await env.write_ext(lane, sub, index, [word]) == lm.OKAY
+    await env.settle()
+    valid, value = await env.violation()
+    assert valid == 0, f"unchecked fields refused: {value:#010x}"
+    assert env.monitor.ext_writes_seen == len(unchecked)
+    env.log.info("invalid slots, check index off the first beat and invalid ports are not checked")
+    env.check()
+
+
+@cocotb.test()
+async def test_commit_lane_checks(dut):
+    """LOAD_COMMIT runs both lanes' BP checks and records the first violation, X lane first."""
+    env = make_env(dut)
+    await env.start()
+    geometry = (5, 3, 2)
+    place = (lm.PLACEMENT, 1, 4)
+    sched = (lm.SCHEDULE, 4, 31 * 256 + 255)
+    cases = [
+        ("no violation", [None, None], [2, 2], True),
+        ("X lane placement", [place, None], [5, 1], False),
+        ("Z lane schedule", [None, sched], [0, 9], False),
+        ("both lanes, Z first", [place, sched], [20, 1], False),
+        ("both lanes in one cycle", [sched, place], [4, 4], False),
+        ("slow lanes", [None, None], [60, 45], True),
+    ]
+    for label, results, delays, accept in cases:
+        await fresh_load(env, geometry)
+        await load_code(env, label)
+        env.check_results = results
+        env.check_delays = delays
+        accepted = await env.expect_commit(label)
+        if not env.has_bp:
+            assert accepted, f"{label}: commit refused without BP"
+            env.log.info(f"{label}: no lane check in a build without BP")
+            continue
+        assert accepted == accept, f"{label}: accepted {accepted}"
+        valid, value = await env.violation()
+        assert value == env.model.violation_word(), (
+            f"{label}: VIOLATION {value:#010x}, model {env.model.violation_word():#010x}")
+        env.log.info(f"{label}: VIOLATION {value:#010x}")
+
+    # An arrival violation stays ahead of a lane check violation
+    await fresh_load(env, geometry)
+    await load_code(env, "arrival first")
+    await env.write_entry(1, lm.QUBIT, 1, lm.ListEntry(lm.QUBIT, 9, [0] * 8))
+    env.check_results = [place, sched]
+    env.check_delays = [1, 1]
+    await env.expect_violation("arrival violation", 1, lm.QUBIT, lm.CHECKS_COUNT, 1)
+    assert not await env.expect_commit("arrival first")
+    await env.expect_violation("after the lane checks", 1, lm.QUBIT, lm.CHECKS_COUNT, 1)
+
+    # A lane check violation is kept by a later commit
+    if env.has_bp:
+        await fresh_load(env, geometry)
+        await load_code(env, "kept")
+        env.check_results = [None, sched]
+        assert not await env.expect_commit("kept")
+        env.check_results = [None, None]
+        assert not await env.expect_commit("kept again")
+        await env.expect_violation("kept", 1, lm.EXTENDED, lm.SCHEDULE, sched[2], sched[1], lm.SCHEDULE_SUB)
     env.check()
