@@ -47,6 +47,7 @@ READOUT_LIMIT = 0x38
 NUM_QUBITS = 0x40
 X_GENERATORS = 0x44
 Z_GENERATORS = 0x48
+BP_BEATS = 0x4C
 ROUNDS = 0x50
 OVERRUNS = 0x54
 DEADLINE_STOPS = 0x58
@@ -66,7 +67,7 @@ RW_FIELDS = {
     READOUT_LIMIT: (0xFFFF, 8000),
     IRQ_ENABLE: (0xFF, 0),
 }
-GEOMETRY_FIELDS = {NUM_QUBITS: 0xFFF, X_GENERATORS: 0x7FF, Z_GENERATORS: 0x7FF}
+GEOMETRY_FIELDS = {NUM_QUBITS: 0xFFF, X_GENERATORS: 0x7FF, Z_GENERATORS: 0x7FF, BP_BEATS: 0x01FF01FF}
 COUNTERS = [ROUNDS, OVERRUNS, DEADLINE_STOPS, FRAMING_ERRORS, NO_CODE_ROUNDS]
 READ_ONLY = [ID, FEATURES, SIZE, STATUS, VIOLATION] + COUNTERS
 MAPPED = sorted(set(READ_ONLY + [CONTROL, ERRORS] + list(RW_FIELDS) + list(GEOMETRY_FIELDS)))
@@ -368,6 +369,7 @@ async def test_reset_values(dut):
         NUM_QUBITS: 0,
         X_GENERATORS: 0,
         Z_GENERATORS: 0,
+        BP_BEATS: 0,
         ERRORS: 0,
     }
     expected.update({address: reset for address, (_, reset) in RW_FIELDS.items()})
@@ -444,15 +446,19 @@ async def test_slverr(dut):
     await bench.write(NUM_QUBITS, 0xFFFFFFFF)
     await bench.write(X_GENERATORS, 0x1234, 0x1)
     await bench.write(Z_GENERATORS, 0x0777)
+    await bench.write(BP_BEATS, 0x01230045)
     assert await bench.read(NUM_QUBITS) == 0xFFF
     assert await bench.read(X_GENERATORS) == 0x34
     assert await bench.read(Z_GENERATORS) == 0x777
+    assert await bench.read(BP_BEATS) == 0x01230045
     dut.tables_touched.value = 1
     for address in GEOMETRY_FIELDS:
         await bench.write(address, 3, expect_resp=RESP_SLVERR)
     assert await bench.read(NUM_QUBITS) == 0xFFF
     assert await bench.read(X_GENERATORS) == 0x34
     assert await bench.read(Z_GENERATORS) == 0x777
+    assert await bench.read(BP_BEATS) == 0x01230045
+    assert await bench.signal("x_bp_beats") == 0x45 and await bench.signal("z_bp_beats") == 0x123
     dut._log.info("geometry refused after the first table word")
 
     # A new clear makes geometry writable again
@@ -682,7 +688,7 @@ async def test_bad_geometry(dut):
     await bench.enter_load_mode()
     good = {NUM_QUBITS: MAX_QUBITS, X_GENERATORS: MAX_GENS, Z_GENERATORS: MAX_GENS}
     limits = {NUM_QUBITS: MAX_QUBITS, X_GENERATORS: MAX_GENS, Z_GENERATORS: MAX_GENS}
-    for address in GEOMETRY_FIELDS:
+    for address in limits:
         for bad in (0, limits[address] + 1, GEOMETRY_FIELDS[address]):
             for other, value in good.items():
                 await bench.write(other, value)
@@ -696,7 +702,7 @@ async def test_bad_geometry(dut):
             await bench.write(CONTROL, LOAD_REQUEST)
             await bench.wait_status(ST_LOAD_MODE | ST_CLEAR_BUSY | ST_LOAD_PENDING, ST_LOAD_MODE)
     assert not env.pulses["commit_request"]
-    dut._log.info("bad geometry refused in %d cases", 3 * len(GEOMETRY_FIELDS))
+    dut._log.info("bad geometry refused in %d cases", 3 * len(limits))
 
     # Geometry at the limits is accepted
     for address, value in good.items():
@@ -1015,4 +1021,83 @@ async def test_same_cycle_rules(dut):
         value = await bench.read(ROUNDS)
         assert value == expected, f"event at offset {offset} from COUNTER_CLEAR left ROUNDS {value}"
     dut._log.info("event in the COUNTER_CLEAR cycle is lost")
+    bench.finish()
+
+
+@cocotb.test()
+async def test_bp_beats(dut):
+    """BP_BEATS fields, strobes, access rules, lane outputs and the 256-beat commit limit."""
+    bench = Bench(dut, SEED + 14)
+    await bench.start()
+    env = bench.env
+
+    # Outside load mode
+    await bench.write(BP_BEATS, 0x00100010, expect_resp=RESP_SLVERR)
+    assert await bench.read(BP_BEATS) == 0
+
+    # Fields and byte strobes in load mode
+    await bench.enter_load_mode()
+    for data, strobes, expected in [
+        (0xFFFFFFFF, 0xF, 0x01FF01FF),
+        (0, 0x3, 0x01FF0000),
+        (0x00AB0000, 0x4, 0x01AB0000),
+        (0x01000000, 0x8, 0x01AB0000),
+        (0x00000100, 0x2, 0x01AB0100),
+        (0x00000042, 0x1, 0x01AB0142),
+    ]:
+        await bench.write(BP_BEATS, data, strobes)
+        value = await bench.read(BP_BEATS)
+        assert value == expected, f"BP_BEATS {data:#x} with strobes {strobes:#x} reads {value:#x}"
+        assert await bench.signal("x_bp_beats") == expected & 0x1FF
+        assert await bench.signal("z_bp_beats") == expected >> 16 & 0x1FF
+    dut._log.info("BP_BEATS fields and strobes checked")
+
+    # Commit limit: more than 256 beats in a lane is a bad geometry in a BP build
+    for address, value in ((NUM_QUBITS, 16), (X_GENERATORS, 8), (Z_GENERATORS, 8)):
+        await bench.write(address, value)
+    for beats in (0x01010000, 0x00000101, 0x01FF0100):
+        await bench.write(BP_BEATS, beats)
+        requests = len(env.pulses["commit_request"])
+        await bench.write(CONTROL, LOAD_COMMIT)
+        if HAS_BP:
+            status = await bench.wait_status(ST_COMMIT_REFUSED, ST_COMMIT_REFUSED)
+            assert status & ST_BAD_GEOMETRY, f"BP_BEATS {beats:#x}: STATUS {status:#x}"
+            assert len(env.pulses["commit_request"]) == requests, "loader asked despite the beat count"
+            await bench.write(ERRORS, ERR_COMMIT_REFUSED)
+            await bench.write(CONTROL, LOAD_REQUEST)
+            await bench.wait_status(ST_LOAD_MODE | ST_CLEAR_BUSY | ST_LOAD_PENDING, ST_LOAD_MODE)
+            assert await bench.read(BP_BEATS) == beats, "BP_BEATS changed by the load request"
+        else:
+            status = await bench.wait_status(ST_CODE_VALID | ST_LOAD_MODE, ST_CODE_VALID)
+            assert not status & ST_BAD_GEOMETRY
+            await bench.enter_load_mode()
+    dut._log.info("beat counts above 256 %s", "refused" if HAS_BP else "ignored without BP")
+
+    # 256 beats in both lanes is accepted
+    await bench.write(BP_BEATS, 0x01000100)
+    await bench.write(CONTROL, LOAD_COMMIT)
+    status = await bench.wait_status(ST_CODE_VALID | ST_LOAD_MODE, ST_CODE_VALID)
+    assert not status & ST_BAD_GEOMETRY
+    assert await bench.signal("x_bp_beats") == 256 and await bench.signal("z_bp_beats") == 256
+
+    # Refused after the first table word and while a commit is evaluated
+    await bench.enter_load_mode()
+    env.commit_delay = 40
+    await bench.write(CONTROL, LOAD_COMMIT)
+    await bench.write(BP_BEATS, 0x00050005, expect_resp=RESP_SLVERR)
+    await bench.wait_status(ST_CODE_VALID, ST_CODE_VALID)
+    assert await bench.read(BP_BEATS) == 0x01000100
+    await bench.enter_load_mode()
+    dut.tables_touched.value = 1
+    await bench.write(BP_BEATS, 0x00070007, expect_resp=RESP_SLVERR)
+    assert await bench.read(BP_BEATS) == 0x01000100
+    assert await bench.signal("x_bp_beats") == 256
+    dut._log.info("BP_BEATS refused after the first table word and during a commit")
+
+    # Reset returns it to zero
+    dut.rst_n.value = 0
+    await bench.cycles(2)
+    dut.rst_n.value = 1
+    await bench.cycles(1)
+    assert await bench.read(BP_BEATS) == 0
     bench.finish()
