@@ -749,7 +749,7 @@ module bol_table_loader (
   wire p2_write = p2_valid_reg && (kind == BOL_VIOL_NONE);
   wire p2_violation = p2_valid_reg && (kind != BOL_VIOL_NONE);
   wire p2_ext = p2_table_reg == BOL_TABLE_EXTENDED;
-  wire [3:0] p2_detail = p2_row_reg ? BOL_SCHED_ROW : 4'd0;
+  wire [3:0] p2_detail = (kind == BOL_VIOL_SCHEDULE) ? BOL_SCHED_ROW : 4'd0;
   wire [1:0] p2_sub = p2_ext ? p2_sub_reg : 2'b00;
 
   // Drive table write bus
