@@ -808,7 +808,7 @@ async def test_adjacency_order(dut):
     cases = [
         ("equal pair", 0, 2, entry(3, [1, 4, 4]), lm.ADJ_ORDER),
         ("descending pair", 1, 3, entry(2, [5, 2]), lm.ADJ_ORDER),
-        ("last slot of sixteen", 0, 4, entry(16, list(range(15)) + [3], weight=8), lm.ADJ_ORDER),
+        ("last slot of sixteen", 1, 4, entry(16, list(range(15)) + [3], weight=8), lm.ADJ_ORDER),
         ("check index before order", 1, 5, entry(3, [x_gens, 1, 0]), lm.CHECK_INDEX),
         ("entry range before order", 0, x_gens, entry(2, [3, 1]), lm.ENTRY_RANGE),
     ]
