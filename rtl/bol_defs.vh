@@ -262,7 +262,7 @@ localparam integer BOL_BP_POST_W = 8;
 localparam integer BOL_BP_POST_MAX = 127;
 localparam integer BOL_BP_ROW_W = 4;
 localparam integer BOL_BP_SEEDED_W = 12;
-localparam integer BOL_BP_ITER_OVERHEAD = 4;
+localparam integer BOL_BP_ITER_OVERHEAD = 3;
 
 // BP schedule word: four port fields, check index, first and last flags
 localparam integer BOL_BP_WORD_W = 64;

@@ -1,0 +1,6 @@
++incdir+.
+bol_bp_proc.v
+bol_bp_store.v
+bol_bp_tables.v
+bol_bp_seed.v
+bol_bp.v
