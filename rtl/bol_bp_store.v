@@ -56,14 +56,18 @@ module bol_bp_store (
   // Posteriors and pending bits, indexed {bank, row} inside the store
   // Rows at and above ROWS exist only when ROWS is not a power of two. The
   // loader refuses a schedule that names them, so they are never read.
-  reg [POST_W-1:0] posterior_reg[0:SLOTS-1];
+  // Flat vectors keep these in flops rather than a memory.
+  reg [SLOTS*POST_W-1:0] posterior_reg;
   reg [SLOTS-1:0] pending_reg;
   reg fault_reg;
 
   // Bank access pipeline: valid, row and source processor per bank
-  reg [BANKS-1:0] access_valid_reg[0:DELAY];
-  reg [BANKS*ROW_ADDR_W-1:0] access_row_reg[0:DELAY];
-  reg [BANKS*PROC_W-1:0] access_source_reg[0:DELAY];
+  localparam integer STAGES = DELAY + 1;
+  localparam integer ROWS_W = BANKS * ROW_ADDR_W;
+  localparam integer SOURCES_W = BANKS * PROC_W;
+  reg [STAGES*BANKS-1:0] access_valid_reg;
+  reg [STAGES*ROWS_W-1:0] access_row_reg;
+  reg [STAGES*SOURCES_W-1:0] access_source_reg;
   reg [ALL_PORTS*OFFSET_W-1:0] port_offset_reg;
 
   // Route each port to its bank (read switch, address side)
@@ -93,34 +97,23 @@ module bol_bp_store (
   end
 
   // Advance the access pipeline
-  always @(posedge clk) begin : p_access_valid
-    integer stage;
+  always @(posedge clk) begin
     if (!rst_n || init) begin
-      for (stage = 0; stage <= DELAY; stage = stage + 1) begin
-        access_valid_reg[stage] <= {BANKS{1'b0}};
-      end
+      access_valid_reg <= {(STAGES * BANKS) {1'b0}};
     end else begin
-      access_valid_reg[0] <= request_valid;
-      for (stage = 1; stage <= DELAY; stage = stage + 1) begin
-        access_valid_reg[stage] <= access_valid_reg[stage-1];
-      end
+      access_valid_reg <= {access_valid_reg[DELAY*BANKS-1:0], request_valid};
     end
   end
 
-  always @(posedge clk) begin : p_access_data
-    integer stage;
-    access_row_reg[0] <= request_row;
-    access_source_reg[0] <= request_source;
+  always @(posedge clk) begin
+    access_row_reg <= {access_row_reg[DELAY*ROWS_W-1:0], request_row};
+    access_source_reg <= {access_source_reg[DELAY*SOURCES_W-1:0], request_source};
     port_offset_reg <= port_offset;
-    for (stage = 1; stage <= DELAY; stage = stage + 1) begin
-      access_row_reg[stage] <= access_row_reg[stage-1];
-      access_source_reg[stage] <= access_source_reg[stage-1];
-    end
   end
 
   // Read each bank at its requested row
-  wire [BANKS-1:0] read_valid = access_valid_reg[0];
-  wire [BANKS*ROW_ADDR_W-1:0] read_row = access_row_reg[0];
+  wire [BANKS-1:0] read_valid = access_valid_reg[0+:BANKS];
+  wire [ROWS_W-1:0] read_row = access_row_reg[0+:ROWS_W];
   reg [BANKS*POST_W-1:0] bank_data;
   reg [BANKS-1:0] pending_hit;
   reg [SLOTS-1:0] pending_set;
@@ -131,7 +124,7 @@ module bol_bp_store (
     pending_set = {SLOTS{1'b0}};
     for (bank = 0; bank < BANKS; bank = bank + 1) begin
       slot = {bank[BANK_W-1:0], read_row[bank*ROW_ADDR_W+:ROW_ADDR_W]};
-      bank_data[bank*POST_W+:POST_W] = posterior_reg[slot];
+      bank_data[bank*POST_W+:POST_W] = posterior_reg[slot*POST_W+:POST_W];
       pending_hit[bank] = read_valid[bank] && pending_reg[slot];
       pending_set[slot] = read_valid[bank];
     end
@@ -152,9 +145,9 @@ module bol_bp_store (
   assign port_posterior = port_data;
 
   // Select each bank's write-back from its source processor (write switch)
-  wire [BANKS-1:0] write_valid = access_valid_reg[DELAY];
-  wire [BANKS*ROW_ADDR_W-1:0] write_row = access_row_reg[DELAY];
-  wire [BANKS*PROC_W-1:0] write_source = access_source_reg[DELAY];
+  wire [BANKS-1:0] write_valid = access_valid_reg[DELAY*BANKS+:BANKS];
+  wire [ROWS_W-1:0] write_row = access_row_reg[DELAY*ROWS_W+:ROWS_W];
+  wire [SOURCES_W-1:0] write_source = access_source_reg[DELAY*SOURCES_W+:SOURCES_W];
   reg [BANKS*POST_W-1:0] write_data;
   reg [SLOTS-1:0] pending_clear;
 
@@ -176,15 +169,14 @@ module bol_bp_store (
     if (init) begin
       for (bank = 0; bank < BANKS; bank = bank + 1) begin
         for (row = 0; row < ROWS; row = row + 1) begin
-          posterior_reg[{bank[BANK_W-1:0], row[ROW_ADDR_W-1:0]}] <= {1'b0, prior};
+          posterior_reg[{bank[BANK_W-1:0], row[ROW_ADDR_W-1:0]}*POST_W+:POST_W] <= {1'b0, prior};
         end
       end
     end else begin
       for (bank = 0; bank < BANKS; bank = bank + 1) begin
         if (write_valid[bank]) begin
-          posterior_reg[{
-            bank[BANK_W-1:0], write_row[bank*ROW_ADDR_W+:ROW_ADDR_W]
-          }] <= write_data[bank*POST_W+:POST_W];
+          posterior_reg[{bank[BANK_W-1:0], write_row[bank*ROW_ADDR_W+:ROW_ADDR_W]}*POST_W+:POST_W] <=
+              write_data[bank*POST_W+:POST_W];
         end
       end
     end
@@ -214,7 +206,7 @@ module bol_bp_store (
     integer bank;
     reg [POST_W-1:0] value;
     for (bank = 0; bank < BANKS; bank = bank + 1) begin
-      value = posterior_reg[{bank[BANK_W-1:0], sign_row}];
+      value = posterior_reg[{bank[BANK_W-1:0], sign_row}*POST_W+:POST_W];
       sign_gather[bank] = value[POST_W-1];
     end
   end
