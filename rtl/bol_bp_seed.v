@@ -74,17 +74,27 @@ module bol_bp_seed (
   output wire cut;
   output wire [BOL_BP_SEEDED_W-1:0] seeded;
 
-  // Lowest set bit of a sign row
+  // Lowest set bit of a sign row, as a tree of pairs
   function [BANK_W-1:0] lowest_bank;
     input [BANKS-1:0] bits;
-    integer bank;
+    reg [BANKS-1:0] valid;
+    reg [BANKS*BANK_W-1:0] index;
+    integer level;
+    integer node;
     begin
-      lowest_bank = {BANK_W{1'b0}};
-      for (bank = BANKS - 1; bank >= 0; bank = bank - 1) begin
-        if (bits[bank]) begin
-          lowest_bank = bank[BANK_W-1:0];
+      valid = bits;
+      index = {(BANKS * BANK_W) {1'b0}};
+      for (level = 0; level < BANK_W; level = level + 1) begin
+        for (node = 0; node < (BANKS >> (level + 1)); node = node + 1) begin
+          if (valid[2*node]) begin
+            index[node*BANK_W+:BANK_W] = index[2*node*BANK_W+:BANK_W];
+          end else begin
+            index[node*BANK_W+:BANK_W] = index[(2*node+1)*BANK_W+:BANK_W] | (1 << level);
+          end
+          valid[node] = valid[2*node] | valid[2*node+1];
         end
       end
+      lowest_bank = index[BANK_W-1:0];
     end
   endfunction
 

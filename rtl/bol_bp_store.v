@@ -28,6 +28,7 @@ module bol_bp_store (
   localparam integer PORTS = BOL_BP_PORTS;
   localparam integer ALL_PORTS = PROCS * PORTS;
   localparam integer OFFSET_W = BOL_BP_PORT_OFFSET_W;
+  localparam integer PORT_BANKS = BOL_BP_PORT_BANKS;
   localparam integer POST_W = BOL_BP_POST_W;
   localparam integer ROW_W = BOL_BP_ROW_W;
   localparam integer ROWS = MAX_QUBITS / BANKS;
@@ -78,20 +79,22 @@ module bol_bp_store (
   reg [BANKS*PROC_W-1:0] request_source;
 
   always @(*) begin : p_request
+    integer bank;
+    integer proc;
     integer index;
-    reg [BANK_W-1:0] bank;
-    reg [PROC_W-1:0] source;
+    reg hit;
     request_valid  = {BANKS{1'b0}};
     request_row    = {(BANKS * ROW_ADDR_W) {1'b0}};
     request_source = {(BANKS * PROC_W) {1'b0}};
-    for (index = 0; index < ALL_PORTS; index = index + 1) begin
-      bank   = {index[PORT_W-1:0], port_offset[index*OFFSET_W+:OFFSET_W]};
-      source = index[PORT_W+:PROC_W];
-      if (port_valid[index]) begin
-        request_valid[bank] = 1'b1;
+    for (bank = 0; bank < BANKS; bank = bank + 1) begin
+      for (proc = 0; proc < PROCS; proc = proc + 1) begin
+        index = proc * PORTS + bank / PORT_BANKS;
+        hit = port_valid[index] && port_offset[index*OFFSET_W+:OFFSET_W] == bank[OFFSET_W-1:0];
+        request_valid[bank] = request_valid[bank] | hit;
         request_row[bank*ROW_ADDR_W+:ROW_ADDR_W] = request_row[bank*ROW_ADDR_W+:ROW_ADDR_W] |
-            port_row[index*ROW_W+:ROW_ADDR_W];
-        request_source[bank*PROC_W+:PROC_W] = request_source[bank*PROC_W+:PROC_W] | source;
+            ({ROW_ADDR_W{hit}} & port_row[index*ROW_W+:ROW_ADDR_W]);
+        request_source[bank*PROC_W+:PROC_W] = request_source[bank*PROC_W+:PROC_W] |
+            ({PROC_W{hit}} & proc[PROC_W-1:0]);
       end
     end
   end

@@ -17,6 +17,7 @@ def main():
     build_dir = Path(os.environ.get("BUILD_DIR", ROOT / "build")) / "bp_smoke"
     sources = [RTL / name for name in (RTL / "bol_bp.f").read_text().split() if name.endswith(".v")]
     sources += [RTL / "bol_ram_sp.v"] + sorted((RTL / "sim").glob("*.v"))
+    sources += [ROOT / "dv" / "sva" / "bol_bp_chk.sv"]
     # The commit-time checker comes from its own list once it exists
     extra = os.environ.get("BP_CHECK_SOURCE")
     if extra:

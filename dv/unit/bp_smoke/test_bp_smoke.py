@@ -259,10 +259,11 @@ class Harness:
         store = self.dut.u_store
         rows = self.slots // BANKS
         row_w = max(1, (rows - 1).bit_length())
+        flat = int(store.posterior_reg.value)
         values = []
         for slot in range(self.slots):
             bank, row = slot % BANKS, slot // BANKS
-            raw = int(store.posterior_reg[(bank << row_w) | row].value)
+            raw = (flat >> (8 * ((bank << row_w) | row))) & 0xFF
             values.append(raw - 256 if raw >= 128 else raw)
         return values
 
