@@ -223,7 +223,11 @@ module bol_bp (
   end
 
   wire issue = state_reg == STATE_ISSUE;
-  wire seed_start = state_reg == STATE_DECIDE && state_next == STATE_SEED;
+  // Start the seed one cycle after the decision, to keep the deadline compare
+  // off the seed's scan registers
+  reg  seed_start_reg;
+  wire seed_start = seed_start_reg;
+  wire seed_decided = state_reg == STATE_DECIDE && state_next == STATE_SEED;
   wire init = state_reg == STATE_INIT;
 
   // Control state
@@ -234,13 +238,15 @@ module bol_bp (
       beat_reg <= {BEAT_W{1'b0}};
       drain_reg <= {DRAIN_W{1'b0}};
       issued_reg <= 1'b0;
+      seed_start_reg <= 1'b0;
       done_reg <= 1'b0;
       fault_reg <= 1'b0;
       seed_started_reg <= 1'b0;
     end else begin
-      state_reg  <= state_next;
+      state_reg <= state_next;
       issued_reg <= issue;
-      done_reg   <= finishing;
+      seed_start_reg <= seed_decided;
+      done_reg <= finishing;
 
       // Clear the results of the last round
       if (state_reg == STATE_IDLE && start) begin
@@ -270,7 +276,7 @@ module bol_bp (
         end
       end
 
-      if (seed_start) begin
+      if (seed_decided) begin
         seed_started_reg <= 1'b1;
       end
     end

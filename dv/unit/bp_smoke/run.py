@@ -18,9 +18,13 @@ def main():
     sources = [RTL / name for name in (RTL / "bol_bp.f").read_text().split() if name.endswith(".v")]
     sources += [RTL / "bol_ram_sp.v"] + sorted((RTL / "sim").glob("*.v"))
     sources += [ROOT / "dv" / "sva" / "bol_bp_chk.sv"]
-    # The commit-time checker comes from its own list once it exists
-    extra = os.environ.get("BP_CHECK_SOURCE")
-    if extra:
+    # The commit-time table checker is another unit; until it is in the list,
+    # take it from rtl/ or from BP_CHECK_SOURCE
+    if not any(source.name == "bol_bp_check.v" for source in sources):
+        extra = os.environ.get("BP_CHECK_SOURCE", str(RTL / "bol_bp_check.v"))
+        if not Path(extra).exists():
+            print(f"[bp_smoke] FAIL: no table checker at {extra}", flush=True)
+            sys.exit(1)
         sources.append(Path(extra))
     runner = get_runner("verilator")
     print(f"[bp_smoke] building in {build_dir}", flush=True)
