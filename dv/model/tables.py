@@ -152,6 +152,9 @@ VIOLATION_GEN_INDEX = 8
 VIOLATION_CHECKS_COUNT = 9
 VIOLATION_ENTRY_RANGE = 10
 VIOLATION_WORD_ORDER = 11
+VIOLATION_ADJ_ORDER = 12
+VIOLATION_PLACEMENT = 13
+VIOLATION_SCHEDULE = 14
 
 
 def _slots(words, first, count, bits):
@@ -197,6 +200,9 @@ def entry_violation(table, entry, words, n, num_gens, num_checks):
             if sum(1 for _, mask in used if mask >> slot & 1) > MAX_SLOT_MASKS:
                 kinds.append(VIOLATION_QUBIT_DEGREE)
                 break
+        checks = [check for check, _ in used]
+        if any(later <= earlier for earlier, later in zip(checks, checks[1:])):
+            kinds.append(VIOLATION_ADJ_ORDER)
         limit = num_gens
     elif table == TABLE_CHECK:
         if fields["count"] > MAX_CHECK_GENS:
@@ -215,5 +221,5 @@ def entry_violation(table, entry, words, n, num_gens, num_checks):
     return min(kinds) if kinds else VIOLATION_NONE
 
 
-def violation_register(lane, table, kind, entry):
-    return 1 << 31 | lane << 30 | table << 28 | kind << 24 | entry & 0xFFF
+def violation_register(lane, table, kind, entry, detail=0, sub=0):
+    return 1 << 31 | lane << 30 | table << 28 | kind << 24 | detail << 20 | sub << 18 | entry & 0xFFFF
