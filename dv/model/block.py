@@ -4,7 +4,9 @@ from dataclasses import dataclass, field
 
 import numpy as np
 
-from .ssf import STOP_CONVERGED, STOP_FLIP_CAP, STOP_FRAMING, STOP_NO_CODE, ssf_plan
+from . import bp
+from .ssf import (STOP_BP_FAULT, STOP_CONVERGED, STOP_DEADLINE, STOP_FLIP_CAP, STOP_FRAMING, STOP_NO_CODE,
+                  STOP_ZERO, ssf_plan)
 from .tables import lane_tables
 
 KIND_DECODE = "decode"
@@ -37,6 +39,10 @@ FLIP_CAP_MASK = (1 << 11) - 1
 DEADLINE_MASK = (1 << 16) - 1
 FLIP_CAP_RESET = 1024
 DEADLINE_RESET = 1000
+BP_ITERATIONS_RESET = 8
+BP_SCALE_RESET = 12
+BP_PRIOR_RESET = 32
+BP_RESERVE_RESET = 300
 ROUND_MODULUS = 1 << 16
 DEADLINE_GUARD = 24
 
@@ -93,10 +99,17 @@ class LanePrediction:
     number: int
     plan: object = None
     stop: int = STOP_NO_CODE
+    bp_result: object = None
+    seed: list = field(default_factory=list)
+    flip_cap: int = FLIP_CAP_RESET
 
     @property
     def flips(self):
         return 0 if self.plan is None else self.plan.flips
+
+    @property
+    def bp_iterations(self):
+        return 0 if self.bp_result is None else self.bp_result.iterations_run
 
     def _check_k(self, k):
         if k is None:
@@ -105,39 +118,54 @@ class LanePrediction:
             raise ValueError(f"lane {self.lane} round {self.number}: {k} flips asked, {self.flips} planned")
         return k
 
-    def qubits(self, k=None):
-        k = self._check_k(k)
-        return [q for commit in self.plan.commits[:k] for q in commit.qubits] if k else []
+    def _check_seeded(self, seeded):
+        if seeded is None:
+            return len(self.seed)
+        if not 0 <= seeded <= len(self.seed):
+            raise ValueError(f"lane {self.lane} round {self.number}: {seeded} seeded qubits asked, "
+                             f"{len(self.seed)} predicted")
+        return seeded
 
-    def correction_beats(self, k=None):
+    def qubits(self, k=None, seeded=None):
         k = self._check_k(k)
-        beats = []
+        seeded = self._check_seeded(seeded)
+        flipped = [q for commit in self.plan.commits[:k] for q in commit.qubits] if k else []
+        return list(self.seed[:seeded]) + flipped
+
+    def correction_beats(self, k=None, seeded=None):
+        k = self._check_k(k)
+        beats = correction_beats(self.seed[:self._check_seeded(seeded)])
         for commit in self.plan.commits[:k] if k else []:
             beats += correction_beats(commit.qubits)
         return beats
 
-    def status_fields(self, k=None, stop=None):
+    def status_fields(self, k=None, stop=None, seeded=None):
         k = self._check_k(k)
         return {
             "round": self.number,
             "flips": k,
-            "bp_iterations": 0,
-            "seeded": 0,
+            "bp_iterations": self.bp_iterations,
+            "seeded": self._check_seeded(seeded),
             "stop": self.stop if stop is None else stop,
         }
 
-    def deadline_cut_allowed(self, k):
-        # A deadline stop is only possible where a selection would start: at
-        # round start or after a flip that left the syndrome nonzero and the
-        # flip cap unreached. The last flip of a CONVERGED plan qualifies only
-        # when it left a nonzero syndrome.
-        if self.plan is None or self.stop not in (STOP_CONVERGED, STOP_FLIP_CAP):
+    def deadline_cut_allowed(self, k, seeded=None):
+        # A deadline stop is only possible before a seeded qubit, or where a
+        # selection would start: at SSF start or after a flip that left the
+        # syndrome nonzero and the flip cap unreached. The last flip of a
+        # CONVERGED plan qualifies only when it left a nonzero syndrome.
+        seeded = len(self.seed) if seeded is None else seeded
+        if self.plan is None or self.stop in (STOP_ZERO, STOP_BP_FAULT, STOP_NO_CODE, STOP_FRAMING):
             return False
-        if not 0 <= k <= self.flips:
+        if seeded < len(self.seed):
+            return k == 0 and seeded >= 0
+        if seeded != len(self.seed) or not 0 <= k <= self.flips:
+            return False
+        if self.plan.weight_at(k) == 0 or (k == 0 and self.flip_cap == 0):
             return False
         if k < self.flips:
             return True
-        return self.stop == STOP_CONVERGED and self.plan.weight_at(k) > 0
+        return self.stop == STOP_CONVERGED
 
 
 @dataclass
@@ -151,17 +179,31 @@ class RoundPrediction:
     lanes: list = field(default_factory=list)
     measured: list = None
 
-    def status_fields(self, lane, k=None, stop=None):
-        return self.lanes[lane].status_fields(k, stop)
+    bp_parameters: dict = field(default_factory=dict)
 
-    def status_beat(self, lane, k=None, stop=None, cycles=0):
-        return pack_status(dict(self.status_fields(lane, k, stop), cycles=cycles))
+    def status_fields(self, lane, k=None, stop=None, seeded=None):
+        return self.lanes[lane].status_fields(k, stop, seeded)
+
+    def status_beat(self, lane, k=None, stop=None, cycles=0, seeded=None):
+        return pack_status(dict(self.status_fields(lane, k, stop, seeded), cycles=cycles))
 
     def deadline_window(self):
         return self.deadline - self.guard, self.deadline
 
-    def cut(self, lane, k):
-        return self.lanes[lane].deadline_cut_allowed(k)
+    def cut(self, lane, k, seeded=None):
+        return self.lanes[lane].deadline_cut_allowed(k, seeded)
+
+
+def reserve_cut_allowed(iterations_run, beats, deadline, reserve, start_max):
+    # BP stopped after iterations_run iterations for the reserve: the last one
+    # may start and the next one may not, for some start offset of the first
+    # iteration between 0 and start_max cycles after the last syndrome beat
+    period = bp.iteration_cycles(beats)
+    if reserve >= deadline:
+        return iterations_run == 0
+    limit = deadline - reserve
+    started = iterations_run == 0 or iterations_run * period <= limit
+    return started and start_max + (iterations_run + 1) * period > limit
 
 
 class BlockModel:
@@ -174,6 +216,7 @@ class BlockModel:
         self.code_valid = False
         self.round_number = 0
         self.frame = [np.zeros(0, dtype=np.uint8), np.zeros(0, dtype=np.uint8)]
+        self.bp_tables = [None, None]
 
     def reset(self):
         # Reset keeps tables and frame, which only a load clears
@@ -185,8 +228,9 @@ class BlockModel:
         self.code = None
         self.tables = [None, None]
         self.frame = [np.zeros(0, dtype=np.uint8), np.zeros(0, dtype=np.uint8)]
+        self.bp_tables = [None, None]
 
-    def load_code(self, code):
+    def load_code(self, code, bp_tables=None):
         if code.n > self.max_qubits or max(code.mx, code.mz) > self.max_gens:
             raise ValueError(f"code {code.name} ({code.n} qubits, {code.mx}/{code.mz} generators) "
                              f"exceeds the build ({self.max_qubits} qubits, {self.max_gens} generators)")
@@ -199,6 +243,13 @@ class BlockModel:
         self.tables = tables
         self._checks_packed = [np.packbits(table.checks, axis=1, bitorder="little") for table in tables]
         self.frame = [np.zeros(code.n, dtype=np.uint8), np.zeros(code.n, dtype=np.uint8)]
+        if bp_tables is not None:
+            for lane, lane_bp in enumerate(bp_tables):
+                if lane_bp is not None and lane_bp.beats:
+                    found = bp.check_tables(lane_bp, code.n, tables[lane].num_checks)
+                    if found is not None:
+                        raise ValueError(f"lane {lane} BP tables break a loader rule: {found}")
+                    self.bp_tables[lane] = lane_bp
         self.code_valid = True
 
     def clear_frame(self):
@@ -248,10 +299,16 @@ class BlockModel:
         return self.unpack_bits(beats[:split], self.code.mz), self.unpack_bits(beats[split:], self.code.mx)
 
     # Rounds
-    def predict(self, beats, tuser=0, params=None):
+    def predict(self, beats, tuser=0, params=None, bp_caps=None):
         params = params or {}
         flip_cap = params.get("flip_cap", FLIP_CAP_RESET) & FLIP_CAP_MASK
         deadline = params.get("deadline", DEADLINE_RESET) & DEADLINE_MASK
+        bp_parameters = {
+            "iterations": min(params.get("bp_iterations", BP_ITERATIONS_RESET), bp.MAX_ITERATIONS),
+            "scale": params.get("bp_scale", BP_SCALE_RESET) & 0xF,
+            "prior": params.get("bp_prior", BP_PRIOR_RESET) & 0x7F,
+            "reserve": params.get("bp_reserve", BP_RESERVE_RESET) & DEADLINE_MASK,
+        }
         beats = [int(beat) for beat in beats]
         if not self.code_valid:
             kind = KIND_NO_CODE
@@ -260,7 +317,8 @@ class BlockModel:
         else:
             kind = KIND_DECODE
         prediction = RoundPrediction(number=self.round_number, kind=kind, tuser=tuser,
-                                     flip_cap=flip_cap, deadline=deadline, guard=self.guard)
+                                     flip_cap=flip_cap, deadline=deadline, guard=self.guard,
+                                     bp_parameters=bp_parameters)
 
         if kind != KIND_DECODE:
             stop = STOP_NO_CODE if kind == KIND_NO_CODE else STOP_FRAMING
@@ -270,20 +328,47 @@ class BlockModel:
         prediction.measured = list(self.unpack_syndrome(beats))
         for lane in (0, 1):
             live = prediction.measured[lane] ^ self.frame_syndrome(lane)
-            plan = ssf_plan(self.tables[lane], live, flip_cap)
-            prediction.lanes.append(LanePrediction(lane, self.round_number, plan, plan.stop))
+            cap = None if bp_caps is None else bp_caps[lane]
+            prediction.lanes.append(self.predict_lane(lane, live, flip_cap, bp_parameters, cap))
         return prediction
 
-    def apply(self, prediction, flips=None):
+    def bp_on(self, lane, bp_parameters):
+        tables = self.bp_tables[lane]
+        return tables is not None and tables.beats > 0 and bp_parameters["iterations"] > 0
+
+    def predict_lane(self, lane, live, flip_cap, bp_parameters, bp_cap=None):
+        tables = self.tables[lane]
+        if not live.any() or not self.bp_on(lane, bp_parameters):
+            plan = ssf_plan(tables, live, flip_cap)
+            return LanePrediction(lane, self.round_number, plan, plan.stop, flip_cap=flip_cap)
+
+        # Run BP and seed its hard decision in slot order
+        result = bp.bp_run(self.bp_tables[lane], live, bp_parameters["iterations"], bp_parameters["scale"],
+                           bp_parameters["prior"], max_iterations=bp_cap)
+        if result.fault:
+            plan = ssf_plan(tables, np.zeros_like(live), 0)
+            return LanePrediction(lane, self.round_number, plan, STOP_BP_FAULT, result, [], flip_cap)
+        seeded = live.copy()
+        for q in result.seed:
+            seeded[tables.qubit_checks[q]] ^= 1
+
+        # Run SSF from the syndrome after the seed
+        plan = ssf_plan(tables, seeded, flip_cap)
+        stop = STOP_CONVERGED if plan.stop == STOP_ZERO else plan.stop
+        return LanePrediction(lane, self.round_number, plan, stop, result, list(result.seed), flip_cap)
+
+    def apply(self, prediction, flips=None, seeded=None):
         if prediction.number != self.round_number:
             raise ValueError(f"prediction for round {prediction.number} applied at round {self.round_number}")
         if flips is None:
             flips = (prediction.lanes[0].flips, prediction.lanes[1].flips)
+        if seeded is None:
+            seeded = (None, None)
         if prediction.kind == KIND_DECODE:
             for lane, k in enumerate(flips):
-                for q in prediction.lanes[lane].qubits(k):
+                for q in prediction.lanes[lane].qubits(k, seeded[lane]):
                     self.frame[lane][q] ^= 1
-        elif any(flips):
+        elif any(flips) or any(seeded):
             raise ValueError(f"round {prediction.number} is {prediction.kind} and has no flips, got {flips}")
         self.round_number = (self.round_number + 1) % ROUND_MODULUS
 

@@ -1,0 +1,588 @@
+# BP placement and schedule compiler
+
+import time
+
+import numpy as np
+
+from .bp import (BANKS, DELAY, MAX_BEATS, MAX_EDGES, PORT_BANKS, PORTS, PROC_CHECKS, PROCS,
+                 BpTables, ScheduleError, check_tables, pending_fault, schedule_word)
+
+# Search effort per stage
+GROUP_STEPS = 200000
+SLOT_STEPS = 20000
+SHRINK_STEPS = 4000
+BANK_STEPS = 150000
+LIST_RESTARTS = 20
+
+
+def _log(verbose, message):
+    if verbose:
+        print(message, flush=True)
+
+
+class _Problem:
+    def __init__(self, lane_tables, max_qubits):
+        if max_qubits % BANKS:
+            raise ScheduleError(f"MAX_QUBITS {max_qubits} is not a multiple of {BANKS}")
+        self.n = lane_tables.n
+        self.rows = max_qubits // BANKS
+        if self.n > max_qubits:
+            raise ScheduleError(f"{self.n} qubits do not fit {max_qubits} slots")
+        checks = np.asarray(lane_tables.checks, dtype=np.uint8)
+        self.num_checks = checks.shape[0]
+        supports = [np.flatnonzero(row).tolist() for row in checks]
+        for c, support in enumerate(supports):
+            if len(support) > MAX_EDGES:
+                raise ScheduleError(f"check {c} has weight {len(support)}, limit {MAX_EDGES}")
+        # Checks of weight zero have no edge and are left out of the schedule
+        self.checks = [c for c, support in enumerate(supports) if support]
+        self.supports = [supports[c] for c in self.checks]
+        self.count = len(self.checks)
+        self.beats_per_check = max((-(-len(s) // PORTS) for s in self.supports), default=1)
+        self.qubit_checks = [[] for _ in range(self.n)]
+        for index, support in enumerate(self.supports):
+            for q in support:
+                self.qubit_checks[q].append(index)
+
+        # Neighbouring checks share a qubit
+        neighbours = [set() for _ in range(self.count)]
+        for listed in self.qubit_checks:
+            for a in listed:
+                neighbours[a].update(listed)
+        self.neighbours = [sorted(item - {index}) for index, item in enumerate(neighbours)]
+
+        # Slots one check apart in beats: reads of one qubit need DELAY + 1 beats between them
+        span = self.beats_per_check
+        self.separation = -(-(DELAY + span) // span)
+
+
+# Port groups
+
+def _assign_groups(problem, rng, verbose):
+    # Port group of each qubit, so that no check has more qubits in one group
+    # than it has beats. Start from a balanced random draw, then walk: move a
+    # qubit out of a crowded group of a check, mostly greedily, sometimes at random.
+    cap = problem.beats_per_check
+    limit = PORT_BANKS * problem.rows
+    group = rng.permutation(problem.n) % PORTS
+    size = np.bincount(group, minlength=PORTS)
+    counts = np.zeros((problem.count, PORTS), dtype=np.int64)
+    for index, support in enumerate(problem.supports):
+        for q in support:
+            counts[index, group[q]] += 1
+
+    def delta(q, source, target):
+        return sum(int(counts[other, target] >= cap) - int(counts[other, source] > cap)
+                   for other in problem.qubit_checks[q])
+
+    excess = int(np.maximum(counts - cap, 0).sum())
+    steps = 0
+    while excess and steps < GROUP_STEPS:
+        steps += 1
+        crowded = np.argwhere(counts > cap)
+        index, source = crowded[rng.integers(len(crowded))]
+        members = [q for q in problem.supports[index] if group[q] == source]
+        options = [(q, target) for q in members for target in range(PORTS)
+                   if target != source and size[target] < limit]
+        if not options:
+            continue
+        if rng.random() < 0.3:
+            q, target = options[rng.integers(len(options))]
+            change = delta(q, source, target)
+        else:
+            scored = [(delta(q, source, target) + rng.random() * 0.1, q, target) for q, target in options]
+            _, q, target = min(scored)
+            change = delta(q, source, target)
+        for other in problem.qubit_checks[q]:
+            counts[other, source] -= 1
+            counts[other, target] += 1
+        size[source] -= 1
+        size[target] += 1
+        group[q] = target
+        excess += change
+    if excess:
+        raise ScheduleError(f"no port grouping found with at most {cap} qubits of a check per port")
+    degree = np.array([len(item) for item in problem.qubit_checks])
+    _log(verbose, f"  port groups: {size.tolist()} qubits, "
+                  f"{[int(degree[group == g].sum()) for g in range(PORTS)]} reads, {steps} steps")
+    return group
+
+
+# Check slots
+
+def _assign_slots(problem, slots, rng, verbose, deadline, initial=None, steps_limit=None):
+    # Slot of each check: at most PROCS per slot, and checks sharing a qubit
+    # at least `separation` slots apart
+    count = problem.count
+    gap = problem.separation
+    conflict = np.zeros((count, slots), dtype=np.int64)
+    slot = np.full(count, -1, dtype=np.int64)
+    fill = np.zeros(slots, dtype=np.int64)
+
+    def mark(c, s, sign):
+        low, high = max(0, s - gap + 1), min(slots, s + gap)
+        for other in problem.neighbours[c]:
+            conflict[other, low:high] += sign
+
+    # Keep the given slots below the new length, then fill greedily, the
+    # checks with most neighbours first
+    if initial is not None:
+        for c in np.flatnonzero(initial < slots):
+            slot[c] = initial[c]
+            fill[slot[c]] += 1
+            mark(c, int(slot[c]), 1)
+    order = sorted(np.flatnonzero(slot < 0).tolist(), key=lambda c: (-len(problem.neighbours[c]), rng.random()))
+    for c in order:
+        cost = conflict[c] * 1000.0 + fill + rng.random(slots)
+        cost[fill >= PROCS] = np.inf
+        s = int(np.argmin(cost))
+        slot[c] = s
+        fill[s] += 1
+        mark(c, s, 1)
+
+    # Swap or move checks out of conflict
+    tabu = np.zeros(count, dtype=np.int64)
+    rows = np.arange(count)
+    steps = 0
+    best_cost = None
+    while steps < (SLOT_STEPS if steps_limit is None else steps_limit):
+        own = conflict[rows, slot]
+        total = int(own.sum())
+        if best_cost is None or total < best_cost:
+            best_cost = total
+        if total == 0:
+            break
+        if steps % 256 == 0 and time.monotonic() > deadline:
+            break
+        steps += 1
+        candidates = np.flatnonzero(own > 0)
+        c = int(candidates[rng.integers(len(candidates))])
+        s = int(slot[c])
+
+        # Swap with any check d: both move, c to slot[d] and d to s
+        delta = conflict[c, slot] - conflict[c, s] + conflict[rows, s] - own
+        neighbour = np.zeros(count, dtype=bool)
+        neighbour[problem.neighbours[c]] = True
+        # A neighbour swapped with c keeps its distance to c
+        delta = delta - 2 * neighbour + 2 * neighbour * (np.abs(slot - s) < gap)
+        delta = delta.astype(float)
+        delta[slot == s] = np.inf
+        delta[tabu > steps] = np.inf
+
+        # Or move c alone into a slot with room
+        move = conflict[c].astype(float) - conflict[c, s]
+        move[fill >= PROCS] = np.inf
+        move[s] = np.inf
+        noise = rng.random(count) * 0.9
+        d = int(np.argmin(delta + noise))
+        target = int(np.argmin(move + rng.random(slots) * 0.9))
+        if move[target] <= delta[d]:
+            if not np.isfinite(move[target]):
+                continue
+            mark(c, s, -1)
+            fill[s] -= 1
+            slot[c] = target
+            fill[target] += 1
+            mark(c, target, 1)
+        else:
+            if not np.isfinite(delta[d]):
+                continue
+            t = int(slot[d])
+            mark(c, s, -1)
+            mark(d, t, -1)
+            slot[c], slot[d] = t, s
+            mark(c, t, 1)
+            mark(d, s, 1)
+            tabu[d] = steps + 7
+        tabu[c] = steps + 7
+    total = int(conflict[rows, slot].sum())
+    _log(verbose, f"  slots {slots}: {total // 2} conflicting pairs left after {steps} steps")
+    return slot if total == 0 else None
+
+
+# Banks and beat order
+
+class _GroupBanks:
+    # Bank of each qubit of one port group and the beat of each of its reads,
+    # so that no bank is read twice in one beat
+    def __init__(self, problem, group_of, g, slot, rng):
+        self.rng = rng
+        self.span = problem.beats_per_check
+        self.rows = problem.rows
+        self.qubits = [q for q in range(problem.n) if group_of[q] == g]
+        local = {q: index for index, q in enumerate(self.qubits)}
+        self.units = []
+        self.unit_slot = []
+        for index, support in enumerate(problem.supports):
+            members = [local[q] for q in support if group_of[q] == g]
+            if members:
+                self.units.append(members)
+                self.unit_slot.append(int(slot[index]))
+        self.reads_of = [[] for _ in self.qubits]
+        for u, members in enumerate(self.units):
+            for position, q in enumerate(members):
+                self.reads_of[q].append((u, position))
+        self.orient = rng.integers(self.span, size=len(self.units))
+        beats = (max(self.unit_slot, default=0) + 1) * self.span
+        self.count = np.zeros((beats, PORT_BANKS), dtype=np.int64)
+        self.bank = np.full(len(self.qubits), -1, dtype=np.int64)
+        self.fill = np.zeros(PORT_BANKS, dtype=np.int64)
+
+    def beat(self, u, position):
+        members = len(self.units[u])
+        return self.unit_slot[u] * self.span + (position + self.orient[u]) % self.span if members else 0
+
+    def beats_of(self, q):
+        return np.array([self.beat(u, position) for u, position in self.reads_of[q]], dtype=np.int64)
+
+    def place(self, q, bank, sign):
+        self.count[self.beats_of(q), bank] += sign
+        self.fill[bank] += sign
+
+    def cost(self):
+        return int(np.maximum(self.count - 1, 0).sum())
+
+    def initial(self):
+        order = sorted(range(len(self.qubits)), key=lambda q: (-len(self.reads_of[q]), self.rng.random()))
+        for q in order:
+            beats = self.beats_of(q)
+            cost = (self.count[beats] > 0).sum(axis=0) * 100.0 + self.fill + self.rng.random(PORT_BANKS)
+            cost[self.fill >= self.rows] = np.inf
+            bank = int(np.argmin(cost))
+            self.bank[q] = bank
+            self.place(q, bank, 1)
+
+    def flip_delta(self, u, new):
+        old = self.orient[u]
+        removed = []
+        for position, q in enumerate(self.units[u]):
+            removed.append((self.beat(u, position), self.bank[q]))
+        self.orient[u] = new
+        added = [(self.beat(u, position), self.bank[q]) for position, q in enumerate(self.units[u])]
+        self.orient[u] = old
+        before = self.cost_cells(removed + added)
+        for cell in removed:
+            self.count[cell] -= 1
+        for cell in added:
+            self.count[cell] += 1
+        after = self.cost_cells(removed + added)
+        for cell in added:
+            self.count[cell] -= 1
+        for cell in removed:
+            self.count[cell] += 1
+        return after - before
+
+    def cost_cells(self, cells):
+        return sum(max(0, int(self.count[cell]) - 1) for cell in set(cells))
+
+    def flip(self, u, new):
+        for position, q in enumerate(self.units[u]):
+            self.count[self.beat(u, position), self.bank[q]] -= 1
+        self.orient[u] = new
+        for position, q in enumerate(self.units[u]):
+            self.count[self.beat(u, position), self.bank[q]] += 1
+
+    def solve(self, deadline):
+        self.initial()
+        steps = 0
+        cost = self.cost()
+        best = (cost, self.bank.copy(), self.orient.copy())
+        while cost and steps < BANK_STEPS:
+            if steps % 512 == 0 and time.monotonic() > deadline:
+                break
+            steps += 1
+            cells = np.argwhere(self.count > 1)
+            beat, bank = cells[self.rng.integers(len(cells))]
+            readers = [(q, u, position) for q in np.flatnonzero(self.bank == bank)
+                       for u, position in self.reads_of[q] if self.beat(u, position) == beat]
+            q, u, position = readers[self.rng.integers(len(readers))]
+
+            # Candidate moves: reorder the unit, move the qubit, swap it with another
+            options = []
+            for new in range(self.span):
+                if new != self.orient[u]:
+                    options.append((self.flip_delta(u, new), "flip", u, new))
+            beats = self.beats_of(q)
+            held = self.count[beats, bank]
+            relief = int((held > 1).sum())
+            added = (self.count[beats] > 0).sum(axis=0) - relief
+            for target in np.flatnonzero(self.fill < self.rows):
+                if target != bank:
+                    options.append((int(added[target]), "move", q, int(target)))
+            for target in self.rng.choice(PORT_BANKS, size=6, replace=False):
+                if target == bank:
+                    continue
+                others = np.flatnonzero(self.bank == target)
+                if len(others):
+                    other = int(others[self.rng.integers(len(others))])
+                    options.append((self.swap_delta(q, other), "swap", q, other))
+            if not options:
+                continue
+            weights = np.array([option[0] for option in options], dtype=float)
+            if self.rng.random() < 0.05:
+                choice = options[self.rng.integers(len(options))]
+            else:
+                low = weights.min()
+                picks = [option for option, weight in zip(options, weights) if weight == low]
+                choice = picks[self.rng.integers(len(picks))]
+            _, kind, a, b = choice
+            if kind == "flip":
+                self.flip(a, b)
+            elif kind == "move":
+                self.place(a, self.bank[a], -1)
+                self.bank[a] = b
+                self.place(a, b, 1)
+            else:
+                self.swap(a, b)
+            cost += choice[0]
+            if cost < best[0]:
+                best = (cost, self.bank.copy(), self.orient.copy())
+        return cost, steps, best[0]
+
+    def swap(self, a, b):
+        bank_a, bank_b = self.bank[a], self.bank[b]
+        self.place(a, bank_a, -1)
+        self.place(b, bank_b, -1)
+        self.bank[a], self.bank[b] = bank_b, bank_a
+        self.place(a, bank_b, 1)
+        self.place(b, bank_a, 1)
+
+    def swap_delta(self, a, b):
+        beats = np.concatenate([self.beats_of(a), self.beats_of(b)])
+        banks = [self.bank[a], self.bank[b]]
+        before = int(np.maximum(self.count[np.ix_(np.unique(beats), banks)] - 1, 0).sum())
+        self.swap(a, b)
+        after = int(np.maximum(self.count[np.ix_(np.unique(beats), banks)] - 1, 0).sum())
+        self.swap(a, b)
+        return after - before
+
+
+# Product codes
+
+def _spread_labels(sets, count, size, gap, rng, injective, steps):
+    # Labels in Z_size such that members of one set are at least gap apart
+    # around the circle; injective labels are all distinct
+    mates = [set() for _ in range(count)]
+    for members in sets:
+        for x in members:
+            mates[x].update(y for y in members if y != x)
+    mates = [sorted(item) for item in mates]
+    label = rng.permutation(size)[:count] if injective else rng.integers(size, size=count)
+    conflict = np.zeros((count, size), dtype=np.int64)
+    reach = np.arange(-gap + 1, gap)
+
+    def mark(x, value, sign):
+        for y in mates[x]:
+            conflict[y, (value + reach) % size] += sign
+
+    for x in range(count):
+        mark(x, label[x], 1)
+    rows = np.arange(count)
+    for _ in range(steps):
+        own = conflict[rows, label]
+        if not own.any():
+            return label
+        bad = np.flatnonzero(own)
+        x = int(bad[rng.integers(len(bad))])
+        if injective:
+            # Swap with another item, or take a free label
+            swap = conflict[x, label] - own[x] + conflict[rows, label[x]] - own
+            swap = swap.astype(float) + rng.random(count) * 0.9
+            swap[x] = np.inf
+            free = np.setdiff1d(np.arange(size), label)
+            move = conflict[x, free] - own[x] + rng.random(len(free)) * 0.9 if len(free) else np.array([])
+            y = int(np.argmin(swap))
+            if len(free) and move.min() < swap[y]:
+                mark(x, label[x], -1)
+                label[x] = free[int(np.argmin(move))]
+                mark(x, label[x], 1)
+            else:
+                mark(x, label[x], -1)
+                mark(y, label[y], -1)
+                label[x], label[y] = label[y], label[x]
+                mark(x, label[x], 1)
+                mark(y, label[y], 1)
+        else:
+            mark(x, label[x], -1)
+            label[x] = int(np.argmin(conflict[x] + rng.random(size) * 0.9))
+            mark(x, label[x], 1)
+    return None
+
+
+def product_slots(h1, lane, seed=0, max_slots=64, restarts=40, steps=1500):
+    # Slots for the checks of a hypergraph product of h1 with itself. Checks
+    # of the X lane are (bit i, check r) and those of the Z lane (check a,
+    # bit j). A check at alpha(bit) + beta(check) mod S meets every check
+    # that shares a qubit with it at least the separation away, when alpha
+    # spreads the bits of each row of h1 and beta the rows through each bit.
+    h1 = np.asarray(h1, dtype=np.uint8)
+    m1, n1 = h1.shape
+    if n1 > PROCS:
+        return None
+    rng = np.random.default_rng(seed)
+    rows = [np.flatnonzero(h1[a]).tolist() for a in range(m1)]
+    columns = [np.flatnonzero(h1[:, j]).tolist() for j in range(n1)]
+    gap = -(-(DELAY + 2) // 2)
+    widest = max(max(len(item) for item in rows), max(len(item) for item in columns))
+    for size in range(max(m1, widest * gap), max_slots + 1):
+        alpha = beta = None
+        for _ in range(restarts):
+            alpha = alpha if alpha is not None else _spread_labels(rows, n1, size, gap, rng, False, steps)
+            beta = beta if beta is not None else _spread_labels(columns, m1, size, gap, rng, True, steps)
+            if alpha is not None and beta is not None:
+                break
+        if alpha is None or beta is None:
+            continue
+        if lane == 0:
+            return np.array([(alpha[i] + beta[r]) % size for i in range(n1) for r in range(m1)])
+        return np.array([(alpha[j] + beta[a]) % size for a in range(m1) for j in range(n1)])
+    return None
+
+
+# Table assembly
+
+def _assemble(problem, group_of, slot, solutions, max_qubits):
+    span = problem.beats_per_check
+    placement = [None] * max_qubits
+    location = {}
+    for g, solution in enumerate(solutions):
+        used = np.zeros(PORT_BANKS, dtype=np.int64)
+        for local, q in enumerate(solution.qubits):
+            bank = g * PORT_BANKS + int(solution.bank[local])
+            row = int(used[solution.bank[local]])
+            used[solution.bank[local]] += 1
+            placement[row * BANKS + bank] = q
+            location[q] = (bank, row)
+
+    # Beat of every read
+    read_beat = {}
+    for g, solution in enumerate(solutions):
+        for u, members in enumerate(solution.units):
+            for position, local in enumerate(members):
+                read_beat[solution.qubits[local], solution.unit_slot[u]] = solution.beat(u, position)
+
+    # Give each slot's checks distinct processors, least loaded first
+    words = np.zeros((PROCS, MAX_BEATS), dtype=np.uint64)
+    load = np.zeros(PROCS, dtype=np.int64)
+    beats = 0
+    for s in range(int(slot.max()) + 1):
+        members = np.flatnonzero(slot == s)
+        procs = np.argsort(load, kind="stable")[:len(members)]
+        for index, proc in zip(members, procs):
+            load[proc] += 1
+            if load[proc] > PROC_CHECKS:
+                raise ScheduleError(f"processor {proc} takes more than {PROC_CHECKS} checks")
+            reads = {}
+            for q in problem.supports[index]:
+                reads.setdefault(read_beat[q, s], []).append(location[q])
+            first = s * span
+            last = max(reads)
+            for beat in range(first, last + 1):
+                words[proc, beat] = schedule_word(reads.get(beat, []), check=problem.checks[index],
+                                                  first=beat == first, last=beat == last)
+            beats = max(beats, last + 1)
+    return BpTables(beats=beats, placement=placement, words=words)
+
+
+def _list_slots(problem, rng):
+    # Fill slots in order: each slot takes up to PROCS checks that share no
+    # qubit with each other or with the checks of the last separation - 1
+    # slots. Checks on the longest remaining chain through one qubit go first,
+    # because each link of a chain costs `separation` slots.
+    gap = problem.separation
+    slot = np.full(problem.count, -1, dtype=np.int64)
+    left = np.array([len(item) for item in problem.qubit_checks], dtype=np.int64)
+    blocked_until = np.zeros(problem.count, dtype=np.int64)
+    remaining = problem.count
+    s = 0
+    while remaining:
+        ready = np.flatnonzero((slot < 0) & (blocked_until <= s))
+        chain = np.array([left[problem.supports[c]].max() for c in ready], dtype=np.int64)
+        total = np.array([left[problem.supports[c]].sum() for c in ready], dtype=np.int64)
+        order = ready[np.lexsort((rng.random(len(ready)), -total, -chain))]
+        taken = []
+        busy = set()
+        for c in order:
+            if len(taken) == PROCS:
+                break
+            if c in busy:
+                continue
+            taken.append(int(c))
+            busy.update(problem.neighbours[c])
+        for c in taken:
+            slot[c] = s
+            left[problem.supports[c]] -= 1
+            for other in problem.neighbours[c]:
+                blocked_until[other] = max(blocked_until[other], s + gap)
+        remaining -= len(taken)
+        s += 1
+    return slot
+
+
+def _slots_valid(problem, slot):
+    if slot is None or len(slot) != problem.num_checks:
+        return None
+    slot = np.asarray(slot, dtype=np.int64)[problem.checks]
+    if np.bincount(slot).max() > PROCS:
+        return None
+    for c, listed in enumerate(problem.neighbours):
+        if listed and (np.abs(slot[listed] - slot[c]) < problem.separation).any():
+            return None
+    return slot
+
+
+def compile_schedule(lane_tables, max_qubits=2048, seed=0, max_beats=MAX_BEATS, search_time=30.0,
+                     time_limit=120.0, slot_hint=None, verbose=False):
+    started = time.monotonic()
+    problem = _Problem(lane_tables, max_qubits)
+    if problem.count == 0:
+        raise ScheduleError("the lane has no check to schedule")
+    rng = np.random.default_rng(seed)
+    span = problem.beats_per_check
+    group_of = _assign_groups(problem, rng, verbose)
+    degree = max(len(item) for item in problem.qubit_checks)
+    lower = max(-(-problem.count // PROCS), (degree - 1) * problem.separation + 1)
+
+    # Take the shortest of several list schedules, then drop its last slot,
+    # place those checks where they clash least and repair, while that works
+    candidates = sorted((_list_slots(problem, rng) for _ in range(LIST_RESTARTS)), key=lambda item: int(item.max()))
+    best = candidates[0]
+    _log(verbose, f"  list schedule: {int(best.max()) + 1} slots, bound {lower} slots")
+    search_end = started + search_time
+    while int(best.max()) + 1 > lower and time.monotonic() < search_end:
+        slots = int(best.max())
+        shorter = _assign_slots(problem, slots, rng, verbose, search_end, initial=best, steps_limit=SHRINK_STEPS)
+        if shorter is None:
+            break
+        best = shorter
+    candidates = [best] + candidates
+    hint = _slots_valid(problem, slot_hint)
+    if slot_hint is not None:
+        _log(verbose, f"  slot hint: {'refused' if hint is None else f'{int(hint.max()) + 1} slots'}")
+    if hint is not None:
+        candidates.insert(0, hint)
+    candidates.sort(key=lambda item: int(item.max()))
+
+    # Place banks for the shortest assignment that admits them
+    for slot in candidates:
+        slots = int(slot.max()) + 1
+        if slots * span > max_beats:
+            break
+        solutions = []
+        for g in range(PORTS):
+            solution = _GroupBanks(problem, group_of, g, slot, rng)
+            cost, steps, best = solution.solve(time.monotonic() + time_limit / 8)
+            _log(verbose, f"  slots {slots}: port {g} has {cost} bank clashes after {steps} steps")
+            if cost:
+                break
+            solutions.append(solution)
+        if len(solutions) < PORTS:
+            continue
+        tables = _assemble(problem, group_of, slot, solutions, max_qubits)
+        problem_found = check_tables(tables, problem.n, problem.num_checks)
+        fault = pending_fault(tables)
+        if problem_found is not None or fault is not None:
+            raise ScheduleError(f"compiled schedule breaks a rule: loader {problem_found}, pending {fault}")
+        _log(verbose, f"  schedule of {tables.beats} beats in {time.monotonic() - started:.1f} s")
+        return tables
+    raise ScheduleError(f"no schedule within {max_beats} beats")
