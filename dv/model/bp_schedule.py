@@ -409,7 +409,7 @@ def _spread_labels(sets, count, size, gap, rng, injective, steps):
     return None
 
 
-def product_slots(h1, lane, seed=0, max_slots=64, restarts=40, steps=1500):
+def product_slots(h1, lane, seed=0, max_slots=64, restarts=12, steps=1500):
     # Slots for the checks of a hypergraph product of h1 with itself. Checks
     # of the X lane are (bit i, check r) and those of the Z lane (check a,
     # bit j). A check at alpha(bit) + beta(check) mod S meets every check
@@ -586,3 +586,30 @@ def compile_schedule(lane_tables, max_qubits=2048, seed=0, max_beats=MAX_BEATS, 
         _log(verbose, f"  schedule of {tables.beats} beats in {time.monotonic() - started:.1f} s")
         return tables
     raise ScheduleError(f"no schedule within {max_beats} beats")
+
+
+def lane_schedule(code, lane, max_qubits=2048, seed=0, cache_dir=None, verbose=False):
+    # Compile one lane of a code, with the product slots when the code is a
+    # product, and keep the result in cache_dir when one is given
+    import hashlib
+    import os
+
+    from .tables import lane_tables
+
+    gens, checks = code.lane_matrices(lane)
+    key = hashlib.sha256(np.packbits(checks).tobytes() + f"{code.n}:{max_qubits}:{seed}".encode()).hexdigest()[:16]
+    path = os.path.join(cache_dir, f"bp_{code.name}_{lane}_{key}.npz") if cache_dir else None
+    if path and os.path.exists(path):
+        data = np.load(path)
+        placement = [None if q < 0 else int(q) for q in data["placement"]]
+        return BpTables(beats=int(data["beats"]), placement=placement, words=data["words"].astype(np.uint64))
+    hint = None
+    if code.h1 is not None and code.name.startswith("hgp"):
+        hint = product_slots(code.h1, lane, seed=seed)
+    tables = compile_schedule(lane_tables(gens, checks, code.n), max_qubits, seed=seed, slot_hint=hint,
+                              verbose=verbose)
+    if path:
+        os.makedirs(cache_dir, exist_ok=True)
+        placement = np.array([-1 if q is None else q for q in tables.placement], dtype=np.int64)
+        np.savez(path, beats=tables.beats, placement=placement, words=tables.words)
+    return tables
