@@ -99,6 +99,12 @@ ROUND_PARAMETERS = {
 
 TABLE_WORDS = {0: 11, 1: 5, 2: 3}
 
+# BP schedule lengths, X lane in bits 8:0 and Z lane in bits 24:16. Kept out
+# of REGISTERS while the register tests still list the address as unmapped.
+BP_BEATS_ADDRESS = 0x4C
+EXTENDED_TABLE = 3
+EXTENDED_SUBS = {0: "BP placement", 1: "BP schedule", 2: "logical masks", 3: "reserved"}
+
 
 def default_parameters():
     return {
@@ -117,10 +123,17 @@ def table_address(lane, table, entry, word=0):
     return (lane << 20) | (table << 18) | (entry << shift) | (word << 3)
 
 
+def extended_address(lane, sub, entry):
+    return (lane << 20) | (EXTENDED_TABLE << 18) | (sub << 16) | (entry << 3)
+
+
 def split_table_address(address):
+    # The extended table returns its sub-table in place of the word
     lane = (address >> 20) & 1
     table = (address >> 18) & 3
-    shift = {0: 7, 1: 6, 2: 5, 3: 5}[table]
+    if table == EXTENDED_TABLE:
+        return lane, table, (address & 0xFFFF) >> 3, (address >> 16) & 3
+    shift = {0: 7, 1: 6, 2: 5}[table]
     entry = (address & 0x3FFFF) >> shift
     word = (address >> 3) & ((1 << (shift - 3)) - 1)
     return lane, table, entry, word
@@ -243,10 +256,14 @@ class HostDriver:
         await self.command("LOAD_REQUEST")
         await self.wait_status("LOAD_MODE", 1, timeout_cycles)
 
-    async def write_geometry(self, num_qubits, x_generators, z_generators):
+    async def write_geometry(self, num_qubits, x_generators, z_generators, bp_beats=None):
         await self.write("NUM_QUBITS", num_qubits)
         await self.write("X_GENERATORS", x_generators)
         await self.write("Z_GENERATORS", z_generators)
+        if bp_beats is not None:
+            response = await self.lite.write(BP_BEATS_ADDRESS, bp_beats[0] | bp_beats[1] << 16, 0xF)
+            if response != RESP_OKAY:
+                raise DriverError(f"write BP_BEATS answered {response}")
 
     async def commit_load(self, expect_valid=True):
         await self.command("LOAD_COMMIT")
@@ -264,10 +281,10 @@ class HostDriver:
             raise DriverError("LOAD_MODE still set after an accepted commit")
         return status
 
-    async def load_code(self, num_qubits, x_generators, z_generators, writes, max_burst=16):
+    async def load_code(self, num_qubits, x_generators, z_generators, writes, max_burst=16, bp_beats=None):
         start = self.clock.cycle()
         await self.request_load()
-        await self.write_geometry(num_qubits, x_generators, z_generators)
+        await self.write_geometry(num_qubits, x_generators, z_generators, bp_beats)
         entries = self.shuffled_entries(writes)
         for index, (address, words) in enumerate(entries):
             await self.write_entry(address, words, max_burst)
@@ -278,10 +295,11 @@ class HostDriver:
         if violation != 0:
             raise DriverError(f"VIOLATION 0x{violation:08x} after a clean load")
         self.log.info(
-            "code loaded: n=%d mX=%d mZ=%d, %d entries in %d cycles",
+            "code loaded: n=%d mX=%d mZ=%d, BP beats %s, %d entries in %d cycles",
             num_qubits,
             x_generators,
             z_generators,
+            "none" if bp_beats is None else f"X {bp_beats[0]} Z {bp_beats[1]}",
             len(entries),
             self.clock.cycle() - start,
         )

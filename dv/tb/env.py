@@ -16,7 +16,7 @@ DV_DIR = Path(__file__).resolve().parent.parent
 if str(DV_DIR) not in sys.path:
     sys.path.insert(0, str(DV_DIR))
 
-from model import block, tables  # noqa: E402
+from model import block, bp, bp_schedule, tables  # noqa: E402
 
 CLOCK_PERIOD_PS = 1876
 
@@ -34,6 +34,12 @@ def code_table_writes(code):
     for lane, lane_table in enumerate(lane_tables_of(code)):
         writes.extend(tables.table_writes(lane_table, lane))
     return writes
+
+
+def bp_tables_of(code, max_qubits):
+    # Compile both lanes' placement and schedule, cached under the build folder
+    cache = os.path.join(os.environ.get("BUILD_DIR", "build"), "bp_schedules")
+    return [bp_schedule.lane_schedule(code, lane, max_qubits, cache_dir=cache) for lane in (0, 1)]
 
 
 class Testbench:
@@ -90,8 +96,19 @@ class Testbench:
 
     # Code load, into the block and every given model
 
-    async def load_code(self, code, models=(), max_burst=16, brisk=False):
+    async def load_code(self, code, models=(), max_burst=16, brisk=False, with_bp=False):
+        # BP tables are loaded only when asked, so that a build without BP and
+        # a model with BP off see the same code
         writes = code_table_writes(code)
+        bp_tables = None
+        bp_beats = None
+        if with_bp:
+            if not self.features["bp"]:
+                raise AssertionError("test needs a build with BP (FEATURES bit 0)")
+            bp_tables = bp_tables_of(code, self.size["max_qubits"])
+            for lane, lane_bp in enumerate(bp_tables):
+                writes.extend(bp.table_writes(lane_bp, lane))
+            bp_beats = (bp_tables[0].beats, bp_tables[1].beats)
         port = self.tables_port
         saved = (port.address_delay_probability, port.data_gap_probability, port.ready_probability)
         if brisk:
@@ -100,11 +117,11 @@ class Testbench:
             port.data_gap_probability = 0.05
             port.ready_probability = 0.9
         try:
-            await self.driver.load_code(code.n, code.mx, code.mz, writes, max_burst=max_burst)
+            await self.driver.load_code(code.n, code.mx, code.mz, writes, max_burst=max_burst, bp_beats=bp_beats)
         finally:
             port.address_delay_probability, port.data_gap_probability, port.ready_probability = saved
         for model in models:
-            model.load_code(code)
+            model.load_code(code, bp_tables)
 
     # Rounds
 

@@ -1,10 +1,19 @@
 # Correction stream scoreboard
 
+import sys
 from collections import deque
 from dataclasses import dataclass, field
+from pathlib import Path
 
 import numpy as np
 from cocotb.triggers import Event, First, Timer
+
+# Make the model package importable from dv/
+DV_DIR = Path(__file__).resolve().parent.parent
+if str(DV_DIR) not in sys.path:
+    sys.path.insert(0, str(DV_DIR))
+
+from model.block import reserve_cut_allowed  # noqa: E402
 
 KIND_CORRECTION = 0
 KIND_STATUS = 1
@@ -243,14 +252,45 @@ class Scoreboard:
             result.latency = result.status_presented[1] - record.last_cycle
 
         prediction = self.model.predict(frame.beats, frame.tuser, frame.parameters)
+        prediction = self.replay_reserve_cuts(result, prediction, idle_before)
         result.kind = prediction.kind
         flips = [0, 0]
+        seeded = [0, 0]
         for lane in (0, 1):
-            flips[lane] = self.check_lane(result, prediction, lane)
+            flips[lane], seeded[lane] = self.check_lane(result, prediction, lane)
         self.check_timing(result, idle_before)
-        self.model.apply(prediction, flips=tuple(flips))
+        self.model.apply(prediction, flips=tuple(flips), seeded=tuple(seeded))
         if self.shadow is not None:
             self.advance_shadow(frame)
+
+    def replay_reserve_cuts(self, result, prediction, idle_before):
+        # Fewer BP iterations than the model runs is a reserve cut. Check
+        # that the next iteration could not have started, then predict the
+        # round again with BP capped there.
+        if prediction.kind != "decode":
+            return prediction
+        caps = [None, None]
+        for lane in (0, 1):
+            lane_prediction = prediction.lanes[lane]
+            reported = result.status[lane].bp_iterations
+            if lane_prediction.bp_result is None or reported >= lane_prediction.bp_iterations:
+                continue
+            if result.status[lane].stop == STOP_BP_FAULT:
+                continue
+            parameters = prediction.bp_parameters
+            beats = self.model.bp_tables[lane].beats
+            start_max = self.guard if idle_before else prediction.deadline
+            if not reserve_cut_allowed(reported, beats, prediction.deadline, parameters["reserve"], start_max):
+                self.error(
+                    result,
+                    f"{LANE_NAMES[lane]} BP ran {reported} iterations, model {lane_prediction.bp_iterations},"
+                    f" and the reserve allows no cut there (L {beats}, D {prediction.deadline},"
+                    f" reserve {parameters['reserve']})",
+                )
+            caps[lane] = reported
+        if caps == [None, None]:
+            return prediction
+        return self.model.predict(result.frame.beats, result.frame.tuser, result.frame.parameters, bp_caps=caps)
 
     def check_lane(self, result, prediction, lane):
         name = LANE_NAMES[lane]
@@ -259,43 +299,53 @@ class Scoreboard:
         expected_round = prediction.number & 0xFFFF
         if status.round_number != expected_round:
             self.error(result, f"{name} status round {status.round_number}, expected {expected_round}")
-        if status.seeded != 0 or status.bp_iterations != 0:
-            self.error(result, f"{name} status reports BP work: {status.describe()}")
 
         # Rounds that are not decoded
         if prediction.kind != "decode":
             expected_stop = STOP_FRAMING if prediction.kind == "framing" else STOP_NO_CODE
-            if status.stop != expected_stop or status.flips != 0 or beats:
+            if status.stop != expected_stop or status.flips != 0 or status.seeded or status.bp_iterations or beats:
                 self.error(
                     result,
                     f"{name} {status.describe()} with {len(beats)} beats,"
-                    f" expected {stop_name(expected_stop)} and no flips",
+                    f" expected {stop_name(expected_stop)} and no flips or BP work",
                 )
-            return 0
+            return 0, 0
+
+        # BP iterations, after any reserve replay
+        lane_prediction = prediction.lanes[lane]
+        if status.bp_iterations != lane_prediction.bp_iterations:
+            self.error(
+                result,
+                f"{name} {status.describe()}, model ran {lane_prediction.bp_iterations} BP iterations",
+            )
 
         # Decoded rounds
-        lane_prediction = prediction.lanes[lane]
         plan = lane_prediction.plan
         planned = len(plan.commits) if plan is not None else 0
+        model_seed = len(lane_prediction.seed)
         model_stop = lane_prediction.stop
         deadline = prediction.deadline
         if status.stop == STOP_DEADLINE:
             self.deadline_stops[lane] += 1
             taken = status.flips
-            if taken > planned:
+            seeded = status.seeded
+            if taken > planned or seeded > model_seed:
                 self.error(
                     result,
-                    f"{name} DEADLINE after {taken} flips, model plans only {planned}"
-                    f" ({stop_name(model_stop)})",
+                    f"{name} DEADLINE after {seeded} seeded and {taken} flips, model plans only"
+                    f" {model_seed} and {planned} ({stop_name(model_stop)})",
                 )
-                taken = planned
-            elif not prediction.cut(lane, taken):
+                taken = min(taken, planned)
+                seeded = min(seeded, model_seed)
+            elif not prediction.cut(lane, taken, seeded):
                 self.error(
                     result,
-                    f"{name} DEADLINE after {taken} flips where the model's plan"
-                    f" ({stop_name(model_stop)} after {planned}) allows no cut",
+                    f"{name} DEADLINE after {seeded} seeded and {taken} flips where the model"
+                    f" ({stop_name(model_stop)} after {model_seed} seeded and {planned} flips) allows no cut",
                 )
-            expected_beats = lane_prediction.correction_beats(taken)
+                if seeded < model_seed:
+                    taken = 0
+            expected_beats = lane_prediction.correction_beats(taken, seeded)
             self.compare_beats(result, lane, beats, expected_beats)
             slack = result.stall_cycles
             low = deadline - self.guard
@@ -305,17 +355,21 @@ class Scoreboard:
                     f"{name} DEADLINE cut at {status.cycles} cycles, allowed {low} to"
                     f" {deadline + slack} (D {deadline}, G {self.guard}, stalled {slack})",
                 )
-            return taken
+            return taken, seeded
 
-        if status.stop != model_stop or status.flips != planned:
+        if status.stop != model_stop or status.flips != planned or status.seeded != model_seed:
             self.error(
                 result,
-                f"{name} {status.describe()}, expected {stop_name(model_stop)} flips {planned}",
+                f"{name} {status.describe()}, expected {stop_name(model_stop)} flips {planned}"
+                f" seeded {model_seed}",
             )
         taken = min(status.flips, planned)
+        seeded = min(status.seeded, model_seed)
+        if status.stop == STOP_BP_FAULT:
+            taken = seeded = 0
         expected_beats = lane_prediction.correction_beats(planned)
         self.compare_beats(result, lane, beats, expected_beats)
-        return taken
+        return taken, seeded
 
     def compare_beats(self, result, lane, beats, expected):
         self.check_slots(result, lane, beats)
