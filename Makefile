@@ -14,7 +14,7 @@ export PARAMS_lean PARAMS_small
 
 include tools/flow.mk
 
-.PHONY: all lint test elab coverage mutants formal synth synth-units rank-table clean
+.PHONY: all lint test elab coverage mutants formal synth synth-units rank-table model-figures clean
 
 all: lint test elab
 
@@ -61,6 +61,10 @@ synth-units:
 
 rank-table:
 	$(PYTHON) scripts/gen_rank_table.py
+
+# BP figures of the reference model on use cases 1 and 4 (outside CI, a few minutes)
+model-figures:
+	BUILD_DIR=$(abspath $(BUILD)) $(PYTHON) dv/model/figures.py
 
 clean:
 	rm -rf $(BUILD)
