@@ -450,8 +450,9 @@ Use cases (``test_usecases``)
        load of the 400-qubit code. A zero round must be answered ZERO and 50
        rounds must match a fresh model.
 
-Use case 3 (final readout) and use case 4 (fixed-point BP) have no test,
-because the readout decoder and the BP pre-decoder are not built.
+Use case 3 (final readout) has no test, because the readout decoder is not
+built. Use case 4 (fixed-point BP) is measured in the model only (see BP
+model and figures below), because the BP pre-decoder is not built.
 
 Unit tests
 ~~~~~~~~~~
@@ -524,10 +525,112 @@ each tie rule, each stop, incremental against full rescoring),
 ``test_block`` (frames, framing and no-code rounds, beat packing, status
 fields, deadline cuts, latched parameters, single-shot frame, reload),
 ``test_tables`` (table words, addresses, limits, every violation kind),
-``test_codes`` (the seeded product codes) and ``test_flip_statistics``.
+``test_codes`` (the seeded product codes), ``test_flip_statistics``, and
+the BP tests below.
 ``test_flip_statistics::test_flips_per_round_hgp32`` checks the invariants of
 every planned flip over 300 case 1 rounds and prints the flip counts against
 the 16-flip budget of the architecture, without failing on a miss.
+
+BP model and figures
+~~~~~~~~~~~~~~~~~~~~
+
+The BP model (``dv/model/bp.py``) executes the loaded placement and
+schedule words with the fixed-point arithmetic of the specification. It
+checks every beat for a read of a pending slot, which abandons BP, and it
+replays a reserve cut from a given iteration count. Every valid schedule
+gives the result of processing its checks one at a time in order of their
+first beat, so the model processes all checks of one first beat at once,
+over a batch of syndromes. The host's compiler (``dv/model/bp_schedule.py``)
+assigns each qubit a port group so that no check has more than two qubits
+in a group, gives each check a two-beat slot so that checks sharing a qubit
+are at least five slots apart, and then places the qubits of each group in
+banks and orders the reads so that no bank is read twice in a beat. For a
+hypergraph product it takes the slot of a check from its two indices, a
+spread of the bits of each row plus a spread of the rows through each bit,
+modulo the slot count. It checks its result with the loader's commit rules
+and the pending rule, and raises ``ScheduleError`` when it finds none.
+
+The BP tests are these:
+
+- ``test_bp``: single checks worked by hand (the rounding of every scaling
+  factor, the second minimum of 127 for one edge, saturation of messages at
+  31 and of posteriors at 127 and -127), two checks that converge in the
+  second iteration, a zero syndrome that converges in the first, the
+  iteration count, the reserve cap, a schedule that passes the loader and
+  reads a pending slot (including the read at exactly ``t' + D``), and
+  ``check_tables`` on each violation kind and the walk order.
+- ``test_bp_schedule``: compiled schedules of three small codes against a
+  scalar model of the arithmetic (``bp_reference.py``, one check at a time
+  in plain integers), both lanes of the 400-qubit and 1,600-qubit codes
+  with their lengths printed, and codes that cannot be scheduled.
+  ``test_hgp32`` fails, because the compiler reaches 50 beats where the
+  target is 48.
+- ``test_bp_block``: rounds with BP in the block model (stop order, seed in
+  slot order, SSF after the seed, flip cap 0 after the seed, a cut inside
+  the seed, the reserve replay and its rule, a schedule fault).
+
+``make model-figures`` runs ``dv/model/figures.py`` outside CI (about three
+minutes) and prints the figures below. It fails when a target is missed.
+The compiled schedules are cached under ``build/bp_schedules``. The
+options ``--prior``, ``--scale`` and ``--iterations`` rerun it with other
+register values. The latency is projected from the architecture's budget:
+iterations x (L + 8 + 4) cycles, then 40 cycles of seed, then, when the
+syndrome after the seed is not zero, a first epoch of 260 cycles and 31
+cycles per SSF flip. A lane with a zero syndrome takes 40 cycles, and a
+round takes its slower lane.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 46 27 27
+
+   * - Figure
+     - Reset values (prior 32, scale 12/16, 8 iterations)
+     - Prior 16
+   * - Schedule length, 1,600-qubit code (target 48 beats)
+     - 50 beats in both lanes, 62 cycles per iteration
+     - same
+   * - Schedule length, 400-qubit code
+     - 50 beats in both lanes
+     - same
+   * - Case 1: lane rounds in which BP converges within 8 iterations
+     - 132 of 600 (22%)
+     - 600 of 600
+   * - Case 1: iterations run (count of lane rounds at 2, 3, 4 to 7, 8)
+     - 108, 23, 0, 469
+     - 504, 92, 4, 0
+   * - Case 1: projected 99th percentile, L = 50 (target 800 cycles)
+     - 827 cycles, 30 of 300 rounds above 800
+     - 288 cycles
+   * - Case 1: projected 99th percentile, L = 48
+     - 811 cycles
+     - 280 cycles
+   * - Case 4: failures of bit-accurate and floating-point BP+SSF, X lane
+     - 296 and 215, ratio 1.38 (limit 1.1)
+     - 222 and 215, ratio 1.03
+   * - Case 4: the same, Z lane
+     - 290 and 211, ratio 1.37
+     - 221 and 211, ratio 1.05
+
+Case 1 is 300 rounds of the 1,600-qubit code at 0.5% i.i.d. errors on each
+type (seed 1600), with errors kept in the data and the model's frame
+carried from round to round. Case 4 is 2,000 patterns per lane of the
+400-qubit code at 2% (seed 400). A pattern fails when the correction leaves
+a nonzero syndrome, or a residual outside the row space of the lane's
+generators, tested by row reduction over GF(2) in NumPy
+(``dv/model/gf2.py``). The floating-point reference (``bp_float.py``) is
+layered normalized min-sum with the prior ln((1 - p) / p), the same scaling
+factor and iteration count and the same check order, and it stops a
+pattern once its hard decision has the measured syndrome. SSF alone fails
+on 738 (X) and 746 (Z) of these patterns.
+
+At the reset values both targets are missed. The prior of 32 lies above
+the largest message (31), and BP rarely meets its convergence rule on the
+case 1 code, so most lanes run all 8 iterations. The prior 16 column was
+measured on the same seeds after the reset values missed, so it shows the
+sensitivity to the prior and is not an independent confirmation. With
+prior 24, case 1 converges in 594 of 600 lane rounds and projects 796
+cycles. The compiler misses the 48-beat target by 2 beats on the
+1,600-qubit code.
 
 Bound checkers
 ~~~~~~~~~~~~~~
@@ -845,11 +948,10 @@ properties are ``checker.property``.
        ``test_commit::reset_mid_commit``
      -
    * - SPEC-PLAN-1
-     - None. The BP pre-decoder is not built.
-     - A check of the host's qubit numbering and BP schedule of the
-       1,600-qubit code for both lanes (two qubits or fewer per check and
-       port, 60 cycles or less per iteration) is planned before the BP RTL.
-       It has no test yet.
+     - ``test_bp_schedule::test_hgp32``
+     - Compiles both lanes of the 1,600-qubit code and checks them with the
+       loader's rules and the pending rule. It fails: 50 beats, 62 cycles
+       per iteration, against 60.
    * - SPEC-PLAN-2
      - None. The readout decoder is not built.
      - Planned with the readout decoder: a final readout on the product of

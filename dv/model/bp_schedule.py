@@ -424,19 +424,34 @@ def product_slots(h1, lane, seed=0, max_slots=64, restarts=12, steps=1500):
     columns = [np.flatnonzero(h1[:, j]).tolist() for j in range(n1)]
     gap = -(-(DELAY + 2) // 2)
     widest = max(max(len(item) for item in rows), max(len(item) for item in columns))
-    for size in range(max(m1, widest * gap), max_slots + 1):
+
+    def labels(size):
         alpha = beta = None
         for _ in range(restarts):
             alpha = alpha if alpha is not None else _spread_labels(rows, n1, size, gap, rng, False, steps)
             beta = beta if beta is not None else _spread_labels(columns, m1, size, gap, rng, True, steps)
             if alpha is not None and beta is not None:
-                break
-        if alpha is None or beta is None:
-            continue
-        if lane == 0:
-            return np.array([(alpha[i] + beta[r]) % size for i in range(n1) for r in range(m1)])
-        return np.array([(alpha[j] + beta[a]) % size for a in range(m1) for j in range(n1)])
-    return None
+                return alpha, beta
+        return None
+
+    # Find a size that works a few above the bound, then shrink it while that works
+    lower = max(m1, widest * gap)
+    size = lower + 6
+    found = None
+    while size <= max_slots and found is None:
+        found = labels(size)
+        size += found is None
+    if found is None:
+        return None
+    while size > lower:
+        smaller = labels(size - 1)
+        if smaller is None:
+            break
+        size, found = size - 1, smaller
+    alpha, beta = found
+    if lane == 0:
+        return np.array([(alpha[i] + beta[r]) % size for i in range(n1) for r in range(m1)])
+    return np.array([(alpha[j] + beta[a]) % size for a in range(m1) for j in range(n1)])
 
 
 # Table assembly
@@ -481,7 +496,7 @@ def _assemble(problem, group_of, slot, solutions, max_qubits):
                 words[proc, beat] = schedule_word(reads.get(beat, []), check=problem.checks[index],
                                                   first=beat == first, last=beat == last)
             beats = max(beats, last + 1)
-    return BpTables(beats=beats, placement=placement, words=words)
+    return BpTables(beats=int(beats), placement=placement, words=words)
 
 
 def _list_slots(problem, rng):
@@ -602,7 +617,9 @@ def lane_schedule(code, lane, max_qubits=2048, seed=0, cache_dir=None, verbose=F
     if path and os.path.exists(path):
         data = np.load(path)
         placement = [None if q < 0 else int(q) for q in data["placement"]]
-        return BpTables(beats=int(data["beats"]), placement=placement, words=data["words"].astype(np.uint64))
+        cached = BpTables(beats=int(data["beats"]), placement=placement, words=data["words"].astype(np.uint64))
+        if check_tables(cached, code.n, checks.shape[0]) is None and pending_fault(cached) is None:
+            return cached
     hint = None
     if code.h1 is not None and code.name.startswith("hgp"):
         hint = product_slots(code.h1, lane, seed=seed)

@@ -179,7 +179,11 @@ def main():
     parser = argparse.ArgumentParser(description="BP figures of the reference model")
     parser.add_argument("--cache", default=os.path.join(os.environ.get("BUILD_DIR", "build"), "bp_schedules"))
     parser.add_argument("--only", choices=["case1", "case4"])
+    parser.add_argument("--prior", type=int, default=BP_PARAMETERS["prior"], help="BP_PRIOR for a sensitivity run")
+    parser.add_argument("--scale", type=int, default=BP_PARAMETERS["scale"], help="BP_SCALE for a sensitivity run")
+    parser.add_argument("--iterations", type=int, default=BP_PARAMETERS["iterations"])
     args = parser.parse_args()
+    BP_PARAMETERS.update(prior=args.prior, scale=args.scale, iterations=args.iterations)
 
     def log(text):
         print(text, flush=True)
