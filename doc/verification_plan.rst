@@ -593,23 +593,23 @@ round takes its slower lane.
      - 50 beats in both lanes
      - same
    * - Case 1: lane rounds in which BP converges within 8 iterations
-     - 132 of 600 (22%)
-     - 600 of 600
+     - 81 of 600 (13.5%)
+     - 597 of 600 (99.5%)
    * - Case 1: iterations run (count of lane rounds at 2, 3, 4 to 7, 8)
-     - 108, 23, 0, 469
-     - 504, 92, 4, 0
+     - 63, 18, 0, 519
+     - 495, 99, 3, 3
    * - Case 1: projected 99th percentile, L = 50 (target 800 cycles)
-     - 827 cycles, 30 of 300 rounds above 800
-     - 288 cycles
+     - 827 cycles, 25 of 300 rounds above 800
+     - 474 cycles, none above 800
    * - Case 1: projected 99th percentile, L = 48
      - 811 cycles
-     - 280 cycles
+     - 460 cycles
    * - Case 4: failures of bit-accurate and floating-point BP+SSF, X lane
-     - 296 and 215, ratio 1.38 (limit 1.1)
-     - 222 and 215, ratio 1.03
+     - 291 and 214, ratio 1.36 (limit 1.1)
+     - 221 and 214, ratio 1.03
    * - Case 4: the same, Z lane
-     - 290 and 211, ratio 1.37
-     - 221 and 211, ratio 1.05
+     - 293 and 224, ratio 1.31
+     - 229 and 224, ratio 1.02
 
 Case 1 is 300 rounds of the 1,600-qubit code at 0.5% i.i.d. errors on each
 type (seed 1600), with errors kept in the data and the model's frame
@@ -627,10 +627,10 @@ At the reset values both targets are missed. The prior of 32 lies above
 the largest message (31), and BP rarely meets its convergence rule on the
 case 1 code, so most lanes run all 8 iterations. The prior 16 column was
 measured on the same seeds after the reset values missed, so it shows the
-sensitivity to the prior and is not an independent confirmation. With
-prior 24, case 1 converges in 594 of 600 lane rounds and projects 796
-cycles. The compiler misses the 48-beat target by 2 beats on the
-1,600-qubit code.
+sensitivity to the prior and is not an independent confirmation. The
+figures depend on the compiled check order, because BP is layered, so they
+hold for the schedules that the committed compiler produces. The compiler
+misses the 48-beat target by 2 beats on the 1,600-qubit code.
 
 Bound checkers
 ~~~~~~~~~~~~~~
