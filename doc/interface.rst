@@ -134,7 +134,7 @@ Address   Name                Access  Reset         Fields
                                                     stored as 16.
 0x2C      BP_SCALE            RW      12            Bits 3:0, scaling factor in
                                                     sixteenths
-0x30      BP_PRIOR            RW      32            Bits 6:0, prior magnitude
+0x30      BP_PRIOR            RW      16            Bits 6:0, prior magnitude
 0x34      BP_RESERVE          RW      300           Bits 15:0, cycles kept for seed
                                                     and SSF
 0x38      READOUT_LIMIT       RW      8000          Bits 15:0, cycles for a final

@@ -208,7 +208,7 @@ localparam [15:0] BOL_DEADLINE_RESET = 16'd1000;
 localparam [4:0] BOL_BP_ITERS_RESET = 5'd8;
 localparam [4:0] BOL_BP_ITERS_LIMIT = 5'd16;
 localparam [3:0] BOL_BP_SCALE_RESET = 4'd12;
-localparam [6:0] BOL_BP_PRIOR_RESET = 7'd32;
+localparam [6:0] BOL_BP_PRIOR_RESET = 7'd16;
 localparam [15:0] BOL_BP_RESERVE_RESET = 16'd300;
 localparam [15:0] BOL_READOUT_LIMIT_RESET = 16'd8000;
 

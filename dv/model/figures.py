@@ -33,7 +33,7 @@ FIRST_EPOCH = 260
 EPOCH_CYCLES = 31
 ZERO_CYCLES = 40
 
-BP_PARAMETERS = {"iterations": 8, "scale": 12, "prior": 32}
+BP_PARAMETERS = {"iterations": 8, "scale": 12, "prior": 16}
 
 
 def percentile(values, percent):

@@ -41,7 +41,7 @@ RESET_VALUES = {
     "DEADLINE": 1000,
     "BP_ITERATIONS": 8,
     "BP_SCALE": 12,
-    "BP_PRIOR": 32,
+    "BP_PRIOR": 16,
     "BP_RESERVE": 300,
     "READOUT_LIMIT": 8000,
     "NUM_QUBITS": 0,

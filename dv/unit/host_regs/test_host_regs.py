@@ -62,7 +62,7 @@ RW_FIELDS = {
     DEADLINE: (0xFFFF, 1000),
     BP_ITERATIONS: (0x1F, 8),
     BP_SCALE: (0xF, 12),
-    BP_PRIOR: (0x7F, 32),
+    BP_PRIOR: (0x7F, 16),
     BP_RESERVE: (0xFFFF, 300),
     READOUT_LIMIT: (0xFFFF, 8000),
     IRQ_ENABLE: (0xFF, 0),
