@@ -39,10 +39,22 @@ module bol_term_ctrl (
     cor_room,
     status_push,
     status_beat,
-    ev_deadline_stop
+    ev_deadline_stop,
+    round_bp_on,
+    elapsed,
+    expired,
+    bp_busy,
+    bp_start,
+    bp_done,
+    bp_fault,
+    bp_seed_cut,
+    bp_iterations,
+    bp_seeded,
+    ev_bp_fault
 );
 
   parameter integer NUM_ENGINES = 4;
+  parameter integer HAS_BP = 0;
 
   `include "bol_defs.vh"
 
@@ -85,10 +97,23 @@ module bol_term_ctrl (
   output wire status_push;
   output wire [BOL_AXIS_W-1:0] status_beat;
   output wire ev_deadline_stop;
+  input wire round_bp_on;
+  output wire [BOL_CYCLES_W-1:0] elapsed;
+  output wire expired;
+  input wire bp_busy;
+  output wire bp_start;
+  input wire bp_done;
+  input wire bp_fault;
+  input wire bp_seed_cut;
+  input wire [BOL_BP_ITERS_W-1:0] bp_iterations;
+  input wire [BOL_BP_SEEDED_W-1:0] bp_seeded;
+  output wire ev_bp_fault;
 
   // Round states
   localparam [3:0] STATE_IDLE = 4'd0;
   localparam [3:0] STATE_LOAD = 4'd1;
+  localparam [3:0] STATE_BP = 4'd12;
+  localparam [3:0] STATE_SEEDED = 4'd13;
   localparam [3:0] STATE_EPOCH = 4'd2;
   localparam [3:0] STATE_SCORE = 4'd3;
   localparam [3:0] STATE_SELECT = 4'd4;
@@ -131,6 +156,9 @@ module bol_term_ctrl (
   reg [BOL_COR_ROOM_W-1:0] room_needed_reg;
   reg commit_done_seen_reg;
   reg commit_tog_seen_reg;
+  reg bp_on_reg;
+  reg [BOL_BP_ITERS_W-1:0] bp_iterations_reg;
+  reg [BOL_BP_SEEDED_W-1:0] bp_seeded_reg;
 
   function [ENGINE_COUNT_W-1:0] count_engines;
     input [NUM_ENGINES-1:0] bits;
@@ -145,7 +173,7 @@ module bol_term_ctrl (
 
   // Accept a round only on a clean lane
   wire lane_clean = state_reg == STATE_IDLE && sel_empty && !sweep_busy &&
-      results_reg == {RESULTS_W{1'b0}} && !track_busy && !commit_busy;
+      results_reg == {RESULTS_W{1'b0}} && !track_busy && !commit_busy && !bp_busy;
   wire round_accept = round_start && lane_clean;
   wire round_decode = round_kind == BOL_ROUND_DECODE;
 
@@ -210,6 +238,37 @@ module bol_term_ctrl (
           if (track_zero) begin
             state_next = STATE_STATUS;
             stop_code_next = BOL_STOP_ZERO;
+          end else if (bp_on_reg) begin
+            state_next = STATE_BP;
+          end else if (flip_cap_reg == {BOL_FLIPS_W{1'b0}}) begin
+            state_next = STATE_STATUS;
+            stop_code_next = BOL_STOP_FLIP_CAP;
+          end else if (expired_reg) begin
+            state_next = STATE_STATUS;
+            stop_code_next = BOL_STOP_DEADLINE;
+          end else begin
+            state_next = STATE_EPOCH;
+          end
+        end
+      end
+      STATE_BP: begin
+        if (bp_done) begin
+          if (bp_fault) begin
+            state_next = STATE_STATUS;
+            stop_code_next = BOL_STOP_BP_FAULT;
+          end else if (bp_seed_cut) begin
+            state_next = STATE_STATUS;
+            stop_code_next = BOL_STOP_DEADLINE;
+          end else begin
+            state_next = STATE_SEEDED;
+          end
+        end
+      end
+      STATE_SEEDED: begin
+        if (!track_busy) begin
+          if (track_zero) begin
+            state_next = STATE_STATUS;
+            stop_code_next = BOL_STOP_CONVERGED;
           end else if (flip_cap_reg == {BOL_FLIPS_W{1'b0}}) begin
             state_next = STATE_STATUS;
             stop_code_next = BOL_STOP_FLIP_CAP;
@@ -364,6 +423,25 @@ module bol_term_ctrl (
       if (state_next == STATE_STOP || (state_next == STATE_STATUS && state_reg == STATE_LOAD)) begin
         cycles_reg <= elapsed_reg;
       end
+      if (state_next == STATE_STATUS && (state_reg == STATE_BP || state_reg == STATE_SEEDED)) begin
+        cycles_reg <= elapsed_reg;
+      end
+    end
+  end
+
+  // BP decision and results of the round
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      bp_on_reg <= 1'b0;
+      bp_iterations_reg <= {BOL_BP_ITERS_W{1'b0}};
+      bp_seeded_reg <= {BOL_BP_SEEDED_W{1'b0}};
+    end else if (round_accept) begin
+      bp_on_reg <= HAS_BP != 0 && round_bp_on;
+      bp_iterations_reg <= {BOL_BP_ITERS_W{1'b0}};
+      bp_seeded_reg <= {BOL_BP_SEEDED_W{1'b0}};
+    end else if (state_reg == STATE_BP && bp_done) begin
+      bp_iterations_reg <= bp_iterations;
+      bp_seeded_reg <= bp_seeded;
     end
   end
 
@@ -383,6 +461,8 @@ module bol_term_ctrl (
     status_fields = {BOL_AXIS_W{1'b0}};
     status_fields[BOL_ST_ROUND_LSB+:BOL_ROUND_W] = round_number_reg;
     status_fields[BOL_ST_FLIPS_LSB+:BOL_FLIPS_W] = flips_reg;
+    status_fields[BOL_ST_BP_ITERS_LSB+:BOL_BP_ITERS_W] = bp_iterations_reg;
+    status_fields[BOL_ST_SEEDED_LSB+:BOL_BP_SEEDED_W] = bp_seeded_reg;
     status_fields[BOL_ST_CYCLES_LSB+:BOL_CYCLES_W] = cycles_reg;
     status_fields[BOL_ST_STOP_LSB+:4] = stop_code_reg;
   end
@@ -405,5 +485,9 @@ module bol_term_ctrl (
   assign status_push = status_fire;
   assign status_beat = status_fields;
   assign ev_deadline_stop = status_fire && stop_code_reg == BOL_STOP_DEADLINE;
+  assign ev_bp_fault = status_fire && stop_code_reg == BOL_STOP_BP_FAULT;
+  assign elapsed = elapsed_reg;
+  assign expired = expired_reg;
+  assign bp_start = state_reg == STATE_LOAD && state_next == STATE_BP;
 
 endmodule
