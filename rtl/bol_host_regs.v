@@ -46,6 +46,7 @@ module bol_host_regs (
     ev_no_code,
     ev_deadline_x,
     ev_deadline_z,
+    ev_bp_fault,
     irq
 );
 
@@ -106,6 +107,7 @@ module bol_host_regs (
   input wire ev_no_code;
   input wire ev_deadline_x;
   input wire ev_deadline_z;
+  input wire ev_bp_fault;
   output wire irq;
 
   // Control states
@@ -623,7 +625,8 @@ module bol_host_regs (
 
   // Sticky errors
   assign errors_events = {
-    2'b00,
+    1'b0,
+    ev_bp_fault,
     ev_no_code,
     ev_deadline_x | ev_deadline_z,
     refuse_event,
