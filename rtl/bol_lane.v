@@ -24,12 +24,25 @@ module bol_lane (
     cor_beat,
     cor_kind,
     cor_room,
-    ev_deadline_stop
+    ev_deadline_stop,
+    bp_beats,
+    ext_wr_valid,
+    ext_wr_sub,
+    ext_wr_index,
+    ext_wr_data,
+    chk_start,
+    chk_done,
+    chk_violation_valid,
+    chk_violation_kind,
+    chk_violation_detail,
+    chk_violation_entry,
+    ev_bp_fault
 );
 
   parameter integer MAX_QUBITS = 2048;
   parameter integer MAX_GENS = 1024;
   parameter integer NUM_ENGINES = 4;
+  parameter integer HAS_BP = 0;
   // The lane index only labels the bound checker's messages
   /* verilator lint_off UNUSEDPARAM */
   parameter integer LANE = 0;
@@ -40,7 +53,7 @@ module bol_lane (
   input wire clk;
   input wire rst_n;
   // The qubit count and the BP fields of the round parameters serve the BP
-  // pre-decoder and the readout decoder, which this build leaves out.
+  // pre-decoder only, and the readout limit is not read in the lane.
   /* verilator lint_off UNUSEDSIGNAL */
   input wire [BOL_NQ_W-1:0] num_qubits;
   /* verilator lint_on UNUSEDSIGNAL */
@@ -67,6 +80,21 @@ module bol_lane (
   output wire [2-1:0] cor_kind;
   input wire [BOL_COR_ROOM_W-1:0] cor_room;
   output wire ev_deadline_stop;
+  // The BP table bus and schedule length are read only when BP is built
+  /* verilator lint_off UNUSEDSIGNAL */
+  input wire [BOL_BP_BEATS_W-1:0] bp_beats;
+  input wire ext_wr_valid;
+  input wire [2-1:0] ext_wr_sub;
+  input wire [BOL_TBL_EXT_INDEX_W-1:0] ext_wr_index;
+  input wire [BOL_BP_WORD_W-1:0] ext_wr_data;
+  /* verilator lint_on UNUSEDSIGNAL */
+  input wire chk_start;
+  output wire chk_done;
+  output wire chk_violation_valid;
+  output wire [4-1:0] chk_violation_kind;
+  output wire [4-1:0] chk_violation_detail;
+  output wire [BOL_VREG_ENTRY_W-1:0] chk_violation_entry;
+  output wire ev_bp_fault;
 
   // Code table ports
   wire g2q_rd_en;
@@ -78,11 +106,13 @@ module bol_lane (
   wire c2g_rd_en;
   wire [BOL_CHECK_W-1:0] c2g_rd_index;
   wire [BOL_C2G_W-1:0] c2g_rd_data;
-  // The qubit-to-check table is read by the BP seed and the readout decoder
-  // only, so this build leaves its port idle.
+  // The qubit-to-check table is read by the BP seed only
+  wire q2c_rd_en;
+  wire [BOL_QUBIT_W-1:0] q2c_rd_index;
   /* verilator lint_off UNUSEDSIGNAL */
   wire [BOL_Q2C_W-1:0] q2c_rd_data;
   /* verilator lint_on UNUSEDSIGNAL */
+  wire tables_clear_busy;
 
   // Tracker
   wire track_load;
@@ -141,6 +171,11 @@ module bol_lane (
   wire [BOL_MAX_WEIGHT-1:0] tog_qubit_mask;
   wire [BOL_MAX_ADJ*BOL_CHECK_W-1:0] tog_checks;
   wire [BOL_MAX_ADJ-1:0] tog_check_mask;
+  wire commit_tog_valid;
+  wire [BOL_MAX_WEIGHT*BOL_QUBIT_W-1:0] commit_tog_qubits;
+  wire [BOL_MAX_WEIGHT-1:0] commit_tog_qubit_mask;
+  wire [BOL_MAX_ADJ*BOL_CHECK_W-1:0] commit_tog_checks;
+  wire [BOL_MAX_ADJ-1:0] commit_tog_check_mask;
   wire commit_cor_push;
   wire [BOL_AXIS_W-1:0] commit_cor_beat;
   wire changed_valid;
@@ -152,6 +187,29 @@ module bol_lane (
   // Status
   wire status_push;
   wire [BOL_AXIS_W-1:0] status_beat;
+
+  // BP pre-decoder and its seed
+  // The deadline counter and the start pulse go unread without BP, and the
+  // iteration start is a probe for the testbench.
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [BOL_CYCLES_W-1:0] elapsed;
+  wire expired;
+  wire bp_start;
+  wire bp_iteration_start;
+  /* verilator lint_on UNUSEDSIGNAL */
+  wire round_bp_on;
+  wire bp_busy;
+  wire bp_done;
+  wire bp_fault;
+  wire bp_seed_cut;
+  wire [BOL_BP_ITERS_W-1:0] bp_iterations_run;
+  wire [BOL_BP_SEEDED_W-1:0] bp_seeded;
+  wire bp_tog_valid;
+  wire [BOL_QUBIT_W-1:0] bp_tog_qubit;
+  wire [BOL_MAX_QUBIT_CHECKS*BOL_CHECK_W-1:0] bp_tog_checks;
+  wire [BOL_MAX_QUBIT_CHECKS-1:0] bp_tog_check_mask;
+  wire bp_cor_push;
+  wire [BOL_AXIS_W-1:0] bp_cor_beat;
 
   // Code tables
   bol_code_tables #(
@@ -166,7 +224,7 @@ module bol_lane (
       .wr_index    (tbl_wr_index),
       .wr_data     (tbl_wr_data),
       .clear       (tbl_clear),
-      .clear_busy  (tbl_clear_busy),
+      .clear_busy  (tables_clear_busy),
       .g2q_rd_en   (g2q_rd_en),
       .g2q_rd_index(g2q_rd_index),
       .g2q_rd_data (g2q_rd_data),
@@ -176,8 +234,8 @@ module bol_lane (
       .c2g_rd_en   (c2g_rd_en),
       .c2g_rd_index(c2g_rd_index),
       .c2g_rd_data (c2g_rd_data),
-      .q2c_rd_en   (1'b0),
-      .q2c_rd_index({BOL_QUBIT_W{1'b0}}),
+      .q2c_rd_en   (q2c_rd_en),
+      .q2c_rd_index(q2c_rd_index),
       .q2c_rd_data (q2c_rd_data)
   );
 
@@ -313,11 +371,11 @@ module bol_lane (
       .adj_rd_en     (commit_adj_rd_en),
       .adj_rd_index  (commit_adj_rd_index),
       .adj_rd_data   (adj_rd_data[BOL_ADJ_W-1:0]),
-      .tog_valid     (tog_valid),
-      .tog_qubits    (tog_qubits),
-      .tog_qubit_mask(tog_qubit_mask),
-      .tog_checks    (tog_checks),
-      .tog_check_mask(tog_check_mask),
+      .tog_valid     (commit_tog_valid),
+      .tog_qubits    (commit_tog_qubits),
+      .tog_qubit_mask(commit_tog_qubit_mask),
+      .tog_checks    (commit_tog_checks),
+      .tog_check_mask(commit_tog_check_mask),
       .cor_push      (commit_cor_push),
       .cor_beat      (commit_cor_beat),
       .changed_valid (changed_valid),
@@ -329,7 +387,8 @@ module bol_lane (
 
   // Round sequencing and termination
   bol_term_ctrl #(
-      .NUM_ENGINES(NUM_ENGINES)
+      .NUM_ENGINES(NUM_ENGINES),
+      .HAS_BP     (HAS_BP)
   ) u_term_ctrl (
       .clk             (clk),
       .rst_n           (rst_n),
@@ -363,18 +422,161 @@ module bol_lane (
       .commit_gen      (commit_gen),
       .commit_mask     (commit_mask),
       .commit_active   (commit_active),
-      .commit_tog_valid(tog_valid),
+      .commit_tog_valid(commit_tog_valid),
       .commit_busy     (commit_busy),
       .commit_done     (commit_done),
       .cor_room        (cor_room),
       .status_push     (status_push),
       .status_beat     (status_beat),
-      .ev_deadline_stop(ev_deadline_stop)
+      .ev_deadline_stop(ev_deadline_stop),
+      .round_bp_on     (round_bp_on),
+      .elapsed         (elapsed),
+      .expired         (expired),
+      .bp_busy         (bp_busy),
+      .bp_start        (bp_start),
+      .bp_done         (bp_done),
+      .bp_fault        (bp_fault),
+      .bp_seed_cut     (bp_seed_cut),
+      .bp_iterations   (bp_iterations_run),
+      .bp_seeded       (bp_seeded),
+      .ev_bp_fault     (ev_bp_fault)
   );
 
   // Merge correction and status beats
-  assign cor_push = commit_cor_push | status_push;
-  assign cor_beat = status_push ? status_beat : commit_cor_beat;
+  // The seed pushes only while the commit and the status are quiet.
+  wire [BOL_AXIS_W-1:0] correction_beat = bp_cor_push ? bp_cor_beat : commit_cor_beat;
+
+  assign cor_push = commit_cor_push | status_push | bp_cor_push;
+  assign cor_beat = status_push ? status_beat : correction_beat;
   assign cor_kind = status_push ? BOL_BEAT_STATUS : BOL_BEAT_CORRECTION;
+
+  // Share the tracker toggle port between the seed and the commit
+  // A seeded qubit takes support slot 0 and the first eight check slots.
+  localparam integer SEED_QUBIT_PAD_W = (BOL_MAX_WEIGHT - 1) * BOL_QUBIT_W;
+  localparam integer SEED_CHECK_PAD_W = (BOL_MAX_ADJ - BOL_MAX_QUBIT_CHECKS) * BOL_CHECK_W;
+  localparam integer SEED_MASK_PAD_W = BOL_MAX_ADJ - BOL_MAX_QUBIT_CHECKS;
+
+  assign tog_valid = commit_tog_valid | bp_tog_valid;
+  assign tog_qubits = bp_tog_valid ? {{SEED_QUBIT_PAD_W{1'b0}}, bp_tog_qubit} : commit_tog_qubits;
+  assign tog_qubit_mask = bp_tog_valid ?
+      {{(BOL_MAX_WEIGHT - 1) {1'b0}}, 1'b1} : commit_tog_qubit_mask;
+  assign tog_checks = bp_tog_valid ? {{SEED_CHECK_PAD_W{1'b0}}, bp_tog_checks} : commit_tog_checks;
+  assign tog_check_mask = bp_tog_valid ?
+      {{SEED_MASK_PAD_W{1'b0}}, bp_tog_check_mask} : commit_tog_check_mask;
+
+  // BP pre-decoder
+  generate
+    if (HAS_BP != 0) begin : g_bp
+      reg [BOL_BP_ITERS_W-1:0] iterations_reg;
+      reg [BOL_BP_SCALE_W-1:0] scale_reg;
+      reg [BOL_BP_PRIOR_W-1:0] prior_reg;
+      reg [BOL_CYCLES_W-1:0] reserve_reg;
+      reg [BOL_CYCLES_W-1:0] deadline_reg;
+      reg active_reg;
+      wire bp_clear_busy;
+      wire check_busy;
+
+      // Hold the round's BP fields until BP starts
+      always @(posedge clk) begin
+        if (round_start && idle) begin
+          iterations_reg <= round_params[BOL_PRM_BP_ITERS_LSB+:BOL_BP_ITERS_W];
+          scale_reg <= round_params[BOL_PRM_BP_SCALE_LSB+:BOL_BP_SCALE_W];
+          prior_reg <= round_params[BOL_PRM_BP_PRIOR_LSB+:BOL_BP_PRIOR_W];
+          reserve_reg <= round_params[BOL_PRM_BP_RESERVE_LSB+:BOL_CYCLES_W];
+          deadline_reg <= round_params[BOL_PRM_DEADLINE_LSB+:BOL_CYCLES_W];
+        end
+      end
+
+      // Track a run from start to done
+      always @(posedge clk) begin
+        if (!rst_n) begin
+          active_reg <= 1'b0;
+        end else if (bp_start) begin
+          active_reg <= 1'b1;
+        end else if (bp_done) begin
+          active_reg <= 1'b0;
+        end
+      end
+
+      bol_bp #(
+          .MAX_QUBITS(MAX_QUBITS),
+          .MAX_GENS  (MAX_GENS)
+      ) u_bp (
+          .clk                 (clk),
+          .rst_n               (rst_n),
+          .num_qubits          (num_qubits),
+          .num_checks          (num_checks),
+          .beats               (bp_beats),
+          .tbl_wr_valid        (ext_wr_valid),
+          .tbl_wr_sub          (ext_wr_sub),
+          .tbl_wr_index        (ext_wr_index),
+          .tbl_wr_data         (ext_wr_data),
+          .tbl_clear           (tbl_clear),
+          .tbl_clear_busy      (bp_clear_busy),
+          .chk_start           (chk_start),
+          .chk_busy            (check_busy),
+          .chk_done            (chk_done),
+          .chk_violation_valid (chk_violation_valid),
+          .chk_violation_kind  (chk_violation_kind),
+          .chk_violation_detail(chk_violation_detail),
+          .chk_violation_entry (chk_violation_entry),
+          .start               (bp_start),
+          .iterations          (iterations_reg),
+          .scale               (scale_reg),
+          .prior               (prior_reg),
+          .reserve             (reserve_reg),
+          .deadline            (deadline_reg),
+          .elapsed             (elapsed),
+          .expired             (expired),
+          .live                (live),
+          .q2c_rd_en           (q2c_rd_en),
+          .q2c_rd_index        (q2c_rd_index),
+          .q2c_rd_data         (q2c_rd_data),
+          .tog_valid           (bp_tog_valid),
+          .tog_qubit           (bp_tog_qubit),
+          .tog_checks          (bp_tog_checks),
+          .tog_check_mask      (bp_tog_check_mask),
+          .cor_room            (cor_room),
+          .cor_push            (bp_cor_push),
+          .cor_beat            (bp_cor_beat),
+          .done                (bp_done),
+          .fault               (bp_fault),
+          .seed_cut            (bp_seed_cut),
+          .iterations_run      (bp_iterations_run),
+          .seeded              (bp_seeded),
+          .iteration_start     (bp_iteration_start)
+      );
+
+      assign round_bp_on =
+          round_params[BOL_PRM_BP_ITERS_LSB+:BOL_BP_ITERS_W] != {BOL_BP_ITERS_W{1'b0}} &&
+          bp_beats != {BOL_BP_BEATS_W{1'b0}};
+      assign bp_busy = active_reg | check_busy;
+      assign tbl_clear_busy = tables_clear_busy | bp_clear_busy;
+    end else begin : g_no_bp
+      // Answer the commit check at once with no violation
+      assign chk_done = chk_start;
+      assign chk_violation_valid = 1'b0;
+      assign chk_violation_kind = 4'd0;
+      assign chk_violation_detail = 4'd0;
+      assign chk_violation_entry = {BOL_VREG_ENTRY_W{1'b0}};
+      assign q2c_rd_en = 1'b0;
+      assign q2c_rd_index = {BOL_QUBIT_W{1'b0}};
+      assign round_bp_on = 1'b0;
+      assign bp_busy = 1'b0;
+      assign bp_done = 1'b0;
+      assign bp_fault = 1'b0;
+      assign bp_seed_cut = 1'b0;
+      assign bp_iterations_run = {BOL_BP_ITERS_W{1'b0}};
+      assign bp_seeded = {BOL_BP_SEEDED_W{1'b0}};
+      assign bp_iteration_start = 1'b0;
+      assign bp_tog_valid = 1'b0;
+      assign bp_tog_qubit = {BOL_QUBIT_W{1'b0}};
+      assign bp_tog_checks = {(BOL_MAX_QUBIT_CHECKS * BOL_CHECK_W) {1'b0}};
+      assign bp_tog_check_mask = {BOL_MAX_QUBIT_CHECKS{1'b0}};
+      assign bp_cor_push = 1'b0;
+      assign bp_cor_beat = {BOL_AXIS_W{1'b0}};
+      assign tbl_clear_busy = tables_clear_busy;
+    end
+  endgenerate
 
 endmodule
