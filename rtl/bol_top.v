@@ -138,10 +138,8 @@ module bol_top (
   wire [BOL_ENTRY_W-1:0] tbl_wr_data;
 
   // BP tables and their commit check
-  // The lanes take the extended table writes and the schedule lengths once
-  // their BP units are in place. Until then nothing reads them, and the
-  // commit check of each lane answers at once with no violation.
-  /* verilator lint_off UNUSEDSIGNAL */
+  // Without BP the lanes leave the extended table bus unread and answer the
+  // commit check at once with no violation.
   wire [BOL_BP_BEATS_W-1:0] x_bp_beats;
   wire [BOL_BP_BEATS_W-1:0] z_bp_beats;
   wire ext_wr_valid;
@@ -149,7 +147,8 @@ module bol_top (
   wire [2-1:0] ext_wr_sub;
   wire [BOL_TBL_EXT_INDEX_W-1:0] ext_wr_index;
   wire [BOL_BP_WORD_W-1:0] ext_wr_data;
-  /* verilator lint_on UNUSEDSIGNAL */
+  wire x_ext_wr_valid;
+  wire z_ext_wr_valid;
   wire [2-1:0] chk_start;
   wire [2-1:0] chk_done;
   wire [2-1:0] chk_violation_valid;
@@ -187,6 +186,8 @@ module bol_top (
   wire [BOL_COR_ROOM_W-1:0] z_cor_room;
   wire x_deadline_stop;
   wire z_deadline_stop;
+  wire x_bp_fault;
+  wire z_bp_fault;
 
   reg quiet_reg;
   wire quiet_next;
@@ -196,11 +197,9 @@ module bol_top (
 
   assign clear_busy = x_clear_busy | z_clear_busy;
 
-  assign chk_done = chk_start;
-  assign chk_violation_valid = 2'b00;
-  assign chk_violation_kind = {2 * 4{1'b0}};
-  assign chk_violation_detail = {2 * 4{1'b0}};
-  assign chk_violation_entry = {2 * BOL_VREG_ENTRY_W{1'b0}};
+  // Steer extended table writes to their lane
+  assign x_ext_wr_valid = ext_wr_valid & ~ext_wr_lane;
+  assign z_ext_wr_valid = ext_wr_valid & ext_wr_lane;
 
   // Register quiet
   // A first beat accepted in this cycle leaves the ingest non-empty only from
@@ -269,6 +268,7 @@ module bol_top (
       .ev_no_code(ev_no_code),
       .ev_deadline_x(x_deadline_stop),
       .ev_deadline_z(z_deadline_stop),
+      .ev_bp_fault(x_bp_fault | z_bp_fault),
       .irq(irq)
   );
 
@@ -364,6 +364,7 @@ module bol_top (
       .MAX_QUBITS(MAX_QUBITS),
       .MAX_GENS(MAX_GENS),
       .NUM_ENGINES(NUM_ENGINES),
+      .HAS_BP(HAS_BP),
       .LANE(LANE_X)
   ) u_x_lane (
       .clk(clk),
@@ -389,13 +390,26 @@ module bol_top (
       .cor_beat(x_cor_beat),
       .cor_kind(x_cor_kind),
       .cor_room(x_cor_room),
-      .ev_deadline_stop(x_deadline_stop)
+      .ev_deadline_stop(x_deadline_stop),
+      .bp_beats(x_bp_beats),
+      .ext_wr_valid(x_ext_wr_valid),
+      .ext_wr_sub(ext_wr_sub),
+      .ext_wr_index(ext_wr_index),
+      .ext_wr_data(ext_wr_data),
+      .chk_start(chk_start[LANE_X]),
+      .chk_done(chk_done[LANE_X]),
+      .chk_violation_valid(chk_violation_valid[LANE_X]),
+      .chk_violation_kind(chk_violation_kind[LANE_X*4+:4]),
+      .chk_violation_detail(chk_violation_detail[LANE_X*4+:4]),
+      .chk_violation_entry(chk_violation_entry[LANE_X*BOL_VREG_ENTRY_W+:BOL_VREG_ENTRY_W]),
+      .ev_bp_fault(x_bp_fault)
   );
 
   bol_lane #(
       .MAX_QUBITS(MAX_QUBITS),
       .MAX_GENS(MAX_GENS),
       .NUM_ENGINES(NUM_ENGINES),
+      .HAS_BP(HAS_BP),
       .LANE(LANE_Z)
   ) u_z_lane (
       .clk(clk),
@@ -421,7 +435,19 @@ module bol_top (
       .cor_beat(z_cor_beat),
       .cor_kind(z_cor_kind),
       .cor_room(z_cor_room),
-      .ev_deadline_stop(z_deadline_stop)
+      .ev_deadline_stop(z_deadline_stop),
+      .bp_beats(z_bp_beats),
+      .ext_wr_valid(z_ext_wr_valid),
+      .ext_wr_sub(ext_wr_sub),
+      .ext_wr_index(ext_wr_index),
+      .ext_wr_data(ext_wr_data),
+      .chk_start(chk_start[LANE_Z]),
+      .chk_done(chk_done[LANE_Z]),
+      .chk_violation_valid(chk_violation_valid[LANE_Z]),
+      .chk_violation_kind(chk_violation_kind[LANE_Z*4+:4]),
+      .chk_violation_detail(chk_violation_detail[LANE_Z*4+:4]),
+      .chk_violation_entry(chk_violation_entry[LANE_Z*BOL_VREG_ENTRY_W+:BOL_VREG_ENTRY_W]),
+      .ev_bp_fault(z_bp_fault)
   );
 
   bol_cor_output #(
