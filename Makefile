@@ -3,14 +3,21 @@
 BUILD ?= build
 PYTHON ?= python3
 RTL_LIST := rtl/bol_lean.f
+FULL_LIST := rtl/bol_full.f
 SIM_LIST := rtl/bol_sim.f
 LINT_WAIVERS := rtl/bol_lint.vlt
 
-# Shipped builds and their top-level parameters
-BUILDS := lean small
+# Shipped builds, their top-level parameters and file lists
+# The lean list leaves the BP files out, which is enough while HAS_BP is 0.
+BUILDS := lean small full
 PARAMS_lean := -GMAX_QUBITS=2048 -GMAX_GENS=1024 -GNUM_ENGINES=4
 PARAMS_small := -GMAX_QUBITS=512 -GMAX_GENS=256 -GNUM_ENGINES=2
-export PARAMS_lean PARAMS_small
+PARAMS_full := -GMAX_QUBITS=2048 -GMAX_GENS=1024 -GNUM_ENGINES=4 -GHAS_BP=1
+LIST_lean := $(RTL_LIST)
+LIST_small := $(RTL_LIST)
+LIST_full := $(FULL_LIST)
+export PARAMS_lean PARAMS_small PARAMS_full LIST_lean LIST_small LIST_full
+SYNTH_BUILD := full
 
 include tools/flow.mk
 
@@ -22,10 +29,11 @@ all: lint test elab
 lint:
 	@for b in $(BUILDS); do \
 	  params=$$(eval echo \$$PARAMS_$$b); \
+	  list=$$(eval echo \$$LIST_$$b); \
 	  echo "lint: verilator $$b"; \
-	  verilator --lint-only -Wall $(LINT_WAIVERS) -F $(RTL_LIST) -F $(SIM_LIST) --top-module bol_top $$params || exit 1; \
+	  verilator --lint-only -Wall $(LINT_WAIVERS) -F $$list -F $(SIM_LIST) --top-module bol_top $$params || exit 1; \
 	  echo "lint: slang $$b"; \
-	  slang -q -F $(RTL_LIST) -F $(SIM_LIST) --top bol_top $$params || exit 1; \
+	  slang -q -F $$list -F $(SIM_LIST) --top bol_top $$params || exit 1; \
 	done
 	@echo "lint: Verible formatting"
 	@for f in rtl/*.v rtl/*.vh rtl/sim/*.v; do \
@@ -52,12 +60,13 @@ mutants:
 # Elaboration checks of every shipped build
 elab: tool-elab
 
-# Synthesis of the full-size lean build, and of the engine and selector alone
+# Synthesis of the full build, and of the engine, selector and BP alone
 synth: tool-synth
 
 synth-units:
 	$(MAKE) tool-synth-unit UNIT=bol_score_engine UNIT_PARAMS=-GMAX_GENS=1024
 	$(MAKE) tool-synth-unit UNIT=bol_selector UNIT_PARAMS="-GMAX_GENS=1024 -GNUM_ENGINES=4"
+	$(MAKE) tool-synth-unit UNIT=bol_bp UNIT_PARAMS="-GMAX_QUBITS=2048 -GMAX_GENS=1024" UNIT_LIST=$(FULL_LIST)
 
 rank-table:
 	$(PYTHON) scripts/gen_rank_table.py

@@ -17,14 +17,21 @@ TB_DIR = Path(__file__).resolve().parent
 DV_DIR = TB_DIR.parent
 ROOT = DV_DIR.parent
 RTL_LIST = ROOT / "rtl" / "bol_lean.f"
+FULL_LIST = ROOT / "rtl" / "bol_full.f"
 MACRO_LIST = ROOT / "rtl" / "bol_sim.f"
 CHECKER_LIST = DV_DIR / "sva" / "checkers.f"
+BP_CHECKER_LIST = DV_DIR / "sva" / "checkers_bp.f"
 DEFAULT_BUILD_DIR = "/work/build/v2"
 
 BUILDS = {
     "full": {"MAX_QUBITS": 2048, "MAX_GENS": 1024, "NUM_ENGINES": 4, "HAS_BP": 0, "HAS_READOUT": 0},
     "test": {"MAX_QUBITS": 512, "MAX_GENS": 256, "NUM_ENGINES": 2, "HAS_BP": 0, "HAS_READOUT": 0},
+    "bp": {"MAX_QUBITS": 512, "MAX_GENS": 256, "NUM_ENGINES": 2, "HAS_BP": 1, "HAS_READOUT": 0},
+    "full_bp": {"MAX_QUBITS": 2048, "MAX_GENS": 1024, "NUM_ENGINES": 4, "HAS_BP": 1, "HAS_READOUT": 0},
 }
+
+# Builds with BP take the full file list and the BP checkers
+FILE_LISTS = {"bp": (FULL_LIST, BP_CHECKER_LIST), "full_bp": (FULL_LIST, BP_CHECKER_LIST)}
 
 # Suites: the use cases alone, or every test module in this folder
 SUITES = {
@@ -169,9 +176,10 @@ def build(build_name, build_root, use_checkers, waves, coverage):
     # Coverage quadruples the generated model, so it gets a build of its own
     build_dir = build_root / (f"{build_name}_cov" if coverage else build_name)
     build_dir.mkdir(parents=True, exist_ok=True)
-    if not RTL_LIST.exists():
-        raise SystemExit(f"run.py: {RTL_LIST} is missing, nothing to build")
-    sources, includes, options = read_file_list(RTL_LIST)
+    rtl_list, checker_list = FILE_LISTS.get(build_name, (RTL_LIST, CHECKER_LIST))
+    if not rtl_list.exists():
+        raise SystemExit(f"run.py: {rtl_list} is missing, nothing to build")
+    sources, includes, options = read_file_list(rtl_list)
 
     # Simulation models of the RAM macros
     if MACRO_LIST.exists():
@@ -180,11 +188,11 @@ def build(build_name, build_root, use_checkers, waves, coverage):
         includes += macro_includes
         options += macro_options
     if use_checkers:
-        if not CHECKER_LIST.exists():
+        if not checker_list.exists():
             raise SystemExit(
-                f"run.py: {CHECKER_LIST} is missing; pass --no-checkers to run without assertions"
+                f"run.py: {checker_list} is missing; pass --no-checkers to run without assertions"
             )
-        checker_sources, checker_includes, checker_options = read_file_list(CHECKER_LIST)
+        checker_sources, checker_includes, checker_options = read_file_list(checker_list)
         sources += checker_sources
         includes += checker_includes
         options += checker_options

@@ -1,0 +1,3 @@
+-F checkers.f
+bol_bp_chk.sv
+bol_bp_check_chk.sv
