@@ -1,6 +1,6 @@
 # Team tool commands: elaboration checks, synthesis and simulation.
 # Included by the top Makefile, which sets BUILD, BUILDS, PARAMS_<build>,
-# RTL_LIST, SIM_LIST and PYTHON.
+# LIST_<build>, RTL_LIST, SIM_LIST and PYTHON.
 
 SYNTH ?= gatesyn
 SIM ?= poppy
@@ -37,9 +37,10 @@ tool-elab:
 	  echo "elab: $$b"; \
 	  mkdir -p $(BUILD)/elab/$$b; \
 	  params=$$(eval echo \$$PARAMS_$$b); \
+	  list=$$(eval echo \$$LIST_$$b); \
 	  $(SYNTH) lint --top bol_top --rules chip --no-latches --check-all \
 	    --lists $(BUILD)/elab/$$b/ $(ELAB_MACRO_FLAGS) \
-	    -F $(RTL_LIST) $$params > $(BUILD)/elab/$$b/lint.log 2>&1; \
+	    -F $$list $$params > $(BUILD)/elab/$$b/lint.log 2>&1; \
 	  rc=$$?; \
 	  grep -E "ERROR|Warning" $(BUILD)/elab/$$b/lint.log | head -40; \
 	  if [ $$rc -ne 0 ]; then echo "elab: $$b FAILED (exit $$rc)"; exit 1; fi; \
@@ -54,7 +55,7 @@ tool-synth:
 	@for f in $(ASAP7_SLOW_LIBS) $(ASAP7_MACRO_LIBS); do test -f $$f || { echo "synth: missing Liberty file $$f"; exit 1; }; done
 	mkdir -p $(SYNTH_DIR)
 	TMPDIR=/tmp $(SYNTH) --top bol_top $(SYNTH_LIB_FLAGS) --sdc syn/bol_top.sdc \
-	  --same-polarity --threads $(NPROC) -F $(RTL_LIST) $(PARAMS_$(SYNTH_BUILD)) \
+	  --same-polarity --threads $(NPROC) -F $(LIST_$(SYNTH_BUILD)) $(PARAMS_$(SYNTH_BUILD)) \
 	  -o $(SYNTH_DIR)/bol_top_net.v > $(SYNTH_DIR)/synth.log 2>&1 \
 	  || { tail -30 $(SYNTH_DIR)/synth.log; exit 1; }
 	$(PYTHON) tools/synth_summary.py $(SYNTH_DIR)/synth.log
@@ -62,12 +63,13 @@ tool-synth:
 # Synthesis of single units
 UNIT ?= bol_score_engine
 UNIT_PARAMS ?=
+UNIT_LIST ?= $(RTL_LIST)
 UNIT_DIR = $(BUILD)/synth/$(UNIT)
 .PHONY: tool-synth-unit
 tool-synth-unit:
 	mkdir -p $(UNIT_DIR)
 	TMPDIR=/tmp $(SYNTH) --top $(UNIT) $(SYNTH_LIB_FLAGS) --sdc syn/bol_top.sdc \
-	  --same-polarity --threads $(NPROC) -F $(RTL_LIST) $(UNIT_PARAMS) \
+	  --same-polarity --threads $(NPROC) -F $(UNIT_LIST) $(UNIT_PARAMS) \
 	  -o $(UNIT_DIR)/$(UNIT)_net.v > $(UNIT_DIR)/synth.log 2>&1 \
 	  || { tail -30 $(UNIT_DIR)/synth.log; exit 1; }
 	$(PYTHON) tools/synth_summary.py $(UNIT_DIR)/synth.log
