@@ -21,7 +21,7 @@ SYNTH_BUILD := full
 
 include tools/flow.mk
 
-.PHONY: all lint test elab coverage mutants formal synth synth-units rank-table clean
+.PHONY: all lint test elab coverage mutants formal synth synth-units rank-table model-figures clean
 
 all: lint test elab
 
@@ -70,6 +70,10 @@ synth-units:
 
 rank-table:
 	$(PYTHON) scripts/gen_rank_table.py
+
+# BP figures of the reference model on use cases 1 and 4 (outside CI, a few minutes)
+model-figures:
+	BUILD_DIR=$(abspath $(BUILD)) $(PYTHON) dv/model/figures.py
 
 clean:
 	rm -rf $(BUILD)
