@@ -1,0 +1,544 @@
+# BP pre-decoder unit tests against the bit-accurate model
+
+import os
+
+import cocotb
+import numpy as np
+from cocotb.triggers import RisingEdge
+
+import bp_tables as bt
+from bp_bench import GUARD, BpBench, RunParams, bp_model, compiled_case, greedy_case
+
+MAX_QUBITS = int(os.environ.get("BP_MAX_QUBITS", "512"))
+MAX_GENS = int(os.environ.get("BP_MAX_GENS", "256"))
+SEED = int(os.environ.get("BP_SEED", "20261220"))
+REPORT_LIMIT = 6
+LONG_SEED = 40
+ITERATION_TARGET = 60
+
+
+# Bench and reporting
+
+
+async def open_bench(dut, salt):
+    bench = BpBench(dut, MAX_QUBITS, MAX_GENS, seed=SEED + salt)
+    await bench.open()
+    return bench
+
+
+def finish(bench, problems, name, runs):
+    problems = problems + bench.monitor_errors
+    for line in problems[:REPORT_LIMIT]:
+        bench.log.error("%s", line)
+    if problems:
+        raise AssertionError(f"{name}: {len(problems)} problems in {runs} runs, first: {problems[0]}")
+    bench.log.info("%s: %d runs equal to the model", name, runs)
+
+
+async def checked_run(bench, live, params, label, problems):
+    run = await bench.decode(live, params)
+    found = bench.compare(live, params, run, label)
+    problems.extend(found)
+    bench.log.info("%s: iterations %s seeded %s fault %s cut %s, %d cycles%s", label, run.iterations_run,
+                   run.seeded, run.fault, run.seed_cut, run.done_cycle - run.start_cycle,
+                   "" if not found else f", {len(found)} problems")
+    return run
+
+
+# Codes and syndromes
+
+
+def named_lane_case(name, lane, reverse=False, seed=0):
+    from model import codes
+    code = codes.named_code(name)
+    _, checks = code.lane_matrices(lane)
+    return compiled_case(f"{name} {'XZ'[lane]}{' mirrored' if reverse else ''}", checks, code.n,
+                         MAX_QUBITS, seed=seed, reverse=reverse)
+
+
+def error_live(case, rng, rate=0.02, least=1):
+    errors = np.flatnonzero(rng.random(case.n) < rate)
+    if len(errors) < least:
+        errors = rng.choice(case.n, size=least, replace=False)
+    return case.syndrome(errors)
+
+
+def random_live(case, rng, density):
+    return (rng.random(case.num_checks) < density).astype(np.uint8)
+
+
+def random_params(rng):
+    return RunParams(
+        iterations=int(rng.integers(1, 17)),
+        scale=int(rng.integers(0, 16)),
+        prior=int(rng.choice([0, 1, 32, 127, int(rng.integers(0, 128))])),
+        elapsed_start=int(rng.integers(2, 40)),
+        drain=str(rng.choice(["free", "random", "random"])),
+        drain_probability=float(rng.uniform(0.1, 0.9)),
+    )
+
+
+def random_size(rng):
+    n = int(rng.integers(MAX_QUBITS // 4, MAX_QUBITS + 1))
+    m = int(rng.integers(MAX_GENS // 4, MAX_GENS + 1))
+    return n, m
+
+
+def long_seed_live(bench, case, params, rng, least=LONG_SEED, tries=200):
+    # Dense syndromes until the model seeds at least the given number of qubits
+    for _ in range(tries):
+        live = random_live(case, rng, float(rng.uniform(0.2, 0.6)))
+        result = bench.expected(live, params)
+        if not result.fault and len(result.seed) >= least:
+            return live, [int(q) for q in result.seed]
+    raise AssertionError(f"{case.name}: no syndrome in {tries} draws seeds {least} qubits")
+
+
+# Random codes and schedules
+
+
+@cocotb.test()
+async def test_random_codes(dut):
+    bench = await open_bench(dut, 1)
+    rng = np.random.default_rng(SEED + 1)
+    problems = []
+    runs = 0
+    cases = []
+    for index in range(3):
+        n, m = random_size(rng)
+        order = ["random", "identity", "scattered"][index]
+        cases.append(greedy_case(f"random {index} {order}", n, m, MAX_QUBITS, rng, order=order))
+    for index in range(2):
+        n, m = random_size(rng)
+        h = bt.random_checks(n, m, rng)
+        try:
+            cases.append(compiled_case(f"random {index} compiled", h, n, MAX_QUBITS, seed=index))
+        except bp_model().ScheduleError as problem:
+            bench.log.warning("compile_schedule refused random code %d (%d qubits, %d checks): %s",
+                              index, n, m, problem)
+    cases.append(named_lane_case("hgp8", 0))
+    if MAX_QUBITS >= 512:
+        cases.append(named_lane_case("hgp16", 1))
+    for case in cases:
+        check = bp_model().check_tables(case.model_tables(), case.n, case.num_checks)
+        if check is not None:
+            problems.append(f"{case.name}: the model's commit check refuses the bench's tables: {check}")
+            continue
+        await bench.load(case)
+        for index in range(5):
+            live = error_live(case, rng, float(rng.choice([0.005, 0.02, 0.05]))) if index % 2 else \
+                random_live(case, rng, float(rng.uniform(0.01, 0.4)))
+            params = random_params(rng)
+            await checked_run(bench, live, params, f"{case.name} run {index}", problems)
+            runs += 1
+    finish(bench, problems, "random codes", runs)
+
+
+@cocotb.test()
+async def test_scale_sweep(dut):
+    bench = await open_bench(dut, 2)
+    rng = np.random.default_rng(SEED + 2)
+    case = greedy_case("scale sweep", MAX_QUBITS * 3 // 4, MAX_GENS * 3 // 4, MAX_QUBITS, rng)
+    await bench.load(case)
+    problems = []
+    live = error_live(case, rng, 0.03, least=4)
+    for scale in range(16):
+        params = RunParams(iterations=8, scale=scale, prior=32)
+        await checked_run(bench, live, params, f"scale {scale}", problems)
+    finish(bench, problems, "scale sweep", 16)
+
+
+@cocotb.test()
+async def test_iterations_and_priors(dut):
+    bench = await open_bench(dut, 3)
+    rng = np.random.default_rng(SEED + 3)
+    case = greedy_case("iterations", MAX_QUBITS // 2, MAX_GENS // 2, MAX_QUBITS, rng)
+    await bench.load(case)
+    problems = []
+    runs = 0
+    for iterations in (0, 1, 8, 16):
+        for prior in (0, 1, 32, 127):
+            live = random_live(case, rng, 0.15)
+            params = RunParams(iterations=iterations, scale=int(rng.integers(0, 16)), prior=prior)
+            await checked_run(bench, live, params, f"iterations {iterations} prior {prior}", problems)
+            runs += 1
+    finish(bench, problems, "iterations and priors", runs)
+
+
+@cocotb.test()
+async def test_saturation(dut):
+    bench = await open_bench(dut, 4)
+    rng = np.random.default_rng(SEED + 4)
+    case = greedy_case("saturation", MAX_QUBITS // 2, MAX_GENS // 2, MAX_QUBITS, rng)
+    await bench.load(case)
+    problems = []
+    runs = 0
+    saturated = False
+    for scale, prior, density in ((15, 127, 0.5), (15, 127, 0.05), (14, 120, 1.0), (15, 100, 0.3)):
+        live = random_live(case, rng, density)
+        params = RunParams(iterations=16, scale=scale, prior=prior)
+        result = bench.expected(live, params)
+        saturated |= bool(np.any(np.abs(np.asarray(result.posteriors)) == 127))
+        await checked_run(bench, live, params, f"scale {scale} prior {prior} density {density}", problems)
+        runs += 1
+
+    # A message magnitude above 31 before the clamp needs min * scale >> 4 > 31,
+    # which a prior of 100 or more at scale 14 or 15 gives in the first iteration
+    if not saturated:
+        problems.append("no run drove a posterior to +-127, the saturation case is not covered")
+    finish(bench, problems, "saturation", runs)
+
+
+@cocotb.test()
+async def test_first_iteration_convergence(dut):
+    bench = await open_bench(dut, 5)
+    rng = np.random.default_rng(SEED + 5)
+    case = greedy_case("convergence", MAX_QUBITS // 2, MAX_GENS // 2, MAX_QUBITS, rng)
+    await bench.load(case)
+    problems = []
+    zero = np.zeros(case.num_checks, dtype=np.uint8)
+    for prior in (0, 32):
+        params = RunParams(iterations=8, scale=12, prior=prior)
+        result = bench.expected(zero, params)
+        if result.iterations_run != 1:
+            problems.append(f"model runs {result.iterations_run} iterations on a zero syndrome, prior {prior}")
+        await checked_run(bench, zero, params, f"zero syndrome prior {prior}", problems)
+
+    # Single errors converge within a few iterations
+    for index in range(4):
+        live = case.syndrome([int(rng.integers(0, case.n))])
+        await checked_run(bench, live, RunParams(iterations=16, scale=12, prior=32), f"single error {index}", problems)
+    finish(bench, problems, "first-iteration convergence", 6)
+
+
+# Schedules that fault, and BP off
+
+
+@cocotb.test()
+async def test_schedule_fault(dut):
+    bench = await open_bench(dut, 6)
+    rng = np.random.default_rng(SEED + 6)
+    bp = bp_model()
+    problems = []
+    runs = 0
+    for index in range(3):
+        case = greedy_case(f"faulty {index}", MAX_QUBITS // 2, MAX_GENS // 2, MAX_QUBITS, rng, delay=index)
+        fault = bt.schedule_fault(case.h, case.placement, case.words, case.beats)
+        if fault is None:
+            problems.append(f"{case.name}: the loosened schedule has no pending read, no fault case")
+            continue
+        check = bp.check_tables(case.model_tables(), case.n, case.num_checks)
+        if check is not None:
+            problems.append(f"{case.name}: the model's commit check refuses the schedule {check},"
+                            " so it does not pass the loader")
+        bench.log.info("%s: processor %d reads slot %d at beat %d while it is pending", case.name, *fault)
+        await bench.load(case)
+        live = random_live(case, rng, 0.2)
+        params = RunParams(iterations=8, scale=12, prior=32)
+        if not bench.expected(live, params).fault:
+            problems.append(f"{case.name}: the model finds no fault on this schedule")
+        await checked_run(bench, live, params, f"{case.name}", problems)
+        runs += 1
+
+        # A good schedule right after the fault sees no stale pending bit
+        good = greedy_case(f"after fault {index}", MAX_QUBITS // 2, MAX_GENS // 2, MAX_QUBITS, rng)
+        await bench.load(good)
+        await checked_run(bench, random_live(good, rng, 0.2), params, f"{good.name}", problems)
+        runs += 1
+    finish(bench, problems, "schedule fault", runs)
+
+
+@cocotb.test()
+async def test_bp_off(dut):
+    bench = await open_bench(dut, 7)
+    rng = np.random.default_rng(SEED + 7)
+    case = greedy_case("bp off", MAX_QUBITS // 2, MAX_GENS // 2, MAX_QUBITS, rng)
+    await bench.load(case)
+    problems = []
+    live = random_live(case, rng, 0.3)
+    await checked_run(bench, live, RunParams(iterations=0), "iterations 0", problems)
+
+    # Beats of zero with tables loaded
+    zero_beats = type(case)(case.name + " L=0", case.n, case.h, case.placement, case.words, 0)
+    bench.set_case(zero_beats)
+    await checked_run(bench, live, RunParams(iterations=8), "beats 0", problems)
+    bench.set_case(case)
+    await checked_run(bench, live, RunParams(iterations=8), "beats restored", problems)
+    finish(bench, problems, "BP off", 3)
+
+
+# Reserve and deadline
+
+
+@cocotb.test()
+async def test_reserve_cut(dut):
+    bench = await open_bench(dut, 8)
+    rng = np.random.default_rng(SEED + 8)
+    case = greedy_case("reserve", MAX_QUBITS // 2, MAX_GENS // 2, MAX_QUBITS, rng)
+    await bench.load(case)
+    problems = []
+    runs = 0
+    period = case.beats + bt.DELAY + bt.ITER_OVERHEAD
+    deadline = 4000
+    elapsed_start = 20
+    live, _ = long_seed_live(bench, case, RunParams(iterations=16, scale=10, prior=20), rng, least=1)
+    full = bench.expected(live, RunParams(iterations=16, scale=10, prior=20))
+    cut_seen = False
+    for fitting in (0, 1, 2, 3):
+        for offset in (-3, -1, 0, 1, 3):
+            # The reserve leaves room for about `fitting` iterations
+            reserve = deadline - (elapsed_start + fitting * period + offset)
+            params = RunParams(iterations=16, scale=10, prior=20, reserve=max(0, reserve), deadline=deadline,
+                               elapsed_start=elapsed_start)
+            run = await checked_run(bench, live, params, f"{fitting} iterations fit, offset {offset}", problems)
+            cut_seen |= run.iterations_run is not None and run.iterations_run < full.iterations_run
+            runs += 1
+
+    # A reserve at or above the deadline allows no iteration
+    params = RunParams(iterations=8, reserve=deadline, deadline=deadline)
+    await checked_run(bench, live, params, "reserve equal to the deadline", problems)
+    runs += 1
+    if not cut_seen:
+        problems.append(f"no run was cut by the reserve (model needs {full.iterations_run} iterations)")
+    finish(bench, problems, "reserve cut", runs)
+
+
+async def seed_timing(bench, live, params):
+    run = await bench.decode(live, params)
+    if not run.toggles:
+        raise AssertionError("no toggles in the timing run")
+    return [cycle - run.start_cycle for cycle, _, _ in run.toggles]
+
+
+async def deadline_inside_seed(bench, case, rng, problems, label):
+    base = RunParams(iterations=2, scale=12, prior=8, elapsed_start=15)
+    live, seed = long_seed_live(bench, case, base, rng)
+    bench.log.info("%s: seed of %d qubits, first %s", label, len(seed), seed[:8])
+    timing = await seed_timing(bench, live, base)
+    problems.extend(bench.compare(live, base, bench.run, f"{label} timing run"))
+    runs = 1
+    cut_points = sorted({1, 2, 5, len(seed) // 2, len(seed) - 2})
+    for point in cut_points:
+        for drain in ("free", "random", "stalled"):
+            # Raise the deadline limit in the cycle of toggle `point`
+            deadline = GUARD + base.elapsed_start + timing[point] + int(rng.integers(-1, 2))
+            params = RunParams(iterations=2, scale=12, prior=8, elapsed_start=15, deadline=deadline,
+                               drain=drain, drain_probability=0.3,
+                               prefill=28 if drain == "stalled" else 0)
+            run = await checked_run(bench, live, params, f"{label} cut near qubit {point} {drain}", problems)
+            runs += 1
+            if drain == "free" and point < len(seed) - 2 and not run.seed_cut:
+                problems.append(f"{label}: deadline at qubit {point} of {len(seed)} did not cut the seed")
+
+    # A stall that lifts before the deadline
+    params = RunParams(iterations=2, scale=12, prior=8, elapsed_start=15, drain="stalled", prefill=30,
+                       stall_until=timing[-1] + 50)
+    await checked_run(bench, live, params, f"{label} stall lifted", problems)
+    return runs + 1
+
+
+@cocotb.test()
+async def test_deadline_inside_seed(dut):
+    bench = await open_bench(dut, 9)
+    rng = np.random.default_rng(SEED + 9)
+    case = greedy_case("long seed", MAX_QUBITS * 3 // 4, MAX_GENS * 3 // 4, MAX_QUBITS, rng)
+    await bench.load(case)
+    problems = []
+    runs = await deadline_inside_seed(bench, case, rng, problems, "identity-free placement")
+    finish(bench, problems, "deadline inside a long seed", runs)
+
+
+@cocotb.test()
+async def test_non_monotonic_placement(dut):
+    bench = await open_bench(dut, 10)
+    rng = np.random.default_rng(SEED + 10)
+    problems = []
+    runs = 0
+    cases = [greedy_case("reversed placement", MAX_QUBITS * 3 // 4, MAX_GENS * 3 // 4, MAX_QUBITS, rng,
+                         order="reversed")]
+    name = "hgp16" if MAX_QUBITS >= 512 else "hgp8"
+    cases.append(named_lane_case(name, 0, reverse=True))
+    for case in cases:
+        await bench.load(case)
+        live, seed = long_seed_live(bench, case, RunParams(iterations=2, scale=12, prior=8), rng)
+        if seed == sorted(seed):
+            problems.append(f"{case.name}: the model seeds in ascending qubit order, slot order not exercised")
+        runs += await deadline_inside_seed(bench, case, rng, problems, case.name)
+    finish(bench, problems, "non-monotonic placement", runs)
+
+
+# Reset, reload and the commit-time check
+
+
+@cocotb.test()
+async def test_reset_mid_iteration(dut):
+    bench = await open_bench(dut, 11)
+    rng = np.random.default_rng(SEED + 11)
+    case = greedy_case("reset", MAX_QUBITS // 2, MAX_GENS // 2, MAX_QUBITS, rng)
+    await bench.load(case)
+    problems = []
+    runs = 0
+    params = RunParams(iterations=16, scale=12, prior=20)
+    period = case.beats + bt.DELAY + bt.ITER_OVERHEAD
+    for index, point in enumerate((period + 3, period // 2, 2 * period + case.beats // 2)):
+        live = random_live(case, rng, 0.3)
+        await bench.start_run(live, params)
+        for _ in range(point):
+            await RisingEdge(dut.clk)
+        if bench.run.done_cycle is not None:
+            problems.append(f"reset point {index}: BP finished before the reset, no mid-iteration case")
+        await bench.reset(cycles=2)
+
+        # Start in the first cycle after reset
+        live = random_live(case, rng, 0.25)
+        await bench.start_run(live, params)
+        await bench.wait_done(bench.timeout_for(case, params))
+        await bench.drain_fifo()
+        problems.extend(bench.compare(live, params, bench.run, f"start right after reset {index}"))
+        runs += 1
+
+    # Reset inside a seed, then a table clear in the first cycle after reset
+    base = RunParams(iterations=2, scale=12, prior=8)
+    live, _ = long_seed_live(bench, case, base, rng, least=20)
+    timing = await seed_timing(bench, live, base)
+    await bench.start_run(live, base)
+    for _ in range(timing[10]):
+        await RisingEdge(dut.clk)
+    await bench.reset(cycles=2)
+    other = greedy_case("after reset", MAX_QUBITS // 2, MAX_GENS // 3, MAX_QUBITS, rng)
+    await bench.load(other)
+    live = random_live(other, rng, 0.2)
+    await checked_run(bench, live, params, "reload after a reset in the seed", problems)
+    finish(bench, problems, "reset mid-iteration", runs + 1)
+
+
+@cocotb.test()
+async def test_reload_smaller(dut):
+    bench = await open_bench(dut, 12)
+    rng = np.random.default_rng(SEED + 12)
+    problems = []
+    big = greedy_case("large", MAX_QUBITS, MAX_GENS, MAX_QUBITS, rng, order="scattered")
+    small = greedy_case("small", MAX_QUBITS // 4, MAX_GENS // 4, MAX_QUBITS, rng, order="reversed")
+    await bench.load(big)
+    await checked_run(bench, random_live(big, rng, 0.2), RunParams(iterations=4), "large code", problems)
+    await bench.load(small)
+    for index in range(3):
+        await checked_run(bench, random_live(small, rng, 0.3), RunParams(iterations=4, prior=int(rng.integers(0, 64))),
+                          f"small code after the large one {index}", problems)
+    finish(bench, problems, "reload smaller", 4)
+
+
+def checker_cases(rng):
+    # Good tables and one broken copy per commit rule
+    base = greedy_case("checker base", MAX_QUBITS // 2, MAX_GENS // 2, MAX_QUBITS, rng)
+    cases = [("good", base)]
+    empty = [slot for slot, qubit in enumerate(base.placement) if qubit is None]
+    filled = [slot for slot, qubit in enumerate(base.placement) if qubit is not None]
+
+    placement = list(base.placement)
+    placement[empty[len(empty) // 2]] = base.placement[filled[3]]
+    cases.append(("duplicate", _variant(base, "duplicate", placement=placement)))
+
+    placement = list(base.placement)
+    placement[filled[len(filled) // 3]] = None
+    cases.append(("missing", _variant(base, "missing", placement=placement)))
+
+    cases.append(("bank conflict", _variant(base, "bank conflict", words=_bank_conflict(base))))
+    cases.append(("span", _variant(base, "span", words=_span_break(base))))
+    return cases
+
+
+def _variant(base, name, placement=None, words=None):
+    return type(base)(f"checker {name}", base.n, base.h, placement if placement is not None else list(base.placement),
+                      words if words is not None else base.words.copy(), base.beats)
+
+
+def _bank_conflict(base):
+    # A second processor reads, at the same beat, another row of a bank that a
+    # first processor reads
+    words = base.words.copy()
+    rows = bt.rows_of(MAX_QUBITS)
+    for beat in range(base.beats):
+        for first in range(bt.PROCS):
+            reads = bt.word_reads(int(words[first][beat]))
+            for port, slot in reads.items():
+                for second in range(first + 1, bt.PROCS):
+                    word = int(words[second][beat])
+                    other = bt.word_reads(word)
+                    if port in other or not (word >> bt.FIRST_BIT & 1 or word >> bt.LAST_BIT & 1 or other):
+                        continue
+                    target = ((bt.slot_row(slot) + 1) % rows) * bt.BANKS + bt.slot_bank(slot)
+                    other[port] = target
+                    keep = word & ~((1 << (bt.PORT_FIELD_W * bt.PORTS)) - 1)
+                    words[second][beat] = keep | bt.schedule_word(other)
+                    return words
+    raise AssertionError("no beat to place a bank conflict in")
+
+
+def _span_break(base):
+    # Move the last read of a check past its first beat plus the span
+    words = base.words.copy()
+    for proc in range(bt.PROCS):
+        beats = [int(words[proc][beat]) for beat in range(base.beats)]
+        for beat, word in enumerate(beats):
+            if word >> bt.FIRST_BIT & 1 and word >> bt.LAST_BIT & 1 and len(bt.word_reads(word)) >= 2:
+                late = beat + bt.SPAN + 1
+                if late >= base.beats or any(beats[b] for b in range(beat + 1, late + 1)):
+                    continue
+                reads = bt.word_reads(word)
+                port = max(reads)
+                moved = reads.pop(port)
+                check = word >> bt.CHECK_LSB & 0x3FF
+                words[proc][beat] = bt.schedule_word(reads, check, first=True)
+                words[proc][late] = bt.schedule_word({port: moved}, check, last=True)
+                return words
+    raise AssertionError("no single-beat check to stretch past the span")
+
+
+@cocotb.test()
+async def test_commit_checker(dut):
+    bench = await open_bench(dut, 13)
+    rng = np.random.default_rng(SEED + 13)
+    bp = bp_model()
+    problems = []
+    cases = checker_cases(rng)
+    for label, case in cases:
+        await bench.load(case)
+        expected = bp.check_tables(case.model_tables(), case.n, case.num_checks)
+        seen, cycles = await bench.run_check()
+        bench.log.info("checker %s: seen %s, model %s, %d cycles", label, seen, expected, cycles)
+        if label != "good" and expected is None:
+            problems.append(f"{label}: the model's check finds no violation, the case is not built right")
+        if seen != (tuple(expected) if expected is not None else None):
+            problems.append(f"{label}: chk_violation {seen}, model {expected}")
+    finish(bench, problems, "commit checker", len(cases))
+
+
+# Iteration length on the product codes
+
+
+@cocotb.test()
+async def test_iteration_length(dut):
+    bench = await open_bench(dut, 14)
+    rng = np.random.default_rng(SEED + 14)
+    names = ["hgp32"] if MAX_QUBITS >= 2048 else (["hgp16"] if MAX_QUBITS >= 512 else ["hgp8"])
+    problems = []
+    runs = 0
+    for name in names:
+        for lane in (0, 1):
+            case = named_lane_case(name, lane)
+            await bench.load(case)
+            live = random_live(case, rng, 0.5)
+            params = RunParams(iterations=4, scale=12, prior=32)
+            run = await checked_run(bench, live, params, f"{case.name} length", problems)
+            runs += 1
+            starts = [cycle for cycle, _ in run.iteration_starts]
+            lengths = sorted({b - a for a, b in zip(starts, starts[1:])})
+            bench.log.info("%s: L=%d, iteration length %s cycles", case.name, case.beats, lengths)
+            if name == "hgp32" and any(length > ITERATION_TARGET for length in lengths):
+                problems.append(f"{case.name}: iteration of {lengths} cycles, target {ITERATION_TARGET}")
+            for index in range(2):
+                await checked_run(bench, error_live(case, rng, 0.02), random_params(rng),
+                                  f"{case.name} run {index}", problems)
+                runs += 1
+    finish(bench, problems, "iteration length", runs)
