@@ -262,3 +262,60 @@ def schedule_fault(h, placement, words, beats):
             return proc, beat, slot
         last_read[slot] = beat
     return None
+
+
+# Broken schedules for the commit-time check
+
+
+def _keep_flags(word):
+    return word & ~((1 << (PORT_FIELD_W * PORTS)) - 1)
+
+
+def add_bank_conflict(words, beats, rows):
+    """A second processor reads, in the same beat, another row of a bank
+    that a first processor reads."""
+    words = np.array(words, dtype=np.uint64, copy=True)
+    for beat in range(beats):
+        for first in range(PROCS):
+            for port, slot in word_reads(int(words[first][beat])).items():
+                for second in range(first + 1, PROCS):
+                    word = int(words[second][beat])
+                    reads = word_reads(word)
+                    if port in reads or not reads:
+                        continue
+                    reads[port] = ((slot_row(slot) + 1) % rows) * BANKS + slot_bank(slot)
+                    words[second][beat] = _keep_flags(word) | schedule_word(reads)
+                    return words
+    raise ValueError("no beat to place a bank conflict in")
+
+
+def stretch_span(words, beats):
+    """Move one read of a processor's last check to its first beat plus
+    SPAN + 1, past the span, at a beat where its bank is free."""
+    words = np.array(words, dtype=np.uint64, copy=True)
+    for proc in range(PROCS):
+        starts = [beat for beat in range(beats) if int(words[proc][beat]) >> FIRST_BIT & 1]
+        if not starts:
+            continue
+        first = starts[-1]
+        end = max(beat for beat in range(beats) if int(words[proc][beat]))
+        reads = [(beat, port, slot) for beat in range(first, end + 1)
+                 for port, slot in word_reads(int(words[proc][beat])).items()]
+        if len(reads) < 2:
+            continue
+        beat, port, slot = reads[-1]
+        late = first + SPAN + 1
+        if late >= MAX_BEATS:
+            continue
+        used = {slot_bank(s) for other in range(PROCS) if late < beats
+                for s in word_reads(int(words[other][late])).values()}
+        if slot_bank(slot) in used:
+            continue
+        remaining = word_reads(int(words[proc][beat]))
+        del remaining[port]
+        words[proc][beat] = _keep_flags(int(words[proc][beat])) | schedule_word(remaining)
+        words[proc][end] = int(words[proc][end]) & ~(1 << LAST_BIT)
+        check = int(words[proc][first]) >> CHECK_LSB & 0x3FF
+        words[proc][late] = schedule_word({port: slot}, check, last=True)
+        return words, max(beats, late + 1)
+    raise ValueError("no check to stretch past the span")

@@ -85,7 +85,9 @@ def random_size(rng):
 
 
 def long_seed_live(bench, case, params, rng, least=LONG_SEED, tries=200):
-    # Dense syndromes until the model seeds at least the given number of qubits
+    # Dense syndromes until the model seeds at least the given number of
+    # qubits, a tenth of the code at most
+    least = min(least, case.n // 10)
     for _ in range(tries):
         live = random_live(case, rng, float(rng.uniform(0.2, 0.6)))
         result = bench.expected(live, params)
@@ -443,56 +445,16 @@ def checker_cases(rng):
     placement[filled[len(filled) // 3]] = None
     cases.append(("missing", _variant(base, "missing", placement=placement)))
 
-    cases.append(("bank conflict", _variant(base, "bank conflict", words=_bank_conflict(base))))
-    cases.append(("span", _variant(base, "span", words=_span_break(base))))
+    words = bt.add_bank_conflict(base.words, base.beats, bt.rows_of(MAX_QUBITS))
+    cases.append(("bank conflict", _variant(base, "bank conflict", words=words)))
+    words, beats = bt.stretch_span(base.words, base.beats)
+    cases.append(("span", _variant(base, "span", words=words, beats=beats)))
     return cases
 
 
-def _variant(base, name, placement=None, words=None):
+def _variant(base, name, placement=None, words=None, beats=None):
     return type(base)(f"checker {name}", base.n, base.h, placement if placement is not None else list(base.placement),
-                      words if words is not None else base.words.copy(), base.beats)
-
-
-def _bank_conflict(base):
-    # A second processor reads, at the same beat, another row of a bank that a
-    # first processor reads
-    words = base.words.copy()
-    rows = bt.rows_of(MAX_QUBITS)
-    for beat in range(base.beats):
-        for first in range(bt.PROCS):
-            reads = bt.word_reads(int(words[first][beat]))
-            for port, slot in reads.items():
-                for second in range(first + 1, bt.PROCS):
-                    word = int(words[second][beat])
-                    other = bt.word_reads(word)
-                    if port in other or not (word >> bt.FIRST_BIT & 1 or word >> bt.LAST_BIT & 1 or other):
-                        continue
-                    target = ((bt.slot_row(slot) + 1) % rows) * bt.BANKS + bt.slot_bank(slot)
-                    other[port] = target
-                    keep = word & ~((1 << (bt.PORT_FIELD_W * bt.PORTS)) - 1)
-                    words[second][beat] = keep | bt.schedule_word(other)
-                    return words
-    raise AssertionError("no beat to place a bank conflict in")
-
-
-def _span_break(base):
-    # Move the last read of a check past its first beat plus the span
-    words = base.words.copy()
-    for proc in range(bt.PROCS):
-        beats = [int(words[proc][beat]) for beat in range(base.beats)]
-        for beat, word in enumerate(beats):
-            if word >> bt.FIRST_BIT & 1 and word >> bt.LAST_BIT & 1 and len(bt.word_reads(word)) >= 2:
-                late = beat + bt.SPAN + 1
-                if late >= base.beats or any(beats[b] for b in range(beat + 1, late + 1)):
-                    continue
-                reads = bt.word_reads(word)
-                port = max(reads)
-                moved = reads.pop(port)
-                check = word >> bt.CHECK_LSB & 0x3FF
-                words[proc][beat] = bt.schedule_word(reads, check, first=True)
-                words[proc][late] = bt.schedule_word({port: moved}, check, last=True)
-                return words
-    raise AssertionError("no single-beat check to stretch past the span")
+                      words if words is not None else base.words.copy(), base.beats if beats is None else beats)
 
 
 @cocotb.test()

@@ -1,0 +1,837 @@
+# Top-level tests of the BP pre-decoder
+
+import copy
+import os
+import sys
+from dataclasses import dataclass, field
+from pathlib import Path
+
+import cocotb
+import numpy as np
+from cocotb.triggers import FallingEdge
+
+from bfm import RESP_OKAY
+from env import Testbench, code_table_writes
+from model import block, bp, codes, errors, ssf
+from scoreboard import (
+    STOP_BP_FAULT,
+    STOP_CONVERGED,
+    STOP_DEADLINE,
+    STOP_FLIP_CAP,
+    STOP_ZERO,
+    Scoreboard,
+    stop_name,
+)
+
+# The unit bench's schedule helpers build the faulty schedules
+UNIT_BP_DIR = Path(__file__).resolve().parents[1] / "unit" / "bp"
+if str(UNIT_BP_DIR) not in sys.path:
+    sys.path.append(str(UNIT_BP_DIR))
+
+import bp_tables as schedule_tools  # noqa: E402
+
+# Builds for the runner: the BP test build, and the full-size BP build for
+# use case 1 and the hgp32 iteration length
+TEST_BUILDS = {
+    "test_case4_bp_matches_model": "bp",
+    "test_case1_with_bp": "full_bp",
+    "test_iteration_length_hgp32": "full_bp",
+    "test_reserve_cuts_bp": "bp",
+    "test_deadline_inside_seed": "bp",
+    "test_deadline_inside_seed_non_monotonic": "bp",
+    "test_schedule_fault": "bp",
+    "test_bp_off_by_register": "bp",
+    "test_reload_smaller_code_with_bp": "bp",
+    "test_loader_refuses_bad_schedules": "bp",
+    "test_reserve_written_mid_round": "bp",
+}
+
+BP_BEATS_ADDRESS = 0x4C
+NO_DEADLINE = 0xFFFF
+ROUND_TIMEOUT = 40000
+PROGRESS_EVERY = 25
+ITERATION_TARGET = 60
+LONG_SEED = 16
+
+# Cycles from the last syndrome beat to the first BP iteration at most; a
+# reserve cut is accepted only if the next iteration could not have started
+# after this long
+BP_START_SLACK = 64
+
+# Use case 4 and use case 1 figures
+CASE4_PATTERNS = int(os.environ.get("BOL_CASE4_PATTERNS", "100"))
+CASE4_ERROR_RATE = 0.02
+CASE1_ROUNDS = 300
+CASE1_ERROR_RATE = 0.005
+CASE1_TARGET_CYCLES = 800
+CASE1_TARGET_FRACTION = 0.99
+CASE1_DEADLINE = 1000
+
+LANES = ("X", "Z")
+VIOLATION_TABLE_EXTENDED = 3
+ERROR_BP_FAULT = 6
+ERROR_COMMIT_REFUSED = 3
+
+
+# Schedules, compiled once per code, lane and size
+
+_COMPILED = {}
+
+
+def compile_lane(code, lane, max_qubits, seed=0):
+    key = (code.name, lane, max_qubits, seed)
+    if key not in _COMPILED:
+        compiler = getattr(bp, "compile_schedule", None)
+        if compiler is None:
+            try:
+                from model.bp_schedule import compile_schedule as compiler
+            except ImportError as problem:
+                raise AssertionError(f"the model has no compile_schedule: {problem}")
+        lane_tables = block.lane_tables(*code.lane_matrices(lane), code.n)
+        _COMPILED[key] = compiler(lane_tables, max_qubits=max_qubits, seed=seed)
+    return copy.deepcopy(_COMPILED[key])
+
+
+def mirror_rows(tables):
+    # Mirror the rows of every bank, in the placement and in the schedule, so
+    # the slot scan meets the last row's qubits first; banks and so every
+    # loader rule are unchanged
+    rows = tables.rows
+
+    def mirror(slot):
+        return (rows - 1 - slot // bp.BANKS) * bp.BANKS + slot % bp.BANKS
+
+    placement = [None] * len(tables.placement)
+    for slot, qubit in enumerate(tables.placement):
+        placement[mirror(slot)] = qubit
+    words = np.array(tables.words, dtype=np.uint64, copy=True)
+    for proc in range(bp.PROCS):
+        for beat in range(tables.beats):
+            word = int(words[proc, beat])
+            reads = schedule_tools.word_reads(word)
+            if reads:
+                keep = word & ~((1 << (schedule_tools.PORT_FIELD_W * schedule_tools.PORTS)) - 1)
+                words[proc, beat] = keep | schedule_tools.schedule_word({p: mirror(s) for p, s in reads.items()})
+    return bp.BpTables(beats=tables.beats, placement=placement, words=words)
+
+
+def faulty_schedule(code, lane, max_qubits, rng):
+    # A greedy schedule that ignores the pending rule: it passes every loader
+    # rule and still reads a posterior before its write-back
+    _, checks = code.lane_matrices(lane)
+    placement = list(compile_lane(code, lane, max_qubits).placement)
+    for _ in range(20):
+        try:
+            words, beats = schedule_tools.greedy_schedule(checks, placement, rng, delay=0)
+        except schedule_tools.ScheduleError:
+            continue
+        tables = bp.BpTables(beats=beats, placement=placement, words=words)
+        if bp.check_tables(tables, code.n, checks.shape[0]) is None and bp.pending_fault(tables) is not None:
+            return tables
+    raise AssertionError(f"{code.name} {LANES[lane]}: no faulty schedule that passes the loader in 20 draws")
+
+
+# Round model with BP, in the round order of the specification
+
+
+@dataclass
+class BpLane:
+    lane: int
+    number: int
+    live: np.ndarray
+    stop: int
+    iterations_run: int = 0
+    full_iterations: int = 0
+    fault: bool = False
+    seed: list = field(default_factory=list)
+    plan: object = None
+
+    @property
+    def flips(self):
+        return 0 if self.plan is None else self.plan.flips
+
+    def ssf_prediction(self):
+        return block.LanePrediction(self.lane, self.number, self.plan, self.stop)
+
+    def qubits(self, seeded, flips):
+        qubits = list(self.seed[:seeded])
+        if self.plan is not None:
+            qubits += [q for commit in self.plan.commits[:flips] for q in commit.qubits]
+        return qubits
+
+    def correction_beats(self, seeded, flips):
+        beats = block.correction_beats(list(self.seed[:seeded]))
+        if self.plan is not None:
+            for commit in self.plan.commits[:flips]:
+                beats += block.correction_beats(commit.qubits)
+        return beats
+
+    def describe(self):
+        return (f"{stop_name(self.stop)} bp {self.iterations_run}{' fault' if self.fault else ''}"
+                f" seeded {len(self.seed)} flips {self.flips}")
+
+
+class BpBlockModel(block.BlockModel):
+    def __init__(self, *args, has_bp=True, **kwargs):
+        super().__init__(*args, **kwargs)
+        self.has_bp = has_bp
+        self.bp_tables = [None, None]
+
+    def begin_load(self):
+        super().begin_load()
+        self.bp_tables = [None, None]
+
+    def load_code(self, code, bp_tables=(None, None)):
+        super().load_code(code)
+        self.bp_tables = list(bp_tables)
+
+    def lane_round(self, lane, number, live, params, cap=None):
+        live = np.asarray(live, dtype=np.uint8)
+        flip_cap = params.get("flip_cap", block.FLIP_CAP_RESET) & block.FLIP_CAP_MASK
+        if not live.any():
+            return BpLane(lane, number, live, STOP_ZERO)
+        result = BpLane(lane, number, live, STOP_CONVERGED)
+        tables = self.bp_tables[lane]
+        iterations = min(params.get("bp_iterations", 8), 16)
+        if self.has_bp and tables is not None and tables.beats and iterations:
+            full = bp.bp_run(tables, live, iterations, params.get("bp_scale", 12), params.get("bp_prior", 32))
+            run = full if cap is None else bp.bp_run(tables, live, iterations, params.get("bp_scale", 12),
+                                                     params.get("bp_prior", 32), max_iterations=cap)
+            result.full_iterations = full.iterations_run
+            result.iterations_run = run.iterations_run
+            if run.fault:
+                result.fault = True
+                result.stop = STOP_BP_FAULT
+                return result
+            result.seed = [int(q) for q in run.seed]
+        if result.seed:
+            error = np.zeros(self.code.n, dtype=np.uint8)
+            error[result.seed] = 1
+            live = live ^ errors.syndrome(self.tables[lane].checks, error)
+        if not live.any():
+            result.stop = STOP_CONVERGED
+            return result
+        if flip_cap == 0:
+            result.stop = STOP_FLIP_CAP
+            return result
+        result.plan = ssf.ssf_plan(self.tables[lane], live, flip_cap)
+        result.stop = result.plan.stop
+        return result
+
+    def predict(self, beats, tuser=0, params=None):
+        params = dict(params or {})
+        prediction = super().predict(beats, tuser, params)
+        prediction.parameters = params
+        if prediction.kind != block.KIND_DECODE:
+            return prediction
+        prediction.lanes = [
+            self.lane_round(lane, prediction.number, prediction.measured[lane] ^ self.frame_syndrome(lane), params)
+            for lane in (0, 1)
+        ]
+        return prediction
+
+    def apply(self, prediction, flips=None):
+        # flips: per lane (seeded, SSF flips), default the whole prediction
+        if prediction.number != self.round_number:
+            raise ValueError(f"prediction for round {prediction.number} applied at round {self.round_number}")
+        if prediction.kind == block.KIND_DECODE:
+            for lane, lane_prediction in enumerate(prediction.lanes):
+                seeded, taken = (len(lane_prediction.seed), lane_prediction.flips) if flips is None else flips[lane]
+                for q in lane_prediction.qubits(seeded, taken):
+                    self.frame[lane][q] ^= 1
+        self.round_number = (self.round_number + 1) % block.ROUND_MODULUS
+
+
+class BpScoreboard(Scoreboard):
+    """Scoreboard with the BP fields of the status beat and the seed's beats.
+
+    check_lane returns the (seeded, flips) pair that the model then applies.
+    """
+
+    def __init__(self, *args, **kwargs):
+        super().__init__(*args, **kwargs)
+        self.bp_cuts = 0
+        self.seed_cuts = 0
+
+    def apply_without_prediction(self, result):
+        prediction = self.model.predict(result.frame.beats, result.frame.tuser, result.frame.parameters)
+        self.model.apply(prediction, flips=((0, 0), (0, 0)))
+
+    def check_lane(self, result, prediction, lane):
+        if prediction.kind != block.KIND_DECODE:
+            return super().check_lane(result, prediction, lane)
+        name = LANES[lane]
+        status = result.status[lane]
+        params = prediction.parameters
+        expected = prediction.lanes[lane]
+        if status.round_number != prediction.number & 0xFFFF:
+            self.error(result, f"{name} status round {status.round_number}, expected {prediction.number & 0xFFFF}")
+
+        # Iterations, with a reserve cut replayed from the reported count
+        tables = self.model.bp_tables[lane]
+        period = bp.iteration_cycles(tables.beats) if tables is not None else 0
+        budget = params.get("deadline", 1000) - params.get("bp_reserve", 300)
+        if status.bp_iterations and status.bp_iterations * period > budget:
+            self.error(result, f"{name} ran {status.bp_iterations} BP iterations of {period} cycles,"
+                               f" more than D-R = {budget} allows")
+        if not expected.fault and status.bp_iterations < expected.iterations_run:
+            if (status.bp_iterations + 1) * period + BP_START_SLACK <= budget:
+                self.error(result, f"{name} BP cut to {status.bp_iterations} iterations (model"
+                                   f" {expected.iterations_run}), though D-R = {budget} leaves room for"
+                                   f" {status.bp_iterations + 1} of {period} cycles")
+            expected = self.model.lane_round(lane, prediction.number, expected.live, params,
+                                             cap=status.bp_iterations)
+            prediction.lanes[lane] = expected
+            self.bp_cuts += 1
+        elif status.bp_iterations != expected.iterations_run:
+            self.error(result, f"{name} {status.describe()}, model {expected.describe()}")
+
+        # Stops and counts
+        beats = result.lane_beats[lane]
+        seed = expected.seed
+        if status.stop == STOP_DEADLINE and expected.stop not in (STOP_ZERO, STOP_BP_FAULT):
+            self.deadline_stops[lane] += 1
+            seeded = status.seeded
+            flips = status.flips
+            if seeded < len(seed):
+                if flips:
+                    self.error(result, f"{name} DEADLINE in the seed ({seeded} of {len(seed)}) with {flips} flips")
+                    flips = 0
+                self.seed_cuts += 1
+            elif seeded > len(seed):
+                self.error(result, f"{name} DEADLINE after {seeded} seeded qubits, model seeds {len(seed)}")
+                seeded = len(seed)
+            elif expected.plan is None or not expected.ssf_prediction().deadline_cut_allowed(flips):
+                self.error(result, f"{name} DEADLINE after the seed and {flips} flips where the model"
+                                   f" ({expected.describe()}) allows no cut")
+                flips = min(flips, expected.flips)
+            low = params.get("deadline", 1000) - self.guard
+            high = params.get("deadline", 1000) + result.stall_cycles
+            if not low <= status.cycles <= high:
+                self.error(result, f"{name} DEADLINE at {status.cycles} cycles, allowed {low} to {high}")
+            self.compare_beats(result, lane, beats, expected.correction_beats(seeded, flips))
+            return seeded, flips
+
+        if (status.stop, status.seeded, status.flips) != (expected.stop, len(seed), expected.flips):
+            self.error(result, f"{name} {status.describe()}, model {expected.describe()}")
+        self.compare_beats(result, lane, beats, expected.correction_beats(len(seed), expected.flips))
+        return min(status.seeded, len(seed)), min(status.flips, expected.flips)
+
+
+class BpTestbench(Testbench):
+    def new_model(self):
+        return BpBlockModel(self.size["max_qubits"], self.size["max_gens"], self.features["guard"],
+                            has_bp=bool(self.features["bp"]))
+
+    def attach_scoreboard(self, model=None, shadow=None):
+        self.model = model if model is not None else self.new_model()
+        self.scoreboard = BpScoreboard(self.model, self.clock, self.sink, self.features["guard"], self.log)
+        return self.scoreboard
+
+
+# Bench bring-up, loading and rounds
+
+
+async def open_bench(dut, max_qubits=None):
+    tb = BpTestbench(dut)
+    await tb.start()
+    if not tb.features["bp"]:
+        raise AssertionError(f"this test needs a build with BP, FEATURES report {tb.features}")
+    if max_qubits is not None:
+        tb.require_build(max_qubits=max_qubits)
+    tb.attach_scoreboard()
+    return tb
+
+
+async def write_bp_beats(tb, beats_x, beats_z, expect=RESP_OKAY):
+    response = await tb.lite.write(BP_BEATS_ADDRESS, beats_x | beats_z << 16, 0xF)
+    if expect is not None and response != expect:
+        raise AssertionError(f"BP_BEATS write answered {response}, expected {expect}")
+    return response
+
+
+def bp_writes(bp_tables):
+    writes = []
+    for lane, tables in enumerate(bp_tables):
+        writes += bp.table_writes(tables, lane)
+    return writes
+
+
+async def load_bp_code(tb, code, bp_tables, expect_valid=True, brisk=True):
+    # Geometry and BP_BEATS first, then every table word in random order
+    driver = tb.driver
+    start = tb.clock.cycle()
+    port = tb.tables_port
+    saved = (port.address_delay_probability, port.data_gap_probability, port.ready_probability)
+    if brisk:
+        port.address_delay_probability = 0.1
+        port.data_gap_probability = 0.05
+        port.ready_probability = 0.9
+    try:
+        await driver.request_load()
+        await driver.write_geometry(code.n, code.mx, code.mz)
+        await write_bp_beats(tb, bp_tables[0].beats, bp_tables[1].beats)
+        entries = driver.shuffled_entries(code_table_writes(code) + bp_writes(bp_tables))
+        for address, words in entries:
+            await driver.write_entry(address, words, 16)
+        status = await driver.commit_load(expect_valid=expect_valid)
+    finally:
+        port.address_delay_probability, port.data_gap_probability, port.ready_probability = saved
+    tb.log.info("%s loaded with BP tables (L = %d and %d) in %d cycles, STATUS %s", code.name,
+                bp_tables[0].beats, bp_tables[1].beats, tb.clock.cycle() - start,
+                {name: value for name, value in status.items() if value})
+    if expect_valid:
+        violation = await driver.read("VIOLATION")
+        if violation:
+            raise AssertionError(f"VIOLATION 0x{violation:08x} after a clean load")
+        tb.model.load_code(code, bp_tables)
+    return status
+
+
+async def open_code(dut, name, max_qubits=None, mirror=False):
+    tb = await open_bench(dut, max_qubits)
+    tb.code = codes.named_code(name)
+    tables = [compile_lane(tb.code, lane, tb.size["max_qubits"]) for lane in (0, 1)]
+    if mirror:
+        tables = [mirror_rows(item) for item in tables]
+    tb.bp_tables = tables
+    await load_bp_code(tb, tb.code, tables)
+    return tb
+
+
+def error_pattern(code, rng, rate):
+    error_x = errors.iid_errors(code.n, rate, rng)
+    error_z = errors.iid_errors(code.n, rate, rng)
+    return list(errors.measured_syndromes(code, error_x, error_z))
+
+
+def frame_beats(tb, live):
+    # Offset the wanted live syndrome by the model's frame
+    measured = [np.asarray(live[lane], dtype=np.uint8) ^ tb.model.frame_syndrome(lane) for lane in (0, 1)]
+    return tb.model.syndrome_beats(*measured)
+
+
+def zero_pattern(code):
+    return [np.zeros(code.mz, dtype=np.uint8), np.zeros(code.mx, dtype=np.uint8)]
+
+
+async def decode(tb, live, label, timeout=ROUND_TIMEOUT):
+    if tb.scoreboard.pending:
+        raise AssertionError(f"{label}: {len(tb.scoreboard.pending)} rounds still in flight")
+    count = tb.scoreboard.rounds_checked + 1
+    await tb.send_round(frame_beats(tb, live), label=label)
+    await tb.scoreboard.wait_rounds(count, timeout)
+    return tb.scoreboard.results[-1]
+
+
+async def probe(tb, label, problems):
+    # A zero live syndrome against the model's frame shows any frame difference
+    result = await decode(tb, zero_pattern(tb.code), f"probe after {label}")
+    if [status.stop for status in result.status] != [STOP_ZERO, STOP_ZERO]:
+        problems.append(f"probe after {label}: {describe(result)}, the frames differ")
+    return result
+
+
+def describe(result):
+    return ", ".join(
+        f"{LANES[lane]} {status.describe()}" if status is not None else f"{LANES[lane]} missing"
+        for lane, status in enumerate(result.status)
+    )
+
+
+def predict_lanes(tb, live, parameters=None):
+    params = dict(tb.driver.snapshot_parameters(), **(parameters or {}))
+    return [tb.model.lane_round(lane, tb.model.round_number, np.asarray(live[lane], dtype=np.uint8), params)
+            for lane in (0, 1)]
+
+
+def finish(tb, problems, name):
+    tb.scoreboard.finish()
+    if problems:
+        raise AssertionError(f"{name}: " + "; ".join(problems[:6]))
+    tb.log.info("%s: passed, %d rounds checked", name, tb.scoreboard.rounds_checked)
+
+
+# Use cases
+
+
+@cocotb.test()
+async def test_case4_bp_matches_model(dut):
+    tb = await open_code(dut, "hgp16")
+    await tb.driver.set_parameters(deadline=NO_DEADLINE)
+    rng = np.random.default_rng(4000 + tb.seed)
+    problems = []
+    seeded = early = 0
+    tb.log.info("case 4: %d patterns at %.1f%% on hgp16 (BOL_CASE4_PATTERNS sets the count)",
+                CASE4_PATTERNS, 100 * CASE4_ERROR_RATE)
+    for index in range(CASE4_PATTERNS):
+        live = error_pattern(tb.code, rng, CASE4_ERROR_RATE)
+        expected = predict_lanes(tb, live)
+        seeded += sum(len(lane.seed) for lane in expected)
+        early += sum(1 for lane in expected if 0 < lane.iterations_run < tb.driver.parameters["bp_iterations"])
+        await decode(tb, live, f"pattern {index}")
+        if (index + 1) % PROGRESS_EVERY == 0 or index + 1 == CASE4_PATTERNS:
+            tb.log.info("case 4: %d of %d patterns, %d seeded qubits so far, %d lanes converged early,"
+                        " mismatches %d", index + 1, CASE4_PATTERNS, seeded, early, tb.scoreboard.mismatches)
+    if seeded == 0:
+        problems.append("no pattern seeded a qubit, BP output not exercised")
+    finish(tb, problems, "case 4 with BP")
+
+
+@cocotb.test()
+async def test_case1_with_bp(dut):
+    tb = await open_code(dut, "hgp32", max_qubits=2048)
+    await tb.driver.set_parameters(deadline=CASE1_DEADLINE)
+    rng = np.random.default_rng(1000 + tb.seed)
+    problems = []
+    x_error = np.zeros(tb.code.n, dtype=np.uint8)
+    z_error = np.zeros(tb.code.n, dtype=np.uint8)
+    latencies = []
+    for index in range(CASE1_ROUNDS):
+        x_error ^= errors.iid_errors(tb.code.n, CASE1_ERROR_RATE, rng)
+        z_error ^= errors.iid_errors(tb.code.n, CASE1_ERROR_RATE, rng)
+        syndrome = errors.measured_syndromes(tb.code, x_error, z_error)
+        count = tb.scoreboard.rounds_checked + 1
+        await tb.send_round(tb.model.syndrome_beats(*syndrome), label=f"case 1 round {index}")
+        await tb.scoreboard.wait_rounds(count, ROUND_TIMEOUT)
+        latencies.append(tb.scoreboard.results[-1].latency)
+        if (index + 1) % PROGRESS_EVERY == 0 or index + 1 == CASE1_ROUNDS:
+            tb.log.info("case 1 with BP: %d of %d rounds, mean latency %.1f, max %d, deadline stops %s,"
+                        " mismatches %d", index + 1, CASE1_ROUNDS, sum(latencies) / len(latencies),
+                        max(latencies), tb.scoreboard.deadline_stops, tb.scoreboard.mismatches)
+    ordered = sorted(latencies)
+    within = sum(1 for value in latencies if value <= CASE1_TARGET_CYCLES)
+    tb.log.info("case 1 with BP: %d of %d rounds within %d cycles, 99th percentile %d, max %d", within,
+                len(latencies), CASE1_TARGET_CYCLES, ordered[int(0.99 * len(ordered)) - 1], ordered[-1])
+    if within < CASE1_TARGET_FRACTION * len(latencies):
+        problems.append(f"case 1 latency target missed: {within} of {len(latencies)} rounds within"
+                        f" {CASE1_TARGET_CYCLES} cycles")
+    if ordered[-1] > CASE1_DEADLINE:
+        problems.append(f"a round took {ordered[-1]} cycles, past the deadline of {CASE1_DEADLINE}")
+    finish(tb, problems, "case 1 with BP")
+
+
+# Iteration length
+
+
+def lane_probe(dut, lane_name, signal):
+    try:
+        lane = getattr(dut, lane_name)
+        return getattr(lane.u_bp, signal)
+    except AttributeError as problem:
+        raise AssertionError(f"probe bol_top.{lane_name}.u_bp.{signal} is not reachable ({problem});"
+                             " the BP unit must be instantiated as u_bp in each lane and its"
+                             " iteration_start made visible to the testbench")
+
+
+async def watch_pulses(tb, handle, cycles):
+    while True:
+        await FallingEdge(tb.dut.clk)
+        if handle.value.is_resolvable and int(handle.value):
+            cycles.append(tb.clock.cycle())
+
+
+@cocotb.test()
+async def test_iteration_length_hgp32(dut):
+    tb = await open_code(dut, "hgp32", max_qubits=2048)
+    problems = []
+    starts = [[], []]
+    for lane, name in enumerate(("u_x_lane", "u_z_lane")):
+        cocotb.start_soon(watch_pulses(tb, lane_probe(dut, name, "iteration_start"), starts[lane]))
+
+    # Dense syndromes keep BP from converging, so it runs every iteration
+    await tb.driver.set_parameters(deadline=NO_DEADLINE, bp_iterations=8)
+    rng = np.random.default_rng(3200 + tb.seed)
+    for index in range(3):
+        live = [(rng.random(tb.code.mz) < 0.3).astype(np.uint8), (rng.random(tb.code.mx) < 0.3).astype(np.uint8)]
+        await decode(tb, live, f"dense round {index}")
+    for lane in (0, 1):
+        period = bp.iteration_cycles(tb.bp_tables[lane].beats)
+        gaps = sorted({b - a for a, b in zip(starts[lane], starts[lane][1:]) if b - a < 4 * period})
+        tb.log.info("%s lane: L = %d, %d iteration starts, iteration lengths %s (target %d)", LANES[lane],
+                    tb.bp_tables[lane].beats, len(starts[lane]), gaps, ITERATION_TARGET)
+        if not gaps:
+            problems.append(f"{LANES[lane]} lane: no two iterations in a row seen")
+        elif max(gaps) > ITERATION_TARGET:
+            problems.append(f"{LANES[lane]} lane: BP iteration takes {max(gaps)} cycles, target {ITERATION_TARGET}")
+        if gaps and gaps != [period]:
+            problems.append(f"{LANES[lane]} lane: iteration lengths {gaps}, expected L+D+overhead = {period}")
+    finish(tb, problems, "iteration length on hgp32")
+
+
+# Reserve and deadline
+
+
+@cocotb.test()
+async def test_reserve_cuts_bp(dut):
+    tb = await open_code(dut, "hgp16")
+    rng = np.random.default_rng(500 + tb.seed)
+    problems = []
+    period = max(bp.iteration_cycles(tables.beats) for tables in tb.bp_tables)
+    deadline = 2000
+    for fitting in (0, 1, 2, 3):
+        for offset in (-period // 2, 0, period // 2):
+            reserve = deadline - (fitting * period + BP_START_SLACK // 2 + offset)
+            await tb.driver.set_parameters(deadline=deadline, bp_reserve=max(0, reserve), bp_iterations=16)
+            live = [(rng.random(tb.code.mz) < 0.2).astype(np.uint8), (rng.random(tb.code.mx) < 0.2).astype(np.uint8)]
+            result = await decode(tb, live, f"reserve for {fitting} iterations, offset {offset}")
+            tb.log.info("reserve %d: %s", reserve, describe(result))
+            await probe(tb, f"reserve {reserve}", problems)
+    cuts = tb.scoreboard.bp_cuts
+    if not cuts:
+        problems.append("the reserve cut no round's BP short")
+    tb.log.info("reserve cuts seen: %d", cuts)
+    finish(tb, problems, "reserve cuts BP")
+
+
+async def seed_cut_sweep(tb, rng, problems, label):
+    # Sweep the deadline across the seed of a round with a long seed, each
+    # round followed by a probe of the frame
+    # One strong iteration negates every qubit in two unsatisfied checks
+    await tb.driver.set_parameters(bp_iterations=1, bp_prior=32, bp_scale=15, bp_reserve=0, deadline=NO_DEADLINE)
+    for _ in range(200):
+        density = float(rng.uniform(0.3, 0.6))
+        live = [(rng.random(tb.code.mz) < density).astype(np.uint8),
+                (rng.random(tb.code.mx) < density).astype(np.uint8)]
+        lanes = predict_lanes(tb, live)
+        if min(len(lane.seed) for lane in lanes) >= LONG_SEED:
+            break
+    else:
+        raise AssertionError(f"{label}: no syndrome with a seed of {LONG_SEED} qubits in both lanes")
+    seeds = [lane.seed for lane in lanes]
+    monotonic = all(seed == sorted(seed) for seed in seeds)
+    tb.log.info("%s: seeds of %d and %d qubits, ascending %s", label, len(seeds[0]), len(seeds[1]), monotonic)
+    result = await decode(tb, live, f"{label} without a deadline")
+    tb.log.info("%s: without a deadline %s", label, describe(result))
+    period = max(bp.iteration_cycles(tables.beats) for tables in tb.bp_tables)
+    guard = tb.features["guard"]
+    low = period + guard
+    high = low + 3 * max(len(seed) for seed in seeds) + 60
+    step = max(1, (high - low) // 40)
+    before = tb.scoreboard.seed_cuts
+    for stalls in (False, True):
+        for deadline in range(low, high, step):
+            tb.sink.set_random_stalls(0.3 if stalls else 1.0)
+            await tb.driver.set_parameters(deadline=deadline)
+            await decode(tb, live, f"{label} D {deadline}{' stalled' if stalls else ''}")
+            tb.sink.set_random_stalls(1.0)
+            await tb.driver.set_parameters(deadline=NO_DEADLINE)
+            await probe(tb, f"{label} D {deadline}", problems)
+    tb.sink.set_random_stalls(1.0)
+    cuts = tb.scoreboard.seed_cuts - before
+    tb.log.info("%s: %d rounds cut inside the seed", label, cuts)
+    if not cuts:
+        problems.append(f"{label}: no deadline fell inside a seed")
+    return monotonic
+
+
+@cocotb.test()
+async def test_deadline_inside_seed(dut):
+    tb = await open_code(dut, "hgp16")
+    rng = np.random.default_rng(700 + tb.seed)
+    problems = []
+    await seed_cut_sweep(tb, rng, problems, "seed cut")
+    finish(tb, problems, "deadline inside a seed")
+
+
+@cocotb.test()
+async def test_deadline_inside_seed_non_monotonic(dut):
+    tb = await open_code(dut, "hgp16", mirror=True)
+    rng = np.random.default_rng(710 + tb.seed)
+    problems = []
+    monotonic = await seed_cut_sweep(tb, rng, problems, "mirrored placement")
+    if monotonic:
+        problems.append("the seeds are in ascending qubit order, the placement did not reorder them")
+    finish(tb, problems, "deadline inside a seed, non-monotonic placement")
+
+
+# Schedule fault and BP off
+
+
+@cocotb.test()
+async def test_schedule_fault(dut):
+    tb = await open_bench(dut)
+    tb.code = codes.named_code("hgp16")
+    rng = np.random.default_rng(800 + tb.seed)
+    problems = []
+    good = compile_lane(tb.code, 1, tb.size["max_qubits"])
+    faulty = faulty_schedule(tb.code, 0, tb.size["max_qubits"], rng)
+    tb.log.info("faulty X schedule: L = %d, first pending read (beat, processor, slot) %s", faulty.beats,
+                bp.pending_fault(faulty))
+    tb.bp_tables = [faulty, good]
+    await load_bp_code(tb, tb.code, tb.bp_tables)
+    await tb.driver.write("ERRORS", 0xFF)
+    await tb.driver.write("IRQ_ENABLE", 1 << ERROR_BP_FAULT)
+    if int(dut.irq.value):
+        problems.append("irq high before any BP fault")
+
+    live = error_pattern(tb.code, rng, 0.03)
+    result = await decode(tb, live, "round on the faulty schedule")
+    tb.log.info("faulty schedule: %s", describe(result))
+    if result.status[0] is None or result.status[0].stop != STOP_BP_FAULT:
+        problems.append(f"X lane did not stop with BP_FAULT: {describe(result)}")
+    errors_value = await tb.driver.read("ERRORS")
+    if not errors_value >> ERROR_BP_FAULT & 1:
+        problems.append(f"ERRORS 0x{errors_value:02x} without bit 6 after a BP fault")
+    if not int(dut.irq.value):
+        problems.append("irq low with BP_FAULT set and enabled")
+    await tb.driver.write("ERRORS", 1 << ERROR_BP_FAULT)
+    if int(dut.irq.value):
+        problems.append("irq still high after ERRORS bit 6 was cleared")
+    await probe(tb, "the faulty round", problems)
+
+    # The fault repeats every round, and clears no later state
+    result = await decode(tb, error_pattern(tb.code, rng, 0.03), "second round on the faulty schedule")
+    if result.status[0].stop != STOP_BP_FAULT:
+        problems.append(f"second faulty round: {describe(result)}")
+    await tb.driver.write("IRQ_ENABLE", 0)
+    finish(tb, problems, "schedule fault")
+
+
+@cocotb.test()
+async def test_bp_off_by_register(dut):
+    tb = await open_code(dut, "hgp16")
+    rng = np.random.default_rng(900 + tb.seed)
+    problems = []
+    await tb.driver.set_parameters(bp_iterations=0, deadline=NO_DEADLINE)
+    for index in range(20):
+        result = await decode(tb, error_pattern(tb.code, rng, 0.02), f"BP off round {index}")
+        if any(status.bp_iterations or status.seeded for status in result.status):
+            problems.append(f"round {index} with BP_ITERATIONS 0: {describe(result)}")
+    await tb.driver.set_parameters(bp_iterations=8)
+    seeded = 0
+    for index in range(10):
+        result = await decode(tb, error_pattern(tb.code, rng, 0.02), f"BP on again, round {index}")
+        seeded += sum(status.seeded for status in result.status)
+    if not seeded:
+        problems.append("no qubit seeded after BP was turned back on")
+    finish(tb, problems, "BP off by register")
+
+
+# Reload and loader
+
+
+@cocotb.test()
+async def test_reload_smaller_code_with_bp(dut):
+    tb = await open_code(dut, "hgp16")
+    rng = np.random.default_rng(1100 + tb.seed)
+    problems = []
+    await tb.driver.set_parameters(deadline=NO_DEADLINE)
+    for index in range(10):
+        await decode(tb, error_pattern(tb.code, rng, 0.03), f"hgp16 round {index}")
+
+    # A smaller code and schedule after the larger one
+    small = codes.named_code("hgp8")
+    tables = [compile_lane(small, lane, tb.size["max_qubits"]) for lane in (0, 1)]
+    tb.log.info("reloading hgp8 (L = %d and %d) after hgp16 (L = %d and %d)", tables[0].beats, tables[1].beats,
+                tb.bp_tables[0].beats, tb.bp_tables[1].beats)
+    await load_bp_code(tb, small, tables)
+    tb.code = small
+    tb.bp_tables = tables
+    seeded = 0
+    for index in range(30):
+        result = await decode(tb, error_pattern(small, rng, 0.04), f"hgp8 round {index}")
+        seeded += sum(status.seeded for status in result.status)
+    await probe(tb, "the hgp8 rounds", problems)
+    if not seeded:
+        problems.append("no qubit seeded on the smaller code")
+    finish(tb, problems, "reload a smaller code with BP tables")
+
+
+def bank_conflict(tables):
+    words = schedule_tools.add_bank_conflict(tables.words, tables.beats, tables.rows)
+    return bp.BpTables(beats=tables.beats, placement=list(tables.placement), words=words)
+
+
+def span_break(tables):
+    words, beats = schedule_tools.stretch_span(tables.words, tables.beats)
+    return bp.BpTables(beats=beats, placement=list(tables.placement), words=words)
+
+
+def duplicate_placement(tables):
+    placement = list(tables.placement)
+    empty = [slot for slot, qubit in enumerate(placement) if qubit is None]
+    filled = [slot for slot, qubit in enumerate(placement) if qubit is not None]
+    placement[empty[len(empty) // 2]] = placement[filled[5]]
+    return bp.BpTables(beats=tables.beats, placement=placement, words=np.array(tables.words, copy=True))
+
+
+@cocotb.test()
+async def test_loader_refuses_bad_schedules(dut):
+    tb = await open_bench(dut)
+    code = codes.named_code("hgp16")
+    tb.code = code
+    problems = []
+    good = [compile_lane(code, lane, tb.size["max_qubits"]) for lane in (0, 1)]
+    cases = [("bank conflict", 0, bank_conflict(good[0])), ("span", 1, span_break(good[1])),
+             ("duplicate placement", 1, duplicate_placement(good[1]))]
+    for label, lane, broken in cases:
+        num_checks = code.lane_matrices(lane)[1].shape[0]
+        expected = bp.check_tables(broken, code.n, num_checks)
+        if expected is None:
+            problems.append(f"{label}: the model's check finds no violation, the case is not built right")
+            continue
+        kind, detail, entry = expected
+        sub = bp.SUB_PLACEMENT if kind == bp.VIOLATION_PLACEMENT else bp.SUB_SCHEDULE
+        wanted = (1 << 31 | lane << 30 | VIOLATION_TABLE_EXTENDED << 28 | kind << 24 | detail << 20 | sub << 18
+                  | entry & 0xFFFF)
+        tables = list(good)
+        tables[lane] = broken
+        await tb.driver.write("ERRORS", 0xFF)
+        status = await load_bp_code(tb, code, tables, expect_valid=False)
+        violation = await tb.driver.read("VIOLATION")
+        errors_value = await tb.driver.read("ERRORS")
+        tb.log.info("%s: STATUS %s VIOLATION 0x%08x (model 0x%08x) ERRORS 0x%02x", label,
+                    {name: value for name, value in status.items() if value}, violation, wanted, errors_value)
+        if status["CODE_VALID"] or not status["COMMIT_REFUSED"]:
+            problems.append(f"{label}: commit not refused, STATUS {status}")
+        if violation != wanted:
+            problems.append(f"{label}: VIOLATION 0x{violation:08x}, model 0x{wanted:08x}"
+                            f" (kind {kind} detail {detail} entry {entry})")
+        if not errors_value >> ERROR_COMMIT_REFUSED & 1:
+            problems.append(f"{label}: ERRORS 0x{errors_value:02x} without COMMIT_REFUSED")
+
+    # A good load afterwards decodes
+    tb.bp_tables = good
+    await load_bp_code(tb, code, good)
+    rng = np.random.default_rng(1200 + tb.seed)
+    for index in range(5):
+        await decode(tb, error_pattern(code, rng, 0.02), f"round after the refused loads {index}")
+    finish(tb, problems, "loader refuses bad schedules")
+
+
+@cocotb.test()
+async def test_reserve_written_mid_round(dut):
+    tb = await open_code(dut, "hgp16")
+    rng = np.random.default_rng(1300 + tb.seed)
+    problems = []
+    period = max(bp.iteration_cycles(tables.beats) for tables in tb.bp_tables)
+    deadline = 3000
+    tight = deadline - (period + BP_START_SLACK // 2)
+
+    # The round latches a reserve that allows one iteration; a write of 0 lands
+    # while it is received and decoded
+    for index in range(4):
+        await tb.driver.set_parameters(deadline=deadline, bp_reserve=tight, bp_iterations=8)
+        live = [(rng.random(tb.code.mz) < 0.2).astype(np.uint8), (rng.random(tb.code.mx) < 0.2).astype(np.uint8)]
+        full = predict_lanes(tb, live, {"bp_reserve": 0})
+        count = tb.scoreboard.rounds_checked + 1
+        frame = await tb.send_round(frame_beats(tb, live), label=f"reserve {tight}, rewritten mid-round {index}")
+        await tb.clock.wait(int(rng.integers(0, period)))
+        await tb.driver.set_parameters(bp_reserve=0)
+        await tb.scoreboard.wait_rounds(count, ROUND_TIMEOUT)
+        result = tb.scoreboard.results[-1]
+        tb.log.info("round %d (written at cycle %d, frame end %s): %s, model without the reserve %s", index,
+                    tb.clock.cycle(), frame.record.last_cycle, describe(result),
+                    [lane.iterations_run for lane in full])
+        for lane in (0, 1):
+            if result.status[lane].bp_iterations > 1:
+                problems.append(f"round {index} {LANES[lane]}: {result.status[lane].bp_iterations} iterations"
+                                " with a latched reserve that allows one, the mid-round write took effect")
+
+        # The next round takes the new reserve
+        result = await decode(tb, live, f"round after the reserve write {index}")
+        iterations = [status.bp_iterations for status in result.status]
+        if all(lane.full_iterations > 1 for lane in full) and max(iterations) <= 1:
+            problems.append(f"round after the write of BP_RESERVE 0 still ran {iterations} iterations")
+    finish(tb, problems, "reserve written mid-round")
