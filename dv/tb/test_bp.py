@@ -30,6 +30,11 @@ if str(UNIT_BP_DIR) not in sys.path:
 
 import bp_tables as schedule_tools  # noqa: E402
 
+
+def iteration_cycles(beats):
+    # An iteration takes L + D + the build's overhead
+    return beats + bp.DELAY + schedule_tools.ITER_OVERHEAD
+
 # Builds for the runner: the BP test build, and the full-size BP build for
 # use case 1 and the hgp32 iteration length
 TEST_BUILDS = {
@@ -269,7 +274,7 @@ class BpScoreboard(Scoreboard):
 
         # Iterations, with a reserve cut replayed from the reported count
         tables = self.model.bp_tables[lane]
-        period = bp.iteration_cycles(tables.beats) if tables is not None else 0
+        period = iteration_cycles(tables.beats) if tables is not None else 0
         budget = params.get("deadline", 1000) - params.get("bp_reserve", 300)
         if status.bp_iterations and status.bp_iterations * period > budget:
             self.error(result, f"{name} ran {status.bp_iterations} BP iterations of {period} cycles,"
@@ -546,7 +551,7 @@ async def test_iteration_length_hgp32(dut):
         live = [(rng.random(tb.code.mz) < 0.3).astype(np.uint8), (rng.random(tb.code.mx) < 0.3).astype(np.uint8)]
         await decode(tb, live, f"dense round {index}")
     for lane in (0, 1):
-        period = bp.iteration_cycles(tb.bp_tables[lane].beats)
+        period = iteration_cycles(tb.bp_tables[lane].beats)
         gaps = sorted({b - a for a, b in zip(starts[lane], starts[lane][1:]) if b - a < 4 * period})
         tb.log.info("%s lane: L = %d, %d iteration starts, iteration lengths %s (target %d)", LANES[lane],
                     tb.bp_tables[lane].beats, len(starts[lane]), gaps, ITERATION_TARGET)
@@ -567,7 +572,7 @@ async def test_reserve_cuts_bp(dut):
     tb = await open_code(dut, "hgp16")
     rng = np.random.default_rng(500 + tb.seed)
     problems = []
-    period = max(bp.iteration_cycles(tables.beats) for tables in tb.bp_tables)
+    period = max(iteration_cycles(tables.beats) for tables in tb.bp_tables)
     deadline = 2000
     for fitting in (0, 1, 2, 3):
         for offset in (-period // 2, 0, period // 2):
@@ -603,7 +608,7 @@ async def seed_cut_sweep(tb, rng, problems, label):
     tb.log.info("%s: seeds of %d and %d qubits, ascending %s", label, len(seeds[0]), len(seeds[1]), monotonic)
     result = await decode(tb, live, f"{label} without a deadline")
     tb.log.info("%s: without a deadline %s", label, describe(result))
-    period = max(bp.iteration_cycles(tables.beats) for tables in tb.bp_tables)
+    period = max(iteration_cycles(tables.beats) for tables in tb.bp_tables)
     guard = tb.features["guard"]
     low = period + guard
     high = low + 3 * max(len(seed) for seed in seeds) + 60
@@ -805,7 +810,7 @@ async def test_reserve_written_mid_round(dut):
     tb = await open_code(dut, "hgp16")
     rng = np.random.default_rng(1300 + tb.seed)
     problems = []
-    period = max(bp.iteration_cycles(tables.beats) for tables in tb.bp_tables)
+    period = max(iteration_cycles(tables.beats) for tables in tb.bp_tables)
     deadline = 3000
     tight = deadline - (period + BP_START_SLACK // 2)
 

@@ -80,9 +80,19 @@ def lane_tables_for(h, n):
     return model_tables.lane_tables(np.eye(n, dtype=np.uint8), h, n)
 
 
-def compiled_case(name, h, n, max_qubits, seed=0, reverse=False):
+def schedule_compiler():
     bp = bp_model()
-    compiled = bp.compile_schedule(lane_tables_for(h, n), max_qubits=max_qubits, seed=seed)
+    compiler = getattr(bp, "compile_schedule", None)
+    if compiler is None:
+        try:
+            from model.bp_schedule import compile_schedule as compiler
+        except ImportError as problem:
+            raise AssertionError(f"the model has no compile_schedule: {problem}")
+    return compiler
+
+
+def compiled_case(name, h, n, max_qubits, seed=0, reverse=False):
+    compiled = schedule_compiler()(lane_tables_for(h, n), max_qubits=max_qubits, seed=seed)
     placement = list(compiled.placement) + [None] * (max_qubits - len(compiled.placement))
     words = np.array(compiled.words, dtype=np.uint64)
     if reverse:

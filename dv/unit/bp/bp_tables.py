@@ -1,6 +1,20 @@
 # BP table words, random codes and schedules for the BP unit bench
 
+import re
+from pathlib import Path
+
 import numpy as np
+
+DEFS = Path(__file__).resolve().parents[3] / "rtl" / "bol_defs.vh"
+
+
+def header_constant(name):
+    # Read a localparam of the shared header, so the bench follows the build
+    match = re.search(rf"localparam\s+integer\s+{name}\s*=\s*(\d+)\s*;", DEFS.read_text())
+    if match is None:
+        raise ValueError(f"{name} is not in {DEFS.name}")
+    return int(match.group(1))
+
 
 # Build constants of the BP pre-decoder
 BANKS = 128
@@ -12,7 +26,7 @@ SPAN = 3
 MAX_EDGES = 8
 MAX_BEATS = 256
 PROC_CHECKS = 64
-ITER_OVERHEAD = 4
+ITER_OVERHEAD = header_constant("BOL_BP_ITER_OVERHEAD")
 MAX_QUBIT_CHECKS = 8
 
 # Schedule word fields

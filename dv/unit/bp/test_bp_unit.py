@@ -110,6 +110,8 @@ async def test_random_codes(dut):
         n, m = random_size(rng)
         order = ["random", "identity", "scattered"][index]
         cases.append(greedy_case(f"random {index} {order}", n, m, MAX_QUBITS, rng, order=order))
+    # Schedules from the model's compiler; a missing compiler fails the test
+    # after the other cases have run
     for index in range(2):
         n, m = random_size(rng)
         h = bt.random_checks(n, m, rng)
@@ -118,9 +120,14 @@ async def test_random_codes(dut):
         except bp_model().ScheduleError as problem:
             bench.log.warning("compile_schedule refused random code %d (%d qubits, %d checks): %s",
                               index, n, m, problem)
-    cases.append(named_lane_case("hgp8", 0))
-    if MAX_QUBITS >= 512:
-        cases.append(named_lane_case("hgp16", 1))
+        except AssertionError as problem:
+            problems.append(str(problem))
+            break
+    for name, lane in [("hgp8", 0)] + ([("hgp16", 1)] if MAX_QUBITS >= 512 else []):
+        try:
+            cases.append(named_lane_case(name, lane))
+        except AssertionError as problem:
+            problems.append(f"{name}: {problem}")
     for case in cases:
         check = bp_model().check_tables(case.model_tables(), case.n, case.num_checks)
         if check is not None:
@@ -359,7 +366,10 @@ async def test_non_monotonic_placement(dut):
     cases = [greedy_case("reversed placement", MAX_QUBITS * 3 // 4, MAX_GENS * 3 // 4, MAX_QUBITS, rng,
                          order="reversed")]
     name = "hgp16" if MAX_QUBITS >= 512 else "hgp8"
-    cases.append(named_lane_case(name, 0, reverse=True))
+    try:
+        cases.append(named_lane_case(name, 0, reverse=True))
+    except AssertionError as problem:
+        problems.append(f"{name}: {problem}")
     for case in cases:
         await bench.load(case)
         live, seed = long_seed_live(bench, case, RunParams(iterations=2, scale=12, prior=8), rng)
