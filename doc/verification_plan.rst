@@ -103,6 +103,10 @@ known failure and does not fail the run. You run one suite alone with
      - ``dv/unit/lane/run.py``
      - engines2 and tracker (engines1, engines4, tracker_full and full run
        only when named)
+   * - bp
+     - ``dv/unit/bp/run.py``
+     - small (``MAX_QUBITS`` 512, ``MAX_GENS`` 256, four rows per bank) and
+       rows2 (256 and 256, two rows per bank); full runs only when named
    * - top
      - ``dv/tb/run.py --suite ci --only-build test``
      - Every top-level test that its module puts on the test-size build
@@ -171,7 +175,9 @@ What is not run
 - Equivalence checking of a netlist against the RTL.
 - Gate-level simulation of the synthesized netlist, including the start
   from X.
-- Use cases 3 and 4, which need the readout decoder and the BP pre-decoder.
+- Use case 3, which needs the readout decoder.
+- The top-level BP tests (``test_bp``) until the lane instantiates the BP
+  pre-decoder and the runner has the ``bp`` and ``full_bp`` builds.
 
 Tests
 -----
@@ -450,8 +456,90 @@ Use cases (``test_usecases``)
        load of the 400-qubit code. A zero round must be answered ZERO and 50
        rounds must match a fresh model.
 
-Use case 3 (final readout) and use case 4 (fixed-point BP) have no test,
-because the readout decoder and the BP pre-decoder are not built.
+Use case 3 (final readout) has no test, because the readout decoder is not
+built. Use case 4 and use case 1 with BP are in ``test_bp`` below.
+
+BP pre-decoder (``test_bp``)
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+These tests run on two BP builds: ``bp`` (``MAX_QUBITS`` 512,
+``MAX_GENS`` 256, two engines, BP) and ``full_bp`` (the full size with BP).
+Each test loads the code with BP_BEATS and the placement and schedule of
+both lanes, from the model's schedule compiler unless stated. The
+scoreboard of this module adds the BP fields to every status check. It runs
+the model's BP on the live syndrome, seeds in slot order, and runs SSF on
+the syndrome after the seed. A lane that reports fewer BP iterations than
+the model is replayed from the reported count, and the cut is accepted only
+if one more iteration (``L + D`` plus the header's overhead) could not have
+started within ``DEADLINE - BP_RESERVE`` less 64 cycles. A lane that ran
+more iterations than ``DEADLINE - BP_RESERVE`` allows fails. A DEADLINE
+stop inside the seed must report the model's first seeded qubits, in slot
+order, and no SSF flip.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 32 8 60
+
+   * - Test
+     - Build
+     - What it checks
+   * - ``test_case4_bp_matches_model``
+     - bp
+     - Code-capacity patterns at 2% on the 400-qubit code with no deadline,
+       every beat against the model. CI runs 100 patterns, and
+       ``BOL_CASE4_PATTERNS=2000`` runs all 2,000.
+   * - ``test_case1_with_bp``
+     - full_bp
+     - Use case 1 with BP at its reset settings: 300 rounds at 0.5% on the
+       1,600-qubit code, DEADLINE 1000, bit-exact, 99% within 800 cycles and
+       none past 1,000.
+   * - ``test_iteration_length_hgp32``
+     - full_bp
+     - The gap between ``iteration_start`` pulses of
+       ``u_x_lane.u_bp`` and ``u_z_lane.u_bp`` on dense syndromes of the
+       1,600-qubit code. It must equal ``L + D`` plus the overhead and be at
+       most 60 cycles.
+   * - ``test_reserve_cuts_bp``
+     - bp
+     - BP_RESERVE set so that 0 to 3 iterations fit, around each boundary,
+       each round followed by a probe round. At least one round must be cut.
+   * - ``test_deadline_inside_seed``
+     - bp
+     - A round whose seed has at least 16 qubits per lane, with DEADLINE
+       swept across the seed, without and with random output stalls, each
+       round followed by a probe round. At least one seed must be cut.
+   * - ``test_deadline_inside_seed_non_monotonic``
+     - bp
+     - The same with every bank's rows mirrored in the placement and the
+       schedule, so that the seed order is not the qubit order (design
+       review R14).
+   * - ``test_schedule_fault``
+     - bp
+     - An X-lane schedule that passes every loader rule and reads a pending
+       posterior. Stop code BP_FAULT with no seed and no flip, ERRORS bit 6,
+       ``irq`` with IRQ_ENABLE bit 6 and its clear, the Z lane unaffected, a
+       probe round, and the fault again in the next round.
+   * - ``test_bp_off_by_register``
+     - bp
+     - BP_ITERATIONS 0 gives rounds with no BP fields and the plain SSF
+       result, and BP works again after it is set back to 8.
+   * - ``test_reload_smaller_code_with_bp``
+     - bp
+     - Rounds on the 400-qubit code, then a load of the 100-qubit code with
+       its own shorter schedules. Rounds must match a model that holds only
+       the new tables, then a probe round.
+   * - ``test_loader_refuses_bad_schedules``
+     - bp
+     - A beat where two processors name one bank, a check whose reads span
+       past ``t_first + 3``, and a qubit placed twice. Each commit is refused
+       with the VIOLATION value from the model's commit rules (valid, lane,
+       table 3, kind, detail, sub-table, entry) and ERRORS bit 3, and a good
+       load then decodes.
+   * - ``test_reserve_written_mid_round``
+     - bp
+     - A round latches a reserve that allows one iteration, and BP_RESERVE
+       is written to 0 while it decodes. That round must run at most one
+       iteration, and the next round runs more (design review R17).
 
 Unit tests
 ~~~~~~~~~~
@@ -513,6 +601,28 @@ rules of the interface document.
        ``bol_lane_chk``, ``bol_collector_chk``, ``bol_selector_chk`` and
        ``bol_code_tables_chk`` bound. ``test_tracker``:
        ``test_tracker_random``, ``test_tracker_clear_in_flight``.
+   * - BP pre-decoder
+     - ``test_bp_unit`` on ``bol_bp``: ``test_random_codes``,
+       ``test_scale_sweep``, ``test_iterations_and_priors``,
+       ``test_saturation``, ``test_first_iteration_convergence``,
+       ``test_schedule_fault``, ``test_bp_off``, ``test_reserve_cut``,
+       ``test_deadline_inside_seed``, ``test_non_monotonic_placement``,
+       ``test_reset_mid_iteration``, ``test_reload_smaller``,
+       ``test_commit_checker``, ``test_iteration_length``. The bench
+       writes the tables in random order, answers the qubit-to-check reads
+       one cycle later, applies every toggle to its own frame and
+       syndromes, models a 32-beat output FIFO with random stalls, and
+       drives the deadline counter and the deadline limit. Every run is
+       compared with the model's BP (iterations run, fault, seeded count,
+       each toggle with its checks, each correction beat), the gap between
+       iterations must be ``L + D`` plus the overhead, every iteration must
+       start within ``DEADLINE - BP_RESERVE``, no toggle may come more than
+       4 cycles after the deadline limit, and the FIFO must keep a beat
+       free for the status beat. Codes are random check matrices of weight
+       up to 8 with schedules from the model's compiler and from a greedy
+       scheduler of the bench. The faulty schedules come from the same
+       scheduler with the pending rule loosened, and pass the model's
+       loader rules.
 
 Model tests
 ~~~~~~~~~~~
