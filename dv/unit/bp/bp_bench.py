@@ -142,6 +142,7 @@ class RunResult:
     beats: list = field(default_factory=list)        # (cycle, data)
     iteration_starts: list = field(default_factory=list)   # (cycle, elapsed)
     expired_cycle: int = None
+    done_elapsed: int = None
     max_occupancy: int = 0
 
 
@@ -302,6 +303,7 @@ class BpBench:
             if run is None or run.done_cycle is not None:
                 raise AssertionError("done outside a run or twice")
             run.done_cycle = self.cycle
+            run.done_elapsed = self.elapsed
             run.fault = self.value("fault")
             run.seed_cut = self.value("seed_cut")
             run.iterations_run = self.value("iterations_run")
@@ -482,13 +484,11 @@ class BpBench:
                 problems.append(f"iteration {index + 1} started {cycle - run.iteration_starts[index - 1][0]}"
                                 f" cycles after the last, expected L+D+overhead = {period}")
         if not full.fault and run.iterations_run is not None and run.iterations_run < full.iterations_run:
-            if run.iteration_starts:
-                next_start = run.iteration_starts[-1][1] + period
-            else:
-                next_start = params.elapsed_start
-            if next_start + RESERVE_SLACK + period <= budget:
+            # The decision not to start another iteration was taken at or
+            # before done, when the counter was at most its value at done
+            if run.done_elapsed + period <= budget:
                 problems.append(f"BP stopped after {run.iterations_run} iterations (model {full.iterations_run})"
-                                f" though the next could start at E={next_start} within D-R={budget}")
+                                f" though another fits even at done, E={run.done_elapsed}, D-R={budget}")
             expected = self.expected(live, params, max_iterations=run.iterations_run)
         elif run.iterations_run != full.iterations_run:
             problems.append(f"iterations_run {run.iterations_run}, model {full.iterations_run}")

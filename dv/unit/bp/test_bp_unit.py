@@ -39,8 +39,9 @@ async def checked_run(bench, live, params, label, problems):
     run = await bench.decode(live, params)
     found = bench.compare(live, params, run, label)
     problems.extend(found)
-    bench.log.info("%s: iterations %s seeded %s fault %s cut %s, %d cycles%s", label, run.iterations_run,
-                   run.seeded, run.fault, run.seed_cut, run.done_cycle - run.start_cycle,
+    first = run.iteration_starts[0][0] - run.start_cycle if run.iteration_starts else None
+    bench.log.info("%s: iterations %s seeded %s fault %s cut %s, %d cycles, first iteration after %s%s", label,
+                   run.iterations_run, run.seeded, run.fault, run.seed_cut, run.done_cycle - run.start_cycle, first,
                    "" if not found else f", {len(found)} problems")
     return run
 
@@ -294,7 +295,7 @@ async def test_reserve_cut(dut):
     full = bench.expected(live, RunParams(iterations=16, scale=10, prior=20))
     cut_seen = False
     for fitting in (0, 1, 2, 3):
-        for offset in (-3, -1, 0, 1, 3):
+        for offset in (-2, 0, 2, 4, 6, 8):
             # The reserve leaves room for about `fitting` iterations
             reserve = deadline - (elapsed_start + fitting * period + offset)
             params = RunParams(iterations=16, scale=10, prior=20, reserve=max(0, reserve), deadline=deadline,
