@@ -617,7 +617,7 @@ rules of the interface document.
        each toggle with its checks, each correction beat), the gap between
        iterations must be ``L + D`` plus the overhead, every iteration must
        start within ``DEADLINE - BP_RESERVE``, no toggle may come more than
-       4 cycles after the deadline limit, and the FIFO must keep a beat
+       2 cycles after the deadline limit, and the FIFO must keep a beat
        free for the status beat. Codes are random check matrices of weight
        up to 8 with schedules from the model's compiler and from a greedy
        scheduler of the bench. The faulty schedules come from the same

@@ -29,7 +29,7 @@ CHECK_TIMEOUT = 200000
 # A seeded qubit whose decision was taken just before the deadline limit may
 # still toggle a few cycles after it. A later toggle means the seed ignored
 # the limit.
-SEED_STOP_LAG = 4
+SEED_STOP_LAG = 2
 DONE_LAG = 24
 
 # The iteration start rule is checked to within this many cycles of the
@@ -98,6 +98,21 @@ def compiled_case(name, h, n, max_qubits, seed=0, reverse=False):
     if reverse:
         placement, words = bt.reverse_rows(placement, words, compiled.beats, max_qubits)
     return BpCase(name, n, h, placement, words, compiled.beats)
+
+
+def greedy_code_case(name, h, max_qubits, rng, reverse=False):
+    # A given code on the bench's own placement and schedule
+    n = h.shape[1]
+    for _ in range(20):
+        try:
+            placement = bt.balanced_placement(h, max_qubits, rng)
+            words, beats = bt.greedy_schedule(h, placement, rng)
+        except bt.ScheduleError:
+            continue
+        if reverse:
+            placement, words = bt.reverse_rows(placement, words, beats, max_qubits)
+        return BpCase(name, n, h, placement, words, beats)
+    raise AssertionError(f"{name}: no greedy schedule in 20 draws")
 
 
 def greedy_case(name, n, m, max_qubits, rng, order="random", delay=bt.DELAY, max_weight=8):
@@ -524,6 +539,9 @@ class BpBench:
                                 f" q2c entry {case.q2c[qubit]}")
                 break
         if run.expired_cycle is not None:
+            after = [cycle - run.expired_cycle for cycle, _, _ in run.toggles if cycle >= run.expired_cycle]
+            if after:
+                self.log.info("%s: %d toggles at or after the deadline limit, lags %s", label, len(after), after)
             late = [cycle for cycle, _, _ in run.toggles if cycle > run.expired_cycle + SEED_STOP_LAG]
             if late:
                 problems.append(f"{len(late)} toggles more than {SEED_STOP_LAG} cycles after the deadline"

@@ -333,3 +333,31 @@ def stretch_span(words, beats):
         words[proc][late] = schedule_word({port: slot}, check, last=True)
         return words, max(beats, late + 1)
     raise ValueError("no check to stretch past the span")
+
+
+def balanced_placement(h, max_qubits, rng):
+    """Place the qubits of h so that no check has more than SPAN + 1 qubits
+    behind one port, by a greedy choice of port per qubit."""
+    n = h.shape[1]
+    rows = rows_of(max_qubits)
+    capacity = PORT_BANKS * rows
+    per_check = np.zeros((h.shape[0], PORTS), dtype=np.int64)
+    used = [0] * PORTS
+    port_of = {}
+    for qubit in rng.permutation(n):
+        checks = np.flatnonzero(h[:, qubit])
+        load = [int(per_check[checks, port].max(initial=0)) for port in range(PORTS)]
+        choices = [port for port in range(PORTS) if used[port] < capacity and load[port] <= SPAN]
+        if not choices:
+            raise ScheduleError(f"qubit {qubit} fits no port")
+        port = min(choices, key=lambda p: (load[p], used[p], rng.random()))
+        port_of[int(qubit)] = port
+        per_check[checks, port] += 1
+        used[port] += 1
+    placement = [None] * max_qubits
+    for port in range(PORTS):
+        qubits = [q for q, p in port_of.items() if p == port]
+        slots = [row * BANKS + port * PORT_BANKS + bank for row in range(rows) for bank in range(PORT_BANKS)]
+        for qubit, slot in zip(qubits, rng.permutation(slots)[:len(qubits)]):
+            placement[int(slot)] = qubit
+    return placement

@@ -7,7 +7,7 @@ import numpy as np
 from cocotb.triggers import RisingEdge
 
 import bp_tables as bt
-from bp_bench import GUARD, BpBench, RunParams, bp_model, compiled_case, greedy_case
+from bp_bench import GUARD, BpBench, RunParams, bp_model, compiled_case, greedy_case, greedy_code_case
 
 MAX_QUBITS = int(os.environ.get("BP_MAX_QUBITS", "512"))
 MAX_GENS = int(os.environ.get("BP_MAX_GENS", "256"))
@@ -55,6 +55,14 @@ def named_lane_case(name, lane, reverse=False, seed=0):
     _, checks = code.lane_matrices(lane)
     return compiled_case(f"{name} {'XZ'[lane]}{' mirrored' if reverse else ''}", checks, code.n,
                          MAX_QUBITS, seed=seed, reverse=reverse)
+
+
+def named_greedy_case(name, lane, rng, reverse=False):
+    from model import codes
+    code = codes.named_code(name)
+    _, checks = code.lane_matrices(lane)
+    return greedy_code_case(f"{name} {'XZ'[lane]} greedy{' mirrored' if reverse else ''}", checks, MAX_QUBITS,
+                            rng, reverse=reverse)
 
 
 def error_live(case, rng, rate=0.02, least=1):
@@ -125,6 +133,7 @@ async def test_random_codes(dut):
             problems.append(str(problem))
             break
     for name, lane in [("hgp8", 0)] + ([("hgp16", 1)] if MAX_QUBITS >= 512 else []):
+        cases.append(named_greedy_case(name, lane, rng))
         try:
             cases.append(named_lane_case(name, lane))
         except AssertionError as problem:
@@ -367,6 +376,7 @@ async def test_non_monotonic_placement(dut):
     cases = [greedy_case("reversed placement", MAX_QUBITS * 3 // 4, MAX_GENS * 3 // 4, MAX_QUBITS, rng,
                          order="reversed")]
     name = "hgp16" if MAX_QUBITS >= 512 else "hgp8"
+    cases.append(named_greedy_case(name, 1, rng, reverse=True))
     try:
         cases.append(named_lane_case(name, 0, reverse=True))
     except AssertionError as problem:
@@ -499,19 +509,29 @@ async def test_iteration_length(dut):
     runs = 0
     for name in names:
         for lane in (0, 1):
-            case = named_lane_case(name, lane)
-            await bench.load(case)
-            live = random_live(case, rng, 0.5)
-            params = RunParams(iterations=4, scale=12, prior=32)
-            run = await checked_run(bench, live, params, f"{case.name} length", problems)
-            runs += 1
-            starts = [cycle for cycle, _ in run.iteration_starts]
-            lengths = sorted({b - a for a, b in zip(starts, starts[1:])})
-            bench.log.info("%s: L=%d, iteration length %s cycles", case.name, case.beats, lengths)
-            if name == "hgp32" and any(length > ITERATION_TARGET for length in lengths):
-                problems.append(f"{case.name}: iteration of {lengths} cycles, target {ITERATION_TARGET}")
-            for index in range(2):
-                await checked_run(bench, error_live(case, rng, 0.02), random_params(rng),
-                                  f"{case.name} run {index}", problems)
-                runs += 1
+            cases = [named_greedy_case(name, lane, rng)]
+            try:
+                cases.append(named_lane_case(name, lane))
+            except AssertionError as problem:
+                problems.append(f"{name}: {problem}")
+            for case in cases:
+                runs += await measure_length(bench, case, rng, problems, name)
     finish(bench, problems, "iteration length", runs)
+
+
+async def measure_length(bench, case, rng, problems, name):
+    # The 60-cycle target holds for the compiler's schedules of hgp32 only
+    await bench.load(case)
+    live = random_live(case, rng, 0.5)
+    params = RunParams(iterations=4, scale=12, prior=32)
+    run = await checked_run(bench, live, params, f"{case.name} length", problems)
+    starts = [cycle for cycle, _ in run.iteration_starts]
+    lengths = sorted({b - a for a, b in zip(starts, starts[1:])})
+    bench.log.info("%s: L=%d, iteration length %s cycles", case.name, case.beats, lengths)
+    compiled = "greedy" not in case.name
+    if name == "hgp32" and compiled and any(length > ITERATION_TARGET for length in lengths):
+        problems.append(f"{case.name}: iteration of {lengths} cycles, target {ITERATION_TARGET}")
+    for index in range(2):
+        await checked_run(bench, error_live(case, rng, 0.02), random_params(rng), f"{case.name} run {index}",
+                          problems)
+    return 3
