@@ -201,7 +201,11 @@ def build(build_name, build_root, use_checkers, waves, coverage):
     import cocotb_tools.config as cocotb_config
 
     control_file = build_dir / "ports.vlt"
-    control_file.write_text('`verilator_config\npublic_flat_rw -module "bol_top" -var "*"\n')
+    # The lanes' BP iteration start is a probe of the iteration length test
+    control_file.write_text(
+        '`verilator_config\npublic_flat_rw -module "bol_top" -var "*"\n'
+        'public_flat_rw -module "bol_lane" -var "bp_iteration_start"\n'
+    )
     parameters = [f"-G{name}={value}" for name, value in BUILDS[build_name].items()]
 
     # Model threads spin while they wait, so they pay off only on idle cores
