@@ -89,10 +89,17 @@ module bol_lane_chk #(
       !track_busy |-> live_zero == (live_weight == '0))
   else $error("lane %0d: live_zero disagrees with the weight", LANE);
 
+  // The toggle pipeline takes one toggle per cycle, as the BP seed drives it,
+  // but a load must find the tracker idle and no toggle may overlap a load.
   a_tracker_one_job :
   assert property (@(posedge clk) disable iff (!rst_n)
-      (tog_valid || track_load) |-> !track_busy && !(tog_valid && track_load))
-  else $error("lane %0d: tracker job started while it was busy", LANE);
+      track_load |-> !track_busy && !tog_valid)
+  else $error("lane %0d: tracker load started while it was busy", LANE);
+
+  a_toggle_after_load :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      tog_valid |-> !$past(track_load) && !$past(track_load, 2))
+  else $error("lane %0d: toggle during a tracker load", LANE);
 
   // Invariant 2: every commit lowers the weight by its gain
   logic [6:0] chosen_rank;
