@@ -2,6 +2,7 @@
 
 import cocotb
 import numpy as np
+from cocotb.triggers import RisingEdge
 
 import env
 from env import Testbench
@@ -31,6 +32,13 @@ def error_pattern(code, rng, rate):
     return list(errors.measured_syndromes(code, error_x, error_z))
 
 
+async def count_pulses(clk, signal, counts, lane):
+    while True:
+        await RisingEdge(clk)
+        if signal.value.is_resolvable and int(signal.value):
+            counts[lane] += 1
+
+
 @cocotb.test()
 async def test_bp_rounds_on_and_off(dut):
     tb = Testbench(dut)
@@ -41,16 +49,27 @@ async def test_bp_rounds_on_and_off(dut):
     rng = np.random.default_rng(77 + tb.seed)
     problems = []
 
+    # Count iteration starts at the lanes' probes
+    starts = [0, 0]
+    for lane, name in enumerate(("u_x_lane", "u_z_lane")):
+        probe = getattr(dut, name).bp_iteration_start
+        cocotb.start_soon(count_pulses(dut.clk, probe, starts, lane))
+
     # Rounds with BP on
     await tb.driver.set_parameters(deadline=NO_DEADLINE, bp_iterations=8)
     seeded = iterations = 0
+    reported = [0, 0]
     for index in range(12):
         result = await decode(tb, error_pattern(tb.code, rng, 0.02), f"BP on round {index}")
         tb.log.info("BP on round %d: %s", index, describe(result))
         seeded += sum(status.seeded for status in result.status)
         iterations += sum(status.bp_iterations for status in result.status)
+        for lane, status in enumerate(result.status):
+            reported[lane] += status.bp_iterations
     if not seeded or not iterations:
         problems.append(f"BP on: {iterations} iterations and {seeded} seeded qubits in 12 rounds")
+    if starts != reported:
+        problems.append(f"iteration starts at the probes {starts}, status beats report {reported}")
 
     # Rounds with BP off
     await tb.driver.set_parameters(bp_iterations=0)
