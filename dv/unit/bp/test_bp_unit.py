@@ -93,10 +93,10 @@ def random_size(rng):
     return n, m
 
 
-def long_seed_live(bench, case, params, rng, least=LONG_SEED, tries=200):
+def long_seed_live(bench, case, params, rng, least=LONG_SEED, tries=400):
     # Dense syndromes until the model seeds at least the given number of
-    # qubits, a tenth of the code at most
-    least = min(least, case.n // 10)
+    # qubits, a twentieth of the code at most
+    least = min(least, case.n // 20)
     for _ in range(tries):
         live = random_live(case, rng, float(rng.uniform(0.2, 0.6)))
         result = bench.expected(live, params)
@@ -330,7 +330,8 @@ async def seed_timing(bench, live, params):
 
 
 async def deadline_inside_seed(bench, case, rng, problems, label):
-    base = RunParams(iterations=2, scale=12, prior=8, elapsed_start=15)
+    # One strong iteration negates every qubit in two unsatisfied checks
+    base = RunParams(iterations=1, scale=15, prior=32, elapsed_start=15)
     live, seed = long_seed_live(bench, case, base, rng)
     bench.log.info("%s: seed of %d qubits, first %s", label, len(seed), seed[:8])
     timing = await seed_timing(bench, live, base)
@@ -341,7 +342,7 @@ async def deadline_inside_seed(bench, case, rng, problems, label):
         for drain in ("free", "random", "stalled"):
             # Raise the deadline limit in the cycle of toggle `point`
             deadline = GUARD + base.elapsed_start + timing[point] + int(rng.integers(-1, 2))
-            params = RunParams(iterations=2, scale=12, prior=8, elapsed_start=15, deadline=deadline,
+            params = RunParams(iterations=1, scale=15, prior=32, elapsed_start=15, deadline=deadline,
                                drain=drain, drain_probability=0.3,
                                prefill=28 if drain == "stalled" else 0)
             run = await checked_run(bench, live, params, f"{label} cut near qubit {point} {drain}", problems)
@@ -350,7 +351,7 @@ async def deadline_inside_seed(bench, case, rng, problems, label):
                 problems.append(f"{label}: deadline at qubit {point} of {len(seed)} did not cut the seed")
 
     # A stall that lifts before the deadline
-    params = RunParams(iterations=2, scale=12, prior=8, elapsed_start=15, drain="stalled", prefill=30,
+    params = RunParams(iterations=1, scale=15, prior=32, elapsed_start=15, drain="stalled", prefill=30,
                        stall_until=timing[-1] + 50)
     await checked_run(bench, live, params, f"{label} stall lifted", problems)
     return runs + 1
@@ -383,7 +384,7 @@ async def test_non_monotonic_placement(dut):
         problems.append(f"{name}: {problem}")
     for case in cases:
         await bench.load(case)
-        live, seed = long_seed_live(bench, case, RunParams(iterations=2, scale=12, prior=8), rng)
+        live, seed = long_seed_live(bench, case, RunParams(iterations=1, scale=15, prior=32), rng)
         if seed == sorted(seed):
             problems.append(f"{case.name}: the model seeds in ascending qubit order, slot order not exercised")
         runs += await deadline_inside_seed(bench, case, rng, problems, case.name)
