@@ -31,7 +31,7 @@ def finish(bench, problems, name, runs):
     for line in problems[:REPORT_LIMIT]:
         bench.log.error("%s", line)
     if problems:
-        raise AssertionError(f"{name}: {len(problems)} problems in {runs} runs, first: {problems[0]}")
+        raise AssertionError(f"{name}: {problems[0]} (first of {len(problems)} problems in {runs} runs)")
     bench.log.info("%s: %d runs equal to the model", name, runs)
 
 
