@@ -3,25 +3,16 @@
 import copy
 import os
 import sys
-from dataclasses import dataclass, field
 from pathlib import Path
 
 import cocotb
 import numpy as np
 from cocotb.triggers import FallingEdge
 
-from bfm import RESP_OKAY
+from driver import BP_BEATS_ADDRESS
 from env import Testbench, code_table_writes
-from model import block, bp, codes, errors, ssf
-from scoreboard import (
-    STOP_BP_FAULT,
-    STOP_CONVERGED,
-    STOP_DEADLINE,
-    STOP_FLIP_CAP,
-    STOP_ZERO,
-    Scoreboard,
-    stop_name,
-)
+from model import bp, bp_schedule, codes, errors
+from scoreboard import STOP_BP_FAULT, STOP_DEADLINE, STOP_ZERO
 
 # The unit bench's schedule helpers build the faulty schedules
 UNIT_BP_DIR = Path(__file__).resolve().parents[1] / "unit" / "bp"
@@ -51,7 +42,6 @@ TEST_BUILDS = {
     "test_reserve_written_mid_round": "bp",
 }
 
-BP_BEATS_ADDRESS = 0x4C
 NO_DEADLINE = 0xFFFF
 ROUND_TIMEOUT = 40000
 PROGRESS_EVERY = 25
@@ -86,14 +76,8 @@ _COMPILED = {}
 def compile_lane(code, lane, max_qubits, seed=0):
     key = (code.name, lane, max_qubits, seed)
     if key not in _COMPILED:
-        compiler = getattr(bp, "compile_schedule", None)
-        if compiler is None:
-            try:
-                from model.bp_schedule import compile_schedule as compiler
-            except ImportError as problem:
-                raise AssertionError(f"the model has no compile_schedule: {problem}")
-        lane_tables = block.lane_tables(*code.lane_matrices(lane), code.n)
-        _COMPILED[key] = compiler(lane_tables, max_qubits=max_qubits, seed=seed)
+        cache = os.path.join(os.environ.get("BUILD_DIR", "build"), "bp_schedules")
+        _COMPILED[key] = bp_schedule.lane_schedule(code, lane, max_qubits, seed=seed, cache_dir=cache)
     return copy.deepcopy(_COMPILED[key])
 
 
@@ -136,209 +120,11 @@ def faulty_schedule(code, lane, max_qubits, rng):
     raise AssertionError(f"{code.name} {LANES[lane]}: no faulty schedule that passes the loader in 20 draws")
 
 
-# Round model with BP, in the round order of the specification
-
-
-@dataclass
-class BpLane:
-    lane: int
-    number: int
-    live: np.ndarray
-    stop: int
-    iterations_run: int = 0
-    full_iterations: int = 0
-    fault: bool = False
-    seed: list = field(default_factory=list)
-    plan: object = None
-
-    @property
-    def flips(self):
-        return 0 if self.plan is None else self.plan.flips
-
-    def ssf_prediction(self):
-        return block.LanePrediction(self.lane, self.number, self.plan, self.stop)
-
-    def qubits(self, seeded, flips):
-        qubits = list(self.seed[:seeded])
-        if self.plan is not None:
-            qubits += [q for commit in self.plan.commits[:flips] for q in commit.qubits]
-        return qubits
-
-    def correction_beats(self, seeded, flips):
-        beats = block.correction_beats(list(self.seed[:seeded]))
-        if self.plan is not None:
-            for commit in self.plan.commits[:flips]:
-                beats += block.correction_beats(commit.qubits)
-        return beats
-
-    def describe(self):
-        return (f"{stop_name(self.stop)} bp {self.iterations_run}{' fault' if self.fault else ''}"
-                f" seeded {len(self.seed)} flips {self.flips}")
-
-
-class BpBlockModel(block.BlockModel):
-    def __init__(self, *args, has_bp=True, **kwargs):
-        super().__init__(*args, **kwargs)
-        self.has_bp = has_bp
-        self.bp_tables = [None, None]
-
-    def begin_load(self):
-        super().begin_load()
-        self.bp_tables = [None, None]
-
-    def load_code(self, code, bp_tables=(None, None)):
-        super().load_code(code)
-        self.bp_tables = list(bp_tables)
-
-    def lane_round(self, lane, number, live, params, cap=None):
-        live = np.asarray(live, dtype=np.uint8)
-        flip_cap = params.get("flip_cap", block.FLIP_CAP_RESET) & block.FLIP_CAP_MASK
-        if not live.any():
-            return BpLane(lane, number, live, STOP_ZERO)
-        result = BpLane(lane, number, live, STOP_CONVERGED)
-        tables = self.bp_tables[lane]
-        iterations = min(params.get("bp_iterations", 8), 16)
-        if self.has_bp and tables is not None and tables.beats and iterations:
-            full = bp.bp_run(tables, live, iterations, params.get("bp_scale", 12), params.get("bp_prior", 32))
-            run = full if cap is None else bp.bp_run(tables, live, iterations, params.get("bp_scale", 12),
-                                                     params.get("bp_prior", 32), max_iterations=cap)
-            result.full_iterations = full.iterations_run
-            result.iterations_run = run.iterations_run
-            if run.fault:
-                result.fault = True
-                result.stop = STOP_BP_FAULT
-                return result
-            result.seed = [int(q) for q in run.seed]
-        if result.seed:
-            error = np.zeros(self.code.n, dtype=np.uint8)
-            error[result.seed] = 1
-            live = live ^ errors.syndrome(self.tables[lane].checks, error)
-        if not live.any():
-            result.stop = STOP_CONVERGED
-            return result
-        if flip_cap == 0:
-            result.stop = STOP_FLIP_CAP
-            return result
-        result.plan = ssf.ssf_plan(self.tables[lane], live, flip_cap)
-        result.stop = result.plan.stop
-        return result
-
-    def predict(self, beats, tuser=0, params=None):
-        params = dict(params or {})
-        prediction = super().predict(beats, tuser, params)
-        prediction.parameters = params
-        if prediction.kind != block.KIND_DECODE:
-            return prediction
-        prediction.lanes = [
-            self.lane_round(lane, prediction.number, prediction.measured[lane] ^ self.frame_syndrome(lane), params)
-            for lane in (0, 1)
-        ]
-        return prediction
-
-    def apply(self, prediction, flips=None):
-        # flips: per lane (seeded, SSF flips), default the whole prediction
-        if prediction.number != self.round_number:
-            raise ValueError(f"prediction for round {prediction.number} applied at round {self.round_number}")
-        if prediction.kind == block.KIND_DECODE:
-            for lane, lane_prediction in enumerate(prediction.lanes):
-                seeded, taken = (len(lane_prediction.seed), lane_prediction.flips) if flips is None else flips[lane]
-                for q in lane_prediction.qubits(seeded, taken):
-                    self.frame[lane][q] ^= 1
-        self.round_number = (self.round_number + 1) % block.ROUND_MODULUS
-
-
-class BpScoreboard(Scoreboard):
-    """Scoreboard with the BP fields of the status beat and the seed's beats.
-
-    check_lane returns the (seeded, flips) pair that the model then applies.
-    """
-
-    def __init__(self, *args, **kwargs):
-        super().__init__(*args, **kwargs)
-        self.bp_cuts = 0
-        self.seed_cuts = 0
-
-    def apply_without_prediction(self, result):
-        prediction = self.model.predict(result.frame.beats, result.frame.tuser, result.frame.parameters)
-        self.model.apply(prediction, flips=((0, 0), (0, 0)))
-
-    def check_lane(self, result, prediction, lane):
-        if prediction.kind != block.KIND_DECODE:
-            return super().check_lane(result, prediction, lane)
-        name = LANES[lane]
-        status = result.status[lane]
-        params = prediction.parameters
-        expected = prediction.lanes[lane]
-        if status.round_number != prediction.number & 0xFFFF:
-            self.error(result, f"{name} status round {status.round_number}, expected {prediction.number & 0xFFFF}")
-
-        # Iterations, with a reserve cut replayed from the reported count
-        tables = self.model.bp_tables[lane]
-        period = iteration_cycles(tables.beats) if tables is not None else 0
-        budget = params.get("deadline", 1000) - params.get("bp_reserve", 300)
-        if status.bp_iterations and status.bp_iterations * period > budget:
-            self.error(result, f"{name} ran {status.bp_iterations} BP iterations of {period} cycles,"
-                               f" more than D-R = {budget} allows")
-        if not expected.fault and status.bp_iterations < expected.iterations_run:
-            if (status.bp_iterations + 1) * period + BP_START_SLACK <= budget:
-                self.error(result, f"{name} BP cut to {status.bp_iterations} iterations (model"
-                                   f" {expected.iterations_run}), though D-R = {budget} leaves room for"
-                                   f" {status.bp_iterations + 1} of {period} cycles")
-            expected = self.model.lane_round(lane, prediction.number, expected.live, params,
-                                             cap=status.bp_iterations)
-            prediction.lanes[lane] = expected
-            self.bp_cuts += 1
-        elif status.bp_iterations != expected.iterations_run:
-            self.error(result, f"{name} {status.describe()}, model {expected.describe()}")
-
-        # Stops and counts
-        beats = result.lane_beats[lane]
-        seed = expected.seed
-        if status.stop == STOP_DEADLINE and expected.stop not in (STOP_ZERO, STOP_BP_FAULT):
-            self.deadline_stops[lane] += 1
-            seeded = status.seeded
-            flips = status.flips
-            if seeded < len(seed):
-                if flips:
-                    self.error(result, f"{name} DEADLINE in the seed ({seeded} of {len(seed)}) with {flips} flips")
-                    flips = 0
-                self.seed_cuts += 1
-            elif seeded > len(seed):
-                self.error(result, f"{name} DEADLINE after {seeded} seeded qubits, model seeds {len(seed)}")
-                seeded = len(seed)
-            elif expected.plan is None or not expected.ssf_prediction().deadline_cut_allowed(flips):
-                self.error(result, f"{name} DEADLINE after the seed and {flips} flips where the model"
-                                   f" ({expected.describe()}) allows no cut")
-                flips = min(flips, expected.flips)
-            low = params.get("deadline", 1000) - self.guard
-            high = params.get("deadline", 1000) + result.stall_cycles
-            if not low <= status.cycles <= high:
-                self.error(result, f"{name} DEADLINE at {status.cycles} cycles, allowed {low} to {high}")
-            self.compare_beats(result, lane, beats, expected.correction_beats(seeded, flips))
-            return seeded, flips
-
-        if (status.stop, status.seeded, status.flips) != (expected.stop, len(seed), expected.flips):
-            self.error(result, f"{name} {status.describe()}, model {expected.describe()}")
-        self.compare_beats(result, lane, beats, expected.correction_beats(len(seed), expected.flips))
-        return min(status.seeded, len(seed)), min(status.flips, expected.flips)
-
-
-class BpTestbench(Testbench):
-    def new_model(self):
-        return BpBlockModel(self.size["max_qubits"], self.size["max_gens"], self.features["guard"],
-                            has_bp=bool(self.features["bp"]))
-
-    def attach_scoreboard(self, model=None, shadow=None):
-        self.model = model if model is not None else self.new_model()
-        self.scoreboard = BpScoreboard(self.model, self.clock, self.sink, self.features["guard"], self.log)
-        return self.scoreboard
-
-
 # Bench bring-up, loading and rounds
 
 
 async def open_bench(dut, max_qubits=None):
-    tb = BpTestbench(dut)
+    tb = Testbench(dut)
     await tb.start()
     if not tb.features["bp"]:
         raise AssertionError(f"this test needs a build with BP, FEATURES report {tb.features}")
@@ -346,13 +132,6 @@ async def open_bench(dut, max_qubits=None):
         tb.require_build(max_qubits=max_qubits)
     tb.attach_scoreboard()
     return tb
-
-
-async def write_bp_beats(tb, beats_x, beats_z, expect=RESP_OKAY):
-    response = await tb.lite.write(BP_BEATS_ADDRESS, beats_x | beats_z << 16, 0xF)
-    if expect is not None and response != expect:
-        raise AssertionError(f"BP_BEATS write answered {response}, expected {expect}")
-    return response
 
 
 def bp_writes(bp_tables):
@@ -374,8 +153,7 @@ async def load_bp_code(tb, code, bp_tables, expect_valid=True, brisk=True):
         port.ready_probability = 0.9
     try:
         await driver.request_load()
-        await driver.write_geometry(code.n, code.mx, code.mz)
-        await write_bp_beats(tb, bp_tables[0].beats, bp_tables[1].beats)
+        await driver.write_geometry(code.n, code.mx, code.mz, (bp_tables[0].beats, bp_tables[1].beats))
         entries = driver.shuffled_entries(code_table_writes(code) + bp_writes(bp_tables))
         for address, words in entries:
             await driver.write_entry(address, words, 16)
@@ -445,9 +223,24 @@ def describe(result):
 
 
 def predict_lanes(tb, live, parameters=None):
+    # The model's lane predictions for a live syndrome, BP uncut by the reserve
     params = dict(tb.driver.snapshot_parameters(), **(parameters or {}))
-    return [tb.model.lane_round(lane, tb.model.round_number, np.asarray(live[lane], dtype=np.uint8), params)
+    bp_parameters = {"iterations": min(params["bp_iterations"], bp.MAX_ITERATIONS), "scale": params["bp_scale"],
+                     "prior": params["bp_prior"], "reserve": params["bp_reserve"]}
+    return [tb.model.predict_lane(lane, np.asarray(live[lane], dtype=np.uint8), params["flip_cap"], bp_parameters)
             for lane in (0, 1)]
+
+
+def seed_cuts(result, lanes):
+    # Lanes stopped by the deadline inside the seed that the model predicts
+    return sum(1 for lane in (0, 1) if result.status[lane] is not None and result.status[lane].stop == STOP_DEADLINE
+               and result.status[lane].seeded < len(lanes[lane].seed))
+
+
+def reserve_cuts(result, lanes):
+    return sum(1 for lane in (0, 1) if result.status[lane] is not None
+               and result.status[lane].stop != STOP_BP_FAULT
+               and result.status[lane].bp_iterations < lanes[lane].bp_iterations)
 
 
 def finish(tb, problems, name):
@@ -473,7 +266,7 @@ async def test_case4_bp_matches_model(dut):
         live = error_pattern(tb.code, rng, CASE4_ERROR_RATE)
         expected = predict_lanes(tb, live)
         seeded += sum(len(lane.seed) for lane in expected)
-        early += sum(1 for lane in expected if 0 < lane.iterations_run < tb.driver.parameters["bp_iterations"])
+        early += sum(1 for lane in expected if 0 < lane.bp_iterations < tb.driver.parameters["bp_iterations"])
         await decode(tb, live, f"pattern {index}")
         if (index + 1) % PROGRESS_EVERY == 0 or index + 1 == CASE4_PATTERNS:
             tb.log.info("case 4: %d of %d patterns, %d seeded qubits so far, %d lanes converged early,"
@@ -574,15 +367,17 @@ async def test_reserve_cuts_bp(dut):
     problems = []
     period = max(iteration_cycles(tables.beats) for tables in tb.bp_tables)
     deadline = 2000
+    cuts = 0
     for fitting in (0, 1, 2, 3):
         for offset in (-period // 2, 0, period // 2):
             reserve = deadline - (fitting * period + BP_START_SLACK // 2 + offset)
             await tb.driver.set_parameters(deadline=deadline, bp_reserve=max(0, reserve), bp_iterations=16)
             live = [(rng.random(tb.code.mz) < 0.2).astype(np.uint8), (rng.random(tb.code.mx) < 0.2).astype(np.uint8)]
+            lanes = predict_lanes(tb, live)
             result = await decode(tb, live, f"reserve for {fitting} iterations, offset {offset}")
-            tb.log.info("reserve %d: %s", reserve, describe(result))
+            cuts += reserve_cuts(result, lanes)
+            tb.log.info("reserve %d: %s, model %s", reserve, describe(result), [lane.bp_iterations for lane in lanes])
             await probe(tb, f"reserve {reserve}", problems)
-    cuts = tb.scoreboard.bp_cuts
     if not cuts:
         problems.append("the reserve cut no round's BP short")
     tb.log.info("reserve cuts seen: %d", cuts)
@@ -613,17 +408,17 @@ async def seed_cut_sweep(tb, rng, problems, label):
     low = period + guard
     high = low + 3 * max(len(seed) for seed in seeds) + 60
     step = max(1, (high - low) // 40)
-    before = tb.scoreboard.seed_cuts
+    cuts = 0
     for stalls in (False, True):
         for deadline in range(low, high, step):
             tb.sink.set_random_stalls(0.3 if stalls else 1.0)
             await tb.driver.set_parameters(deadline=deadline)
-            await decode(tb, live, f"{label} D {deadline}{' stalled' if stalls else ''}")
+            result = await decode(tb, live, f"{label} D {deadline}{' stalled' if stalls else ''}")
+            cuts += seed_cuts(result, lanes)
             tb.sink.set_random_stalls(1.0)
             await tb.driver.set_parameters(deadline=NO_DEADLINE)
             await probe(tb, f"{label} D {deadline}", problems)
     tb.sink.set_random_stalls(1.0)
-    cuts = tb.scoreboard.seed_cuts - before
     tb.log.info("%s: %d rounds cut inside the seed", label, cuts)
     if not cuts:
         problems.append(f"{label}: no deadline fell inside a seed")
@@ -819,7 +614,7 @@ async def test_reserve_written_mid_round(dut):
     for index in range(4):
         await tb.driver.set_parameters(deadline=deadline, bp_reserve=tight, bp_iterations=8)
         live = [(rng.random(tb.code.mz) < 0.2).astype(np.uint8), (rng.random(tb.code.mx) < 0.2).astype(np.uint8)]
-        full = predict_lanes(tb, live, {"bp_reserve": 0})
+        full = predict_lanes(tb, live)
         count = tb.scoreboard.rounds_checked + 1
         frame = await tb.send_round(frame_beats(tb, live), label=f"reserve {tight}, rewritten mid-round {index}")
         await tb.clock.wait(int(rng.integers(0, period)))
@@ -828,7 +623,7 @@ async def test_reserve_written_mid_round(dut):
         result = tb.scoreboard.results[-1]
         tb.log.info("round %d (written at cycle %d, frame end %s): %s, model without the reserve %s", index,
                     tb.clock.cycle(), frame.record.last_cycle, describe(result),
-                    [lane.iterations_run for lane in full])
+                    [lane.bp_iterations for lane in full])
         for lane in (0, 1):
             if result.status[lane].bp_iterations > 1:
                 problems.append(f"round {index} {LANES[lane]}: {result.status[lane].bp_iterations} iterations"
@@ -837,6 +632,6 @@ async def test_reserve_written_mid_round(dut):
         # The next round takes the new reserve
         result = await decode(tb, live, f"round after the reserve write {index}")
         iterations = [status.bp_iterations for status in result.status]
-        if all(lane.full_iterations > 1 for lane in full) and max(iterations) <= 1:
+        if all(lane.bp_iterations > 1 for lane in full) and max(iterations) <= 1:
             problems.append(f"round after the write of BP_RESERVE 0 still ran {iterations} iterations")
     finish(tb, problems, "reserve written mid-round")
