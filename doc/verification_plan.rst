@@ -163,6 +163,8 @@ Outside CI you run the configurations that ``make test`` leaves out:
    python3 dv/unit/selector/run_selector.py
    python3 dv/unit/loader/run.py
    python3 dv/unit/lane/run.py
+   python3 dv/unit/bp/run.py full
+   BOL_CASE4_PATTERNS=2000 python3 dv/tb/run.py --module test_bp --testcase test_case4_bp_matches_model
    python3 dv/tb/run.py --suite ci --coverage
    python3 scripts/run_mutants.py
 
