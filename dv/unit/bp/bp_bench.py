@@ -75,9 +75,10 @@ class BpCase:
 
 
 def lane_tables_for(h, n):
-    # BP uses only the checks; one single-qubit generator per qubit keeps the
-    # lane table builder's limits
-    return model_tables.lane_tables(np.eye(n, dtype=np.uint8), h, n)
+    # BP uses only the checks; single-qubit generators on the first qubits
+    # keep the lane table builder's limits
+    gens = np.eye(n, dtype=np.uint8)[:min(n, 1 << model_tables.GEN_INDEX_W)]
+    return model_tables.lane_tables(gens, h, n)
 
 
 def schedule_compiler():
@@ -91,8 +92,9 @@ def schedule_compiler():
     return compiler
 
 
-def compiled_case(name, h, n, max_qubits, seed=0, reverse=False):
-    compiled = schedule_compiler()(lane_tables_for(h, n), max_qubits=max_qubits, seed=seed)
+def compiled_case(name, h, n, max_qubits, seed=0, reverse=False, compiled=None):
+    if compiled is None:
+        compiled = schedule_compiler()(lane_tables_for(h, n), max_qubits=max_qubits, seed=seed)
     placement = list(compiled.placement) + [None] * (max_qubits - len(compiled.placement))
     words = np.array(compiled.words, dtype=np.uint64)
     if reverse:

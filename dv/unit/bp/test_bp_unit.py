@@ -50,11 +50,14 @@ async def checked_run(bench, live, params, label, problems):
 
 
 def named_lane_case(name, lane, reverse=False, seed=0):
-    from model import codes
+    # The model's compiler with its product-code slots, cached in the build folder
+    from model import bp_schedule, codes
     code = codes.named_code(name)
     _, checks = code.lane_matrices(lane)
+    cache = os.path.join(os.environ.get("BUILD_DIR", "build"), "bp_schedules")
+    compiled = bp_schedule.lane_schedule(code, lane, MAX_QUBITS, seed=seed, cache_dir=cache)
     return compiled_case(f"{name} {'XZ'[lane]}{' mirrored' if reverse else ''}", checks, code.n,
-                         MAX_QUBITS, seed=seed, reverse=reverse)
+                         MAX_QUBITS, reverse=reverse, compiled=compiled)
 
 
 def named_greedy_case(name, lane, rng, reverse=False):
