@@ -7,7 +7,7 @@ import numpy as np
 from cocotb.triggers import RisingEdge
 
 import bp_tables as bt
-from bp_bench import GUARD, BpBench, RunParams, bp_model, compiled_case, greedy_case, greedy_code_case
+from bp_bench import GUARD, SEED_STOP_LAG, BpBench, RunParams, bp_model, compiled_case, greedy_case, greedy_code_case
 
 MAX_QUBITS = int(os.environ.get("BP_MAX_QUBITS", "512"))
 MAX_GENS = int(os.environ.get("BP_MAX_GENS", "256"))
@@ -350,7 +350,10 @@ async def deadline_inside_seed(bench, case, rng, problems, label):
                                prefill=28 if drain == "stalled" else 0)
             run = await checked_run(bench, live, params, f"{label} cut near qubit {point} {drain}", problems)
             runs += 1
-            if drain == "free" and point < len(seed) - 2 and not run.seed_cut:
+            # Without stalls the seed keeps its timing, so a toggle of the
+            # uncut run past the stop lag must have been cut
+            limit = deadline - GUARD - base.elapsed_start
+            if drain == "free" and any(offset > limit + SEED_STOP_LAG for offset in timing) and not run.seed_cut:
                 problems.append(f"{label}: deadline at qubit {point} of {len(seed)} did not cut the seed")
 
     # A stall that lifts before the deadline
