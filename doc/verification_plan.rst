@@ -105,8 +105,9 @@ known failure and does not fail the run. You run one suite alone with
        only when named)
    * - bp
      - ``dv/unit/bp/run.py``
-     - small (``MAX_QUBITS`` 512, ``MAX_GENS`` 256, four rows per bank) and
-       rows2 (256 and 256, two rows per bank); full runs only when named
+     - small (``MAX_QUBITS`` 512, ``MAX_GENS`` 256, four rows per bank),
+       about ten minutes; rows2 (256 and 256, two rows per bank) and full
+       run only when named
    * - top
      - ``dv/tb/run.py --suite ci --only-build test``
      - Every top-level test that its module puts on the test-size build
@@ -163,7 +164,7 @@ Outside CI you run the configurations that ``make test`` leaves out:
    python3 dv/unit/selector/run_selector.py
    python3 dv/unit/loader/run.py
    python3 dv/unit/lane/run.py
-   python3 dv/unit/bp/run.py full
+   python3 dv/unit/bp/run.py rows2 full
    BOL_CASE4_PATTERNS=2000 python3 dv/tb/run.py --module test_bp --testcase test_case4_bp_matches_model
    python3 dv/tb/run.py --suite ci --coverage
    python3 scripts/run_mutants.py

@@ -33,7 +33,7 @@ SUITES = [
     ("cor_output", [PYTHON, str(DV_DIR / "unit" / "cor_output" / "run.py")]),
     ("host_regs", [PYTHON, str(DV_DIR / "unit" / "host_regs" / "run.py")]),
     ("commit", [PYTHON, str(DV_DIR / "unit" / "commit" / "run_commit.py")]),
-    ("bp", [PYTHON, str(DV_DIR / "unit" / "bp" / "run.py"), "small", "rows2"]),
+    ("bp", [PYTHON, str(DV_DIR / "unit" / "bp" / "run.py"), "small"]),
     ("model", [PYTHON, "-m", "pytest", "-q", "-p", "no:cacheprovider",
                str(DV_DIR / "model" / "tests"), "--junitxml={build}/results.xml"]),
 ]

@@ -26,8 +26,8 @@ CONFIGS = {
     "full": {"MAX_QUBITS": 2048, "MAX_GENS": 1024},
 }
 
-# The full-size build takes minutes, so it runs only when named
-DEFAULT_CONFIGS = ["small", "rows2"]
+# CI runs the small build; rows2 and the full size run when named
+DEFAULT_CONFIGS = ["small"]
 EXPECTED_TESTS = (HERE / "test_bp_unit.py").read_text().count("@cocotb.test()")
 
 
