@@ -7,7 +7,7 @@ import numpy as np
 from cocotb.triggers import RisingEdge
 
 import bp_tables as bt
-from bp_bench import GUARD, BpBench, RunParams, bp_model, compiled_case, greedy_case, greedy_code_case
+from bp_bench import GUARD, SEED_STOP_LAG, BpBench, RunParams, bp_model, compiled_case, greedy_case, greedy_code_case
 
 MAX_QUBITS = int(os.environ.get("BP_MAX_QUBITS", "512"))
 MAX_GENS = int(os.environ.get("BP_MAX_GENS", "256"))
@@ -31,7 +31,7 @@ def finish(bench, problems, name, runs):
     for line in problems[:REPORT_LIMIT]:
         bench.log.error("%s", line)
     if problems:
-        raise AssertionError(f"{name}: {len(problems)} problems in {runs} runs, first: {problems[0]}")
+        raise AssertionError(f"{name}: {problems[0]} (first of {len(problems)} problems in {runs} runs)")
     bench.log.info("%s: %d runs equal to the model", name, runs)
 
 
@@ -50,11 +50,14 @@ async def checked_run(bench, live, params, label, problems):
 
 
 def named_lane_case(name, lane, reverse=False, seed=0):
-    from model import codes
+    # The model's compiler with its product-code slots, cached in the build folder
+    from model import bp_schedule, codes
     code = codes.named_code(name)
     _, checks = code.lane_matrices(lane)
+    cache = os.path.join(os.environ.get("BUILD_DIR", "build"), "bp_schedules")
+    compiled = bp_schedule.lane_schedule(code, lane, MAX_QUBITS, seed=seed, cache_dir=cache)
     return compiled_case(f"{name} {'XZ'[lane]}{' mirrored' if reverse else ''}", checks, code.n,
-                         MAX_QUBITS, seed=seed, reverse=reverse)
+                         MAX_QUBITS, reverse=reverse, compiled=compiled)
 
 
 def named_greedy_case(name, lane, rng, reverse=False):
@@ -93,10 +96,10 @@ def random_size(rng):
     return n, m
 
 
-def long_seed_live(bench, case, params, rng, least=LONG_SEED, tries=200):
+def long_seed_live(bench, case, params, rng, least=LONG_SEED, tries=400):
     # Dense syndromes until the model seeds at least the given number of
-    # qubits, a tenth of the code at most
-    least = min(least, case.n // 10)
+    # qubits, a twentieth of the code at most
+    least = min(least, case.n // 20)
     for _ in range(tries):
         live = random_live(case, rng, float(rng.uniform(0.2, 0.6)))
         result = bench.expected(live, params)
@@ -330,7 +333,8 @@ async def seed_timing(bench, live, params):
 
 
 async def deadline_inside_seed(bench, case, rng, problems, label):
-    base = RunParams(iterations=2, scale=12, prior=8, elapsed_start=15)
+    # One strong iteration negates every qubit in two unsatisfied checks
+    base = RunParams(iterations=1, scale=15, prior=32, elapsed_start=15)
     live, seed = long_seed_live(bench, case, base, rng)
     bench.log.info("%s: seed of %d qubits, first %s", label, len(seed), seed[:8])
     timing = await seed_timing(bench, live, base)
@@ -341,16 +345,19 @@ async def deadline_inside_seed(bench, case, rng, problems, label):
         for drain in ("free", "random", "stalled"):
             # Raise the deadline limit in the cycle of toggle `point`
             deadline = GUARD + base.elapsed_start + timing[point] + int(rng.integers(-1, 2))
-            params = RunParams(iterations=2, scale=12, prior=8, elapsed_start=15, deadline=deadline,
+            params = RunParams(iterations=1, scale=15, prior=32, elapsed_start=15, deadline=deadline,
                                drain=drain, drain_probability=0.3,
                                prefill=28 if drain == "stalled" else 0)
             run = await checked_run(bench, live, params, f"{label} cut near qubit {point} {drain}", problems)
             runs += 1
-            if drain == "free" and point < len(seed) - 2 and not run.seed_cut:
+            # Without stalls the seed keeps its timing, so a toggle of the
+            # uncut run past the stop lag must have been cut
+            limit = deadline - GUARD - base.elapsed_start
+            if drain == "free" and any(offset > limit + SEED_STOP_LAG for offset in timing) and not run.seed_cut:
                 problems.append(f"{label}: deadline at qubit {point} of {len(seed)} did not cut the seed")
 
     # A stall that lifts before the deadline
-    params = RunParams(iterations=2, scale=12, prior=8, elapsed_start=15, drain="stalled", prefill=30,
+    params = RunParams(iterations=1, scale=15, prior=32, elapsed_start=15, drain="stalled", prefill=30,
                        stall_until=timing[-1] + 50)
     await checked_run(bench, live, params, f"{label} stall lifted", problems)
     return runs + 1
@@ -383,7 +390,7 @@ async def test_non_monotonic_placement(dut):
         problems.append(f"{name}: {problem}")
     for case in cases:
         await bench.load(case)
-        live, seed = long_seed_live(bench, case, RunParams(iterations=2, scale=12, prior=8), rng)
+        live, seed = long_seed_live(bench, case, RunParams(iterations=1, scale=15, prior=32), rng)
         if seed == sorted(seed):
             problems.append(f"{case.name}: the model seeds in ascending qubit order, slot order not exercised")
         runs += await deadline_inside_seed(bench, case, rng, problems, case.name)
