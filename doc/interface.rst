@@ -24,9 +24,8 @@ Parameter           Values      Meaning
 ``MAX_QUBITS``      up to 2048  Largest ``n`` the tables hold
 ``MAX_GENS``        up to 1024  Largest ``mX`` and ``mZ`` the tables hold
 ``NUM_ENGINES``     1, 2, 4     Scoring engines per lane
-``HAS_BP``          0, 1        BP tables and their commit checks present.
-                                ``MAX_QUBITS`` must then be a multiple of 128.
-                                The pre-decoder itself is not built yet.
+``HAS_BP``          0, 1        BP pre-decoder present. ``MAX_QUBITS`` must
+                                then be a multiple of 128.
 ``HAS_READOUT``     0           Readout decoder present (not built yet)
 ``AXI_ID_W``        1 to 8      Width of the AXI4 ID signals
 ==================  ==========  =============================================
@@ -286,7 +285,7 @@ Bit  Name               Event
 3    COMMIT_REFUSED     A LOAD_COMMIT was refused
 4    DEADLINE           A lane stopped a round at the deadline
 5    NO_CODE            A frame arrived with no valid code and was answered
-6    BP_FAULT           Reserved for the BP pre-decoder, never set in this build
+6    BP_FAULT           A lane ended a round with a BP schedule fault
 7    READOUT_DONE       Reserved for the readout decoder, never set in this
                         build
 ===  =================  ========================================================
@@ -616,8 +615,8 @@ Bits    Field
 ======  =====================================================================
 15:0    Round number
 26:16   SSF flips, the number of subsets committed
-31:27   BP iterations run (0 in this build)
-43:32   Qubits seeded by BP (0 in this build)
+31:27   BP iterations run, 0 when BP did not run
+43:32   Qubits seeded by BP
 59:44   Cycles used, from the round's last syndrome beat to the lane's stop,
         saturating at 65,535
 63:60   Stop code
@@ -632,19 +631,26 @@ Stop code   Name                     Meaning
 3           DEADLINE                 The deadline stopped the round
 4           FRAMING                  The frame was malformed
 5           NO_CODE                  No valid code when the frame arrived
-6           BP_FAULT                 Reserved, never sent by this build
+6           BP_FAULT                 BP read a posterior whose write-back
+                                     was pending, so the schedule is faulty
 7           READOUT_LIMIT            Reserved, never sent by this build
 ==========  =======================  ==========================================
 
-For FRAMING and NO_CODE rounds the flip and seeded counts are zero.
+For FRAMING and NO_CODE rounds the flip and seeded counts are zero. A
+BP_FAULT round reports the iterations completed before the faulty one, no
+seeded qubit and no flip.
 
 Packing and order
 ~~~~~~~~~~~~~~~~~
 
-Each commit of a subset starts a new correction beat of its lane and lists
-the subset's qubits in qubit-slot order, four to a beat, so a commit gives
-one beat for up to four qubits and two beats for five to eight. Within a
-lane, beats come in the order in which the frame bits were toggled.
+In a round with BP, the seeded qubits come first, packed four to a beat in
+seed order, which is the order of their posterior slots (``row * 128 +
+bank``) and not their qubit order. The last seed beat may be partly filled.
+Each commit of a subset then starts a new correction beat of its lane and
+lists the subset's qubits in qubit-slot order, four to a beat, so a commit
+gives one beat for up to four qubits and two beats for five to eight.
+Within a lane, beats come in the order in which the frame bits were
+toggled.
 
 The correction beats of the two lanes may interleave in any order. After
 the last correction beat of both lanes for a round, the X lane's status beat
@@ -655,7 +661,9 @@ Backpressure
 ~~~~~~~~~~~~
 
 Each lane has a 32-beat output FIFO. A lane starts a commit only when its
-FIFO has room for the commit's beats and for its status beat. While the
+FIFO has room for the commit's beats and for its status beat, and seeds a
+qubit that starts a new beat only when the FIFO has room for that beat and
+the status beat. While the
 correction port is stalled the lanes therefore wait to commit, and the
 deadline keeps running. A stall never loses or reorders a beat and never
 changes which qubits are flipped, except that a round may reach its deadline
@@ -670,10 +678,17 @@ round's DEADLINE and ``G`` the guard given in FEATURES. A lane starts a
 commit only while fewer than ``D - G`` cycles have passed. Once ``D - G``
 cycles have passed, it discards any selection whose commit has not started,
 lets a commit in progress complete, and stops with DEADLINE, even when the
-last selection found no candidate. When the
+last selection found no candidate. The seed applies the same rule before
+each seeded qubit. When the
 correction port is not stalled, the Z status beat of a decoded round is
 therefore presented at most ``D`` cycles after the last syndrome beat, for
 any ``D >= G``.
+
+BP starts an iteration only if ``E + L + 11 <= D - R``, where ``E`` is the
+number of cycles since the round's last syndrome beat, ``L`` the lane's
+BP_BEATS field and ``R`` the round's BP_RESERVE, because an iteration takes
+``L + 11`` cycles (``L`` beats, 8 beats of drain and 3 cycles of overhead).
+The iterations run are reported in the status beat.
 
 A round whose live syndrome is zero at its start is answered with stop code
 ZERO. When the block is idle and the correction port is not stalled, the Z

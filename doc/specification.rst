@@ -5,9 +5,9 @@ Bollard-SSF is a real-time syndrome decoder for quantum LDPC memories built
 from CSS codes. It has two lanes. The X lane reads the Z-check syndrome and
 corrects X errors, and the Z lane reads the X-check syndrome and corrects Z
 errors. Each lane runs a small-set-flip (SSF) decoder under a per-round
-deadline and keeps its part of the Pauli frame. A min-sum belief-propagation
-pre-decoder and a final-readout decoder are planned and are not part of this
-release.
+deadline and keeps its part of the Pauli frame. In the full build a
+min-sum belief-propagation (BP) pre-decoder runs before SSF and seeds the
+frame. A final-readout decoder is planned and is not part of this release.
 
 This document states what the block must do as numbered requirements. What
 is seen at the ports, the register map and every format are in the
@@ -119,7 +119,8 @@ deadline (DEADLINE). The checks are made in this order. At round start: a
 zero live syndrome gives ZERO, then a FLIP_CAP of zero gives FLIP_CAP, then
 an expired deadline gives DEADLINE. After each flip: a zero live syndrome
 gives CONVERGED, then FLIP_CAP flips give FLIP_CAP, and otherwise the next
-candidate is selected.
+candidate is selected. In a round in which BP runs, the FLIP_CAP and DEADLINE tests of round
+start are made after the seed instead (SPEC-BP-8).
 
 **SPEC-ALG-4.** Decoding is single-shot. Each round decodes the live
 syndrome, which is the measured syndrome XOR the syndrome of the current
@@ -148,6 +149,78 @@ selection is rescored exactly once before the next selection.
 These are checked by bound assertions in every simulation, and by a bounded
 proof of the lane to a depth of 30 cycles on every code of up to 16 qubits
 and 8 generators of weight 4 or less (``make formal``).
+
+BP pre-decoder
+--------------
+
+A build with ``HAS_BP`` set runs a layered normalized min-sum pre-decoder in
+each lane before SSF. Its hard decision is applied to the frame as a seed,
+and SSF then decodes what is left. The arithmetic below is exact, so the
+reference model reproduces every posterior.
+
+**SPEC-BP-1.** Posteriors are 8-bit two's complement values kept in
+[-127, 127], and check messages have a sign and a 5-bit magnitude. Let
+``sat(x) = min(127, max(-127, x))``. At the start of BP every posterior slot
+holds ``+BP_PRIOR`` and every check's stored state is zero, so every old
+message is zero.
+
+**SPEC-BP-2.** A check of the schedule with edges ``e = 0 .. k-1`` (its
+valid port reads in beat order, then port order) and syndrome bit ``y`` (its
+live syndrome bit when BP starts) is processed as follows.
+
+1. The old message of edge ``e`` has magnitude ``m2`` when ``e`` equals the
+   stored ``idx`` and ``m1`` otherwise, and is negative when
+   ``par ^ sgn[e]`` of the stored state is one.
+2. ``T_e = sat(L_e - R_e)``, where ``L_e`` is the posterior as read.
+   ``a_e = |T_e|`` and ``b_e`` is one when ``T_e < 0``.
+3. ``min1`` is the smallest ``a_e``, ``idx`` the lowest edge that holds it,
+   and ``min2`` the smallest ``a_e`` over the other edges (127 when
+   ``k = 1``).
+4. ``par = y ^ b_0 ^ ... ^ b_{k-1}``.
+5. ``m1 = min(31, (BP_SCALE * min1) >> 4)`` and likewise ``m2`` from
+   ``min2``.
+6. The new message of edge ``e`` has magnitude ``m2`` for ``idx`` and ``m1``
+   otherwise, and is negative when ``par ^ b_e``. The posterior is written
+   back as ``sat(T_e + R_e)``.
+7. ``{m1, m2, idx, par, sgn[e] = b_e}`` is stored for the next iteration.
+
+**SPEC-BP-3.** A posterior read at beat ``t`` is written back at beat
+``t + 8`` and is seen by reads after that beat. A read of a slot whose
+earlier read has not been written back is a schedule fault. Every schedule
+that the loader accepts and that causes no fault gives the same result as
+processing its checks one by one in the order of their first beat.
+
+**SPEC-BP-4.** An iteration runs the schedule's ``L`` beats and then 8
+beats of drain, and iterations never overlap. A check is satisfied when
+``y`` equals the XOR of the signs of its posteriors as read. An iteration
+has converged when every check was satisfied and no write-back changed the
+sign of the posterior it replaced.
+
+**SPEC-BP-5.** BP runs when the build has it, BP_ITERATIONS is above zero
+and the lane's ``L`` is above zero. It runs after the zero test of
+SPEC-ALG-3 and stops after an iteration that converged, after
+BP_ITERATIONS iterations, or when the next iteration may not start. An
+iteration starts only if ``E + L + 11 <= DEADLINE - BP_RESERVE``, where ``E`` is the number of cycles since the round's last
+syndrome beat. The status beat reports the iterations run.
+
+**SPEC-BP-6.** A schedule fault abandons BP at once. The lane applies no
+seed, runs no SSF and ends the round with stop code BP_FAULT, and ERRORS
+bit 6 is set.
+
+**SPEC-BP-7.** After at least one iteration, the seed scans the posterior
+slots in slot order (``row * 128 + bank``). Every slot that holds a qubit
+and whose posterior is negative seeds that qubit: the qubit's frame bit and
+the live and frame syndrome bits of its checks are toggled as one step.
+Before each seeded qubit the deadline rule of SPEC-RND-5 is applied, and a
+seed cut there ends the round with DEADLINE. A seeded qubit that starts a
+new correction beat waits for room for that beat and the status beat.
+
+**SPEC-BP-8.** Seeded qubits are sent as correction beats of their lane
+before any SSF beat, four to a beat in seed order. After a complete seed, a
+zero live syndrome ends the round with CONVERGED, a FLIP_CAP of zero with
+FLIP_CAP and an expired deadline with DEADLINE, and otherwise SSF starts
+with a first epoch over the live syndrome after the seed. FLIP_CAP counts
+SSF commits only.
 
 Rounds and timing
 -----------------
@@ -235,13 +308,6 @@ Planned units
 
 The following rules bind the units that are not built yet, so that the
 tables and formats already fixed can carry them.
-
-**SPEC-PLAN-1.** The BP pre-decoder's posterior banks are addressed by qubit
-index. The host must number the qubits of a code, and build the BP schedule,
-so that no check of either type has more than two qubits in the banks of one
-processor port. Otherwise a check needs more than two beats, and one
-iteration of the 1,600-qubit code exceeds its 60-cycle budget. Schedules of
-60 cycles or less must be shown for both lanes before the BP RTL is written.
 
 **SPEC-PLAN-2.** The logical mask width of the readout decoder is a build
 parameter of at least 256 bits at full size, with a loaded operator count
