@@ -12,7 +12,8 @@ from pathlib import Path
 ROOT = Path(__file__).resolve().parent.parent
 RTL_DIR = ROOT / "rtl"
 TABLE = ROOT / "dv" / "mutants" / "mutants.tsv"
-COLUMNS = ("id", "file", "line", "old", "new", "operator", "test")
+COLUMNS = ("id", "file", "line", "old", "new", "operator", "test", "context")
+CONTEXT_LINES = 3
 
 # Fault operators, tried in this order
 OPERATORS = (
@@ -291,6 +292,31 @@ def test_for(file_name, text):
     return DEFAULT_TEST
 
 
+# Line context
+
+
+def normalize(text):
+    return " ".join(text.split())
+
+
+def line_context(lines, number):
+    # Hash the code lines above and below, so a row whose text occurs more
+    # than once in a file can still be found after the file is edited
+    def side(indices):
+        picked = []
+        for index in indices:
+            text = normalize(lines[index])
+            if text:
+                picked.append(text)
+            if len(picked) == CONTEXT_LINES:
+                break
+        return hashlib.sha256("\n".join(picked).encode()).hexdigest()[:8]
+
+    above = side(range(number - 2, -1, -1))
+    below = side(range(number, len(lines)))
+    return f"{above}:{below}"
+
+
 # Drawing
 
 
@@ -323,7 +349,9 @@ def read_table(path):
     rows = []
     for line in path.read_text().splitlines()[1:]:
         if line.strip():
-            rows.append(dict(zip(COLUMNS, line.split("\t"))))
+            row = dict(zip(COLUMNS, line.split("\t")))
+            row.setdefault("context", "-")
+            rows.append(row)
     return rows
 
 
@@ -398,6 +426,7 @@ def main():
             "new": new,
             "operator": operator,
             "test": test_for(file_name, old),
+            "context": line_context((RTL_DIR / file_name).read_text().splitlines(), int(number)),
         }
         next_id += 1
         rows.append(row)
