@@ -2,22 +2,33 @@
 # Mutant runs
 
 import argparse
+import hashlib
 import json
 import os
+import re
 import shutil
+import signal
 import subprocess
 import sys
+import threading
 import time
+import xml.etree.ElementTree as ElementTree
 from concurrent.futures import ThreadPoolExecutor
 from pathlib import Path
 
 ROOT = Path(__file__).resolve().parent.parent
 TB_DIR = ROOT / "dv" / "tb"
-TABLE = ROOT / "dv" / "mutants" / "mutants.tsv"
-PROOFS = ROOT / "dv" / "mutants" / "proofs"
-COLUMNS = ("id", "file", "line", "old", "new", "operator", "test")
+MUTANT_DIR = ROOT / "dv" / "mutants"
+TABLE = MUTANT_DIR / "mutants.tsv"
+PROOFS = MUTANT_DIR / "proofs"
+PROVED = PROOFS / "proved.tsv"
+WAIVERS = MUTANT_DIR / "waivers.tsv"
+KNOWN_FAILURES = ROOT / "dv" / "known_failures.txt"
+MAX_WAIVERS = 2
 
 sys.path.insert(0, str(TB_DIR))
+sys.path.insert(0, str(ROOT / "scripts"))
+import draw_mutants as table  # noqa: E402
 import run as tb_run  # noqa: E402
 
 # Assertions stay on; coverage is left out and the C++ is built without
@@ -36,64 +47,184 @@ get_runner("verilator").test(
     seed=args["seed"], results_xml=args["results"], extra_env=args["env"])
 """
 
+# Unit testbenches: the command that builds and runs each one on a copied
+# tree, and the configurations it accepts ({config} and {build} are filled in)
+PYTHON = sys.executable
+UNIT_BENCHES = {
+    "host_regs": ([PYTHON, "dv/unit/host_regs/run.py", "{config}"], ("small", "full")),
+    "ingest": ([PYTHON, "dv/unit/ingest/run.py", "{config}"], ("small", "full")),
+    "loader": ([PYTHON, "dv/unit/loader/run.py", "{config}"], ("odd1", "small2", "small4", "full")),
+    "selector": ([PYTHON, "dv/unit/selector/run_selector.py", "--config", "{config}"],
+                 ("64x1", "64x2", "64x4", "1024x1", "1024x2", "1024x4")),
+    # Lint warnings are not fatal here, as in the top-level mutant builds
+    "score_engine": (["make", "-s", "-C", "dv/unit/score_engine", "sim", "BUILD_DIR={build}",
+                      "MAX_GENS={config}", "EXTRA_ARGS=-Wno-fatal"], None),
+    "commit": ([PYTHON, "dv/unit/commit/run_commit.py"], ()),
+    "cor_output": ([PYTHON, "dv/unit/cor_output/run.py"], ()),
+    "lane": ([PYTHON, "dv/unit/lane/run.py", "{config}"],
+             ("engines2", "engines4", "engines1", "tracker", "tracker_full", "full")),
+}
+
+# Benches that hold each RTL file, cheapest first; --search runs the first
+SEARCH = {
+    "bol_host_regs.v": ["unit/host_regs/small"],
+    "bol_syn_ingest.v": ["unit/ingest/small"],
+    "bol_table_loader.v": ["unit/loader/odd1"],
+    "bol_code_tables.v": ["unit/loader/odd1", "unit/lane/engines2"],
+    "bol_selector.v": ["unit/selector/64x2", "unit/lane/engines2"],
+    "bol_score_engine.v": ["unit/score_engine/64", "unit/lane/engines2"],
+    "bol_commit.v": ["unit/commit", "unit/lane/engines2"],
+    "bol_cor_output.v": ["unit/cor_output"],
+    "bol_fifo.v": ["unit/cor_output"],
+    "bol_tracker.v": ["unit/lane/tracker"],
+    "bol_term_ctrl.v": ["unit/lane/engines2"],
+    "bol_collector.v": ["unit/lane/engines2"],
+    "bol_lane.v": ["unit/lane/engines2"],
+}
+
+PRINT_LOCK = threading.Lock()
+
 
 def say(message):
-    print(f"run_mutants: {message}", flush=True)
+    with PRINT_LOCK:
+        print(f"run_mutants: {message}", flush=True)
 
 
-def read_table(path):
-    rows = []
-    for line in path.read_text().splitlines()[1:]:
-        if line.strip():
-            rows.append(dict(zip(COLUMNS, line.split("\t"))))
-    return rows
+# Test names
 
 
-def write_table(path, rows):
-    text = "\t".join(COLUMNS) + "\n"
-    for row in rows:
-        text += "\t".join(row[column] for column in COLUMNS) + "\n"
-    path.write_text(text)
+def parse_test(spec):
+    # module::test for a top-level test, unit/<bench>[/<config>]::test for a
+    # unit testbench; test may be a comma-separated list, or * for all
+    place, _, names = spec.partition("::")
+    if not names:
+        raise ValueError(f"test {spec!r} has no '::'")
+    tests = [name.strip() for name in names.split(",") if name.strip()]
+    if place.startswith("unit/"):
+        parts = place.split("/")
+        bench = parts[1]
+        config = parts[2] if len(parts) > 2 else None
+        if bench not in UNIT_BENCHES or len(parts) > 3:
+            raise ValueError(f"test {spec!r} names no unit testbench")
+        _, configs = UNIT_BENCHES[bench]
+        if configs == () and config is not None:
+            raise ValueError(f"test {spec!r}: the {bench} bench takes no configuration")
+        if configs and config not in configs:
+            raise ValueError(f"test {spec!r}: configuration must be one of {', '.join(configs)}")
+        if configs is None and (config is None or not config.isdigit()):
+            raise ValueError(f"test {spec!r}: the {bench} bench takes MAX_GENS as its configuration")
+        return {"kind": "unit", "bench": bench, "config": config, "place": place, "tests": tests}
+    return {"kind": "top", "module": place, "place": place, "tests": tests}
 
 
-def line_state(row):
+def single_tests(spec):
+    parsed = parse_test(spec)
+    return [f"{parsed['place']}::{name}" for name in parsed["tests"]]
+
+
+# Table lines
+
+
+def locate(row):
+    # Find the row's line: at its number, else where its text and context
+    # are. Returns (state, line number, text on that line).
     path = ROOT / "rtl" / row["file"]
     if not path.exists():
-        return "line-gone"
+        return "line-gone", None, None
     lines = path.read_text().splitlines()
-    number = int(row["line"])
-    if number <= len(lines) and lines[number - 1] == row["old"]:
-        return "ok"
+    old = table.normalize(row["old"])
+    candidates = [number for number, text in enumerate(lines, start=1) if table.normalize(text) == old]
+    if not candidates:
+        return "line-gone", None, None
+    recorded = int(row["line"])
+    context = row.get("context", "-")
 
-    # A line that moved is not gone: the row is re-pointed, never dropped
-    moved = [index + 1 for index, line in enumerate(lines) if line == row["old"]]
-    if moved:
-        return f"line-moved to {', '.join(str(index) for index in moved)}"
-    return "line-gone"
+    def context_of(number):
+        return table.line_context(lines, number)
+
+    def pick(number):
+        state = "ok" if number == recorded else f"moved from {recorded} to {number}"
+        return state, number, lines[number - 1]
+
+    if len(candidates) == 1:
+        return pick(candidates[0])
+    if context in ("", "-"):
+        if recorded in candidates:
+            return pick(recorded)
+        return f"line-ambiguous at {', '.join(map(str, candidates))}", None, None
+    # Take the candidate that shares the most neighbouring lines, if it is
+    # the only one and shares at least half of them
+    scores = {number: table.context_score(context, context_of(number)) for number in candidates}
+    best = max(scores.values())
+    leaders = [number for number, score in scores.items() if score == best]
+    if recorded in leaders and context_of(recorded) == context:
+        return pick(recorded)
+    if len(leaders) == 1 and best >= table.CONTEXT_LINES:
+        return pick(leaders[0])
+    return f"line-ambiguous at {', '.join(map(str, candidates))}", None, None
 
 
-# Build
+def mutated_line(row, current):
+    # Apply the row's edit to the line as it now stands, keeping its indent,
+    # so a line that was only re-indented still takes the same fault
+    if current == row["old"]:
+        return row["new"]
+    old = table.normalize(row["old"])
+    new = table.normalize(row["new"])
+    prefix = 0
+    while prefix < min(len(old), len(new)) and old[prefix] == new[prefix]:
+        prefix += 1
+    suffix = 0
+    while suffix < min(len(old), len(new)) - prefix and old[-1 - suffix] == new[-1 - suffix]:
+        suffix += 1
+    body = old[:prefix] + new[prefix:len(new) - suffix] + old[len(old) - suffix:]
+    indent = current[:len(current) - len(current.lstrip())]
+    return indent + body
 
 
-def make_tree(folder, row=None):
-    # Copy rtl/ and apply the mutant to the copy, never to rtl/ itself
-    rtl = folder / "rtl"
-    if rtl.exists():
-        shutil.rmtree(rtl)
-    shutil.copytree(ROOT / "rtl", rtl)
+# Commands
+
+
+def execute(command, timeout, **options):
+    # Run a command in its own process group and end the whole group on a
+    # time-out, so no build or simulator outlives its job. Returns the exit
+    # code, or None on a time-out.
+    if timeout <= 0:
+        return None
+    process = subprocess.Popen(command, start_new_session=True, **options)
+    try:
+        return process.wait(timeout=timeout)
+    except subprocess.TimeoutExpired:
+        os.killpg(process.pid, signal.SIGKILL)
+        process.wait()
+        return None
+    except BaseException:
+        os.killpg(process.pid, signal.SIGKILL)
+        raise
+
+
+# Trees and top-level builds
+
+
+def make_tree(folder, row=None, number=None, current=None):
+    # Copy rtl/ and dv/ and apply the mutant to the copy, never to rtl/ itself
+    tree = folder / "tree"
+    if tree.exists():
+        shutil.rmtree(tree)
+    tree.mkdir(parents=True)
+    shutil.copytree(ROOT / "rtl", tree / "rtl")
+    shutil.copytree(ROOT / "dv", tree / "dv", ignore=shutil.ignore_patterns("__pycache__", "sim_build"))
     if row is not None:
-        path = rtl / row["file"]
+        path = tree / "rtl" / row["file"]
         lines = path.read_text().splitlines(keepends=True)
-        index = int(row["line"]) - 1
+        index = number - 1
         ending = lines[index][len(lines[index].rstrip("\r\n")):]
-        lines[index] = row["new"] + ending
+        lines[index] = mutated_line(row, current) + ending
         path.write_text("".join(lines))
-    return rtl
+    return tree
 
 
-def build(folder, rtl, parameters, jobs, timeout):
-    obj = folder / "obj"
-    obj.mkdir(parents=True, exist_ok=True)
+def file_list(rtl):
     sources, includes, options = tb_run.read_file_list(rtl / "bol_lean.f")
     models = rtl / "bol_sim.f"
     if models.exists():
@@ -101,9 +232,27 @@ def build(folder, rtl, parameters, jobs, timeout):
         sources += model_sources
         includes += model_includes
         options += model_options
+    return sources, includes + [rtl], options
+
+
+def elaborates(folder, rtl, parameters, timeout):
+    # Lint the lean top level, to tell a mutant that does not build from a
+    # test that could not run
+    sources, includes, options = file_list(rtl)
+    command = (["verilator", "--lint-only", "-Wno-fatal", "-Wno-lint", "-Wno-style", "--top-module", "bol_top"]
+               + [f"-G{name}={value}" for name, value in parameters.items()]
+               + [f"-I{path}" for path in includes] + options + [str(path) for path in sources])
+    with open(folder / "lint.log", "w") as log:
+        return execute(command, timeout, stdout=log, stderr=subprocess.STDOUT) == 0
+
+
+def build_top(folder, rtl, parameters, jobs, timeout):
+    obj = folder / "obj"
+    obj.mkdir(parents=True, exist_ok=True)
+    sources, includes, options = file_list(rtl)
     checker_sources, checker_includes, checker_options = tb_run.read_file_list(tb_run.CHECKER_LIST)
     sources += checker_sources
-    includes += checker_includes + [rtl]
+    includes += checker_includes
     options += checker_options
 
     import cocotb_tools.config as cocotb_config
@@ -121,79 +270,186 @@ def build(folder, rtl, parameters, jobs, timeout):
         + [str(cocotb_config.share_dir / "lib" / "verilator" / "verilator.cpp"), str(control)]
         + [str(path) for path in sources]
     )
-    log_path = folder / "build.log"
     start = time.time()
-    with open(log_path, "w") as log:
+    with open(folder / "build.log", "w") as log:
+        code = execute(command, timeout, stdout=log, stderr=subprocess.STDOUT)
+        if code == 0:
+            code = execute(["make", "-j", str(jobs), "-C", str(obj), "-f", "Vtop.mk"] + MAKE_OPTIONS,
+                           timeout - (time.time() - start), stdout=log, stderr=subprocess.STDOUT)
+    return (obj if code == 0 else None), time.time() - start
+
+
+# Test runs
+
+
+def read_results(folder):
+    # Outcome of every test case in the result files under a folder
+    outcomes = {}
+    for path in sorted(folder.rglob("*.xml")):
         try:
-            result = subprocess.run(command, stdout=log, stderr=subprocess.STDOUT, timeout=timeout)
-            if result.returncode == 0:
-                result = subprocess.run(
-                    ["make", "-j", str(jobs), "-C", str(obj), "-f", "Vtop.mk"] + MAKE_OPTIONS,
-                    stdout=log,
-                    stderr=subprocess.STDOUT,
-                    timeout=timeout,
-                )
-        except subprocess.TimeoutExpired:
-            return None, time.time() - start
-    return (obj if result.returncode == 0 else None), time.time() - start
+            tree = ElementTree.parse(path)
+        except ElementTree.ParseError:
+            continue
+        for case in tree.iter("testcase"):
+            failed = case.find("failure") is not None or case.find("error") is not None
+            skipped = case.find("skipped") is not None
+            outcome = "failed" if failed else "no-result" if skipped else "passed"
+            seconds = float(case.get("time") or 0)
+            outcomes[case.get("name")] = (outcome, seconds)
+    return outcomes
 
 
-# Test
-
-
-def run_test(folder, obj, test, build_name, seed, timeout):
-    from cocotb_tools.check_results import get_results
-
-    module, testcase = test.split("::")
-    name = testcase if "," not in testcase else f"{module}_{len(testcase.split(','))}_tests"
-    test_dir = folder / f"run_{name}"
-    test_dir.mkdir(parents=True, exist_ok=True)
-    results = test_dir / "results.xml"
-    if results.exists():
-        results.unlink()
+def run_top(folder, obj, parsed, build_name, seed, timeout):
+    test_dir = folder / f"run_{parsed['module']}"
+    if test_dir.exists():
+        shutil.rmtree(test_dir)
+    test_dir.mkdir(parents=True)
     arguments = {
         "paths": [str(TB_DIR), str(TB_DIR.parent)],
-        "module": module,
-        "testcase": testcase,
+        "module": parsed["module"],
+        "testcase": None if parsed["tests"] == ["*"] else parsed["tests"],
         "build_dir": str(obj),
         "test_dir": str(test_dir),
         "seed": seed,
-        "results": str(results),
+        "results": str(test_dir / "results.xml"),
         "env": {"BOL_BUILD": build_name, "BOL_SEED": str(seed)},
     }
     environment = dict(os.environ, PYTHONPATH=os.pathsep.join(arguments["paths"]))
+    environment.pop("COCOTB_TEST_FILTER", None)
+    with open(test_dir / "test.log", "w") as log:
+        code = execute([sys.executable, "-c", TEST_SCRIPT, json.dumps(arguments)], timeout,
+                       stdout=log, stderr=subprocess.STDOUT, env=environment)
+    if code is None:
+        return None
+    return read_results(test_dir)
+
+
+def run_unit(folder, tree, parsed, timeout, optimize):
+    # Run a unit bench's own runner inside the copied tree, so it builds the
+    # copied RTL, with cocotb's test filter picking the named tests
+    command_template, _ = UNIT_BENCHES[parsed["bench"]]
+    run_dir = folder / f"unit_{parsed['bench']}_{parsed['config'] or 'default'}"
+    if run_dir.exists():
+        shutil.rmtree(run_dir)
+    run_dir.mkdir(parents=True)
+    command = [word.replace("{config}", parsed["config"] or "").replace("{build}", str(run_dir))
+               for word in command_template]
+    environment = dict(os.environ, BUILD_DIR=str(run_dir), PYTHONDONTWRITEBYTECODE="1")
+
+    # Compile the model's C++ at the given level, through make's own flags,
+    # because the bench runners do not pass it on
+    if optimize:
+        environment["MAKEFLAGS"] = f"-- OPT_FAST={optimize} OPT_SLOW={optimize} OPT_GLOBAL={optimize}"
+    else:
+        environment.pop("MAKEFLAGS", None)
+    environment.pop("BOL_RTL_DIR", None)
+    environment.pop("PYTHONPATH", None)
+    if parsed["tests"] != ["*"]:
+        names = "|".join(re.escape(name) for name in parsed["tests"])
+        environment["COCOTB_TEST_FILTER"] = rf"\.({names})$"
+    else:
+        environment.pop("COCOTB_TEST_FILTER", None)
+    with open(run_dir / "run.log", "w") as log:
+        log.write(" ".join(command) + "\n")
+        log.flush()
+        code = execute(command, timeout, cwd=tree, env=environment, stdout=log, stderr=subprocess.STDOUT)
+    if code is None:
+        return None
+    return read_results(run_dir)
+
+
+class Top:
+    # One top-level build per folder, made on first use
+    def __init__(self, args, parameters):
+        self.args = args
+        self.parameters = parameters
+        self.lock = threading.Lock()
+        self.obj = {}
+
+    def get(self, folder, tree, timeout):
+        with self.lock:
+            if folder not in self.obj:
+                self.obj[folder] = build_top(folder, tree / "rtl", self.parameters, self.args.make_jobs, timeout)
+            return self.obj[folder]
+
+
+def run_spec(folder, tree, spec, args, top, timeout):
+    # Outcome of each named test: passed, failed, no-result or timeout, and
+    # the time taken, plus a note on the build
+    parsed = parse_test(spec)
     start = time.time()
-    try:
-        with open(test_dir / "test.log", "w") as log:
-            subprocess.run(
-                [sys.executable, "-c", TEST_SCRIPT, json.dumps(arguments)],
-                stdout=log,
-                stderr=subprocess.STDOUT,
-                timeout=timeout,
-                env=environment,
-            )
-    except subprocess.TimeoutExpired:
-        return "timeout", time.time() - start
-    try:
-        total, failed = get_results(results)
-    except (RuntimeError, OSError):
-        return "no-result", time.time() - start
-    if total == 0:
-        return "no-result", time.time() - start
-    return ("failed" if failed else "passed"), time.time() - start
+    if parsed["kind"] == "unit":
+        results = run_unit(folder, tree, parsed, timeout, args.optimize)
+        note = ""
+    else:
+        obj, build_time = top.get(folder, tree, timeout)
+        note = f"top-level build {build_time:.0f} s"
+        if obj is None:
+            return {name: "no-build" for name in parsed["tests"]}, {}, time.time() - start, note
+        results = run_top(folder, obj, parsed, args.build, args.seed, max(1, timeout - (time.time() - start)))
+    seconds = time.time() - start
+    if results is None:
+        return {name: "timeout" for name in parsed["tests"]}, {}, seconds, note
+    if parsed["tests"] == ["*"]:
+        return ({name: outcome for name, (outcome, _) in results.items()},
+                {name: took for name, (_, took) in results.items()}, seconds, note)
+    outcomes = {name: results.get(name, ("no-result", 0))[0] for name in parsed["tests"]}
+    times = {name: results[name][1] for name in parsed["tests"] if name in results}
+    return outcomes, times, seconds, note
 
 
 # Equivalence proofs
 
 
-def prove(folder, row, parameters, jobs, timeout):
-    # A survivor with an eqy script in the proofs folder is checked against
-    # the unmutated RTL; only a passing proof makes it equivalent
+def proof_inputs(row):
+    # Files an eqy script reads, for the fingerprint of a recorded proof
+    script = PROOFS / f"{row['id']}.eqy"
+    text = script.read_text()
+    names = set(re.findall(r"@GOLD@/([\w./]+)", text))
+    files = [ROOT / "rtl" / name for name in sorted(names)]
+    files += sorted((ROOT / "rtl").glob("*.vh"))
+    files += [PROOFS / name for name in sorted(set(re.findall(r"@PROOFS@/([\w./]+)", text)))]
+    return script, files
+
+
+def fingerprint(row, number, parameters):
+    script, files = proof_inputs(row)
+    digest = hashlib.sha256()
+    digest.update(script.read_bytes())
+    digest.update(f"{row['file']}:{number}:{table.normalize(row['new'])}".encode())
+    digest.update(json.dumps(parameters, sort_keys=True).encode())
+    for path in files:
+        digest.update(path.name.encode())
+        digest.update(path.read_bytes() if path.exists() else b"missing")
+    return digest.hexdigest()[:16]
+
+
+def read_proved():
+    proved = {}
+    if PROVED.exists():
+        for line in PROVED.read_text().splitlines():
+            if line and not line.startswith("#") and not line.startswith("id\t"):
+                fields = line.split("\t")
+                proved[fields[0]] = fields[1]
+    return proved
+
+
+def write_proved(proved):
+    text = "# Generated by scripts/run_mutants.py: the fingerprint of the inputs of each passed proof\n"
+    text += "id\tfingerprint\n"
+    for key in sorted(proved):
+        text += f"{key}\t{proved[key]}\n"
+    PROVED.write_text(text)
+
+
+def prove(folder, tree, row, parameters, jobs, timeout):
+    # Check a survivor against the unmutated RTL; only a passing proof makes
+    # it equivalent
     script = PROOFS / f"{row['id']}.eqy"
     if not script.exists():
-        return None, "no proof script"
+        return False, "no proof script"
     text = script.read_text()
-    fields = {"GOLD": ROOT / "rtl", "GATE": folder / "rtl", "PROOFS": PROOFS}
+    fields = {"GOLD": ROOT / "rtl", "GATE": tree / "rtl", "PROOFS": PROOFS}
     fields.update(parameters)
     for name, value in fields.items():
         text = text.replace(f"@{name}@", str(value))
@@ -203,147 +459,403 @@ def prove(folder, row, parameters, jobs, timeout):
     config.write_text(text)
     log_path = work / "eqy.log"
     start = time.time()
-    try:
-        with open(log_path, "w") as log:
-            result = subprocess.run(
-                ["eqy", "-f", "-j", str(jobs), "-d", str(work / "run"), str(config)],
-                stdout=log, stderr=subprocess.STDOUT, timeout=timeout, cwd=work,
-            )
-    except FileNotFoundError:
+    if shutil.which("eqy") is None:
         return False, "eqy is not installed"
-    except subprocess.TimeoutExpired:
-        return False, f"proof timed out after {timeout} s"
-    seconds = time.time() - start
-    passed = result.returncode == 0 and "DONE (PASS" in log_path.read_text()
-    verdict = "passed" if passed else f"failed (rc {result.returncode})"
-    return passed, f"eqy {script.relative_to(ROOT)} {verdict} in {seconds:.0f} s, see {log_path}"
+    with open(log_path, "w") as log:
+        code = execute(["eqy", "-f", "-j", str(jobs), "-d", str(work / "run"), str(config)], timeout,
+                       stdout=log, stderr=subprocess.STDOUT, cwd=work)
+    if code is None:
+        return False, f"proof timed out after {timeout:.0f} s"
+    passed = code == 0 and "DONE (PASS" in log_path.read_text()
+    verdict = "passed" if passed else f"failed (rc {code})"
+    return passed, f"eqy {script.relative_to(ROOT)} {verdict} in {time.time() - start:.0f} s"
 
 
-# Mutant jobs
+# Waivers and known failures
 
 
-def tests_of(row, args):
-    # A list item is module::test or module::test,test,... in one simulation
-    return args.tests.split(";") if args.tests else [row["test"]]
+def read_waivers():
+    waivers = {}
+    if WAIVERS.exists():
+        for number, line in enumerate(WAIVERS.read_text().splitlines(), start=1):
+            if not line.strip() or line.startswith("#") or line.startswith("id\t"):
+                continue
+            fields = line.split("\t")
+            if len(fields) != 2 or not fields[1].strip():
+                raise SystemExit(f"run_mutants: {WAIVERS}:{number}: expected an id and a reason")
+            waivers[fields[0]] = fields[1]
+    if len(waivers) > MAX_WAIVERS:
+        raise SystemExit(f"run_mutants: {len(waivers)} waived rows, at most {MAX_WAIVERS} are allowed")
+    return waivers
 
 
-def run_mutant(row, args, parameters, baseline):
-    folder = args.build_dir / row["id"]
-    folder.mkdir(parents=True, exist_ok=True)
-    state = line_state(row)
-    if state != "ok":
-        return row, state, "-", "line no longer holds the old text"
-    rtl = make_tree(folder, row)
-    obj, build_time = build(folder, rtl, parameters, args.make_jobs, args.build_timeout)
-    if obj is None:
-        return row, "no-build", "-", f"build failed after {build_time:.0f} s, see {folder / 'build.log'}"
-    outcomes = {}
-    test_time = 0.0
-    for test in tests_of(row, args):
-        outcomes[test], seconds = run_test(folder, obj, test, args.build, args.seed, args.test_timeout)
-        test_time += seconds
-    if not args.keep:
-        shutil.rmtree(obj, ignore_errors=True)
-    detail = f"build {build_time:.0f} s, test {test_time:.0f} s"
-    # Only a reported test failure kills, the testbench's cycle watchdog included.
-    # A wall-clock time-out or a run that left no result decides nothing.
-    decided = {test: outcome for test, outcome in outcomes.items() if baseline.get(test) == "passed"}
-    killers = [test for test, outcome in decided.items() if outcome == "failed"]
-    if killers:
-        return row, "killed", " ".join(killers), detail
-    lost = [test for test, outcome in decided.items() if outcome in ("timeout", "no-result")]
-    if lost:
-        return row, "undecided", "-", f"{', '.join(f'{test} {outcomes[test]}' for test in lost)}; {detail}"
-    if len(decided) < len(outcomes):
-        return row, "undecided", "-", f"a named test fails without the mutant; {detail}"
-    proved, proof = prove(folder, row, parameters, args.make_jobs, args.build_timeout)
-    if proved:
-        return row, "equivalent", "-", f"{proof}; {detail}"
-    return row, "survived", "-", f"{proof}; {detail}"
+def known_failures():
+    names = set()
+    if KNOWN_FAILURES.exists():
+        for line in KNOWN_FAILURES.read_text().splitlines():
+            if line.strip() and not line.startswith("#"):
+                names.add(line.split("\t")[0])
+    return names
+
+
+def known_name(spec):
+    # Test case name as the test runner and the known-failure list write it
+    parsed = parse_test(spec)
+    if parsed["kind"] == "top":
+        return f"{parsed['module']}.{parsed['tests'][0]}"
+    return None
+
+
+# Runs
+
+
+class Run:
+    def __init__(self, args):
+        self.args = args
+        self.parameters = tb_run.BUILDS[args.build]
+        self.top = Top(args, self.parameters)
+        self.start = time.time()
+        self.deadline = self.start + args.budget if args.budget else None
+        self.proved = read_proved()
+        self.waivers = read_waivers()
+        self.known = known_failures()
+
+    def remaining(self, limit):
+        if self.deadline is None:
+            return limit
+        return min(limit, self.deadline - time.time())
+
+    def specs_of(self, row):
+        if self.args.search:
+            places = SEARCH.get(row["file"], [])
+            return [f"{places[0]}::*"] if places else []
+        if self.args.tests:
+            return self.args.tests.split(";")
+        return [row["test"]]
+
+    # Unmutated design
+
+    def baseline(self, specs):
+        places = {}
+        for spec in specs:
+            parsed = parse_test(spec)
+            names = places.setdefault(parsed["place"], set())
+            names.update(parsed["tests"])
+        folder = self.args.build_dir / "base"
+        folder.mkdir(parents=True, exist_ok=True)
+        tree = make_tree(folder)
+
+        def one(place):
+            names = sorted(places[place])
+            names = ["*"] if "*" in names else names
+            timeout = self.remaining(self.args.test_timeout)
+            if timeout <= 0:
+                return place, {name: "not-run" for name in names}, 0.0
+            outcomes, _, seconds, _ = run_spec(folder, tree, f"{place}::{','.join(names)}", self.args, self.top,
+                                               timeout)
+            return place, outcomes, seconds
+
+        baseline = {}
+        with ThreadPoolExecutor(max_workers=self.args.jobs) as pool:
+            for place, outcomes, seconds in pool.map(one, sorted(places)):
+                baseline[place] = outcomes
+                for name, outcome in sorted(outcomes.items()):
+                    say(f"baseline {place}::{name}: {outcome}")
+                say(f"baseline {place}: {seconds:.0f} s")
+        return baseline
+
+    # One mutant
+
+    def mutant(self, row, located, baseline):
+        state, number, current = located
+        started = time.time()
+        if number is None:
+            return row, state, "-", 0.0, "line no longer holds the old text"
+        if self.remaining(self.args.test_timeout) <= 0:
+            return row, "not-run", "-", 0.0, "wall-clock budget spent"
+        folder = self.args.build_dir / row["id"]
+        if folder.exists():
+            shutil.rmtree(folder)
+        folder.mkdir(parents=True)
+        tree = make_tree(folder, row, number, current)
+        moved = "" if state == "ok" else f"{state}; "
+
+        outcomes = {}
+        times = {}
+        notes = []
+        for spec in self.specs_of(row):
+            place = parse_test(spec)["place"]
+            timeout = self.remaining(self.args.test_timeout)
+            if timeout <= 0:
+                outcomes[f"{place}::*"] = "not-run"
+                continue
+            spec_outcomes, spec_times, seconds, note = run_spec(folder, tree, spec, self.args, self.top, timeout)
+            notes.append(f"{place} {seconds:.0f} s" + (f" ({note})" if note else ""))
+            outcomes.update({f"{place}::{name}": outcome for name, outcome in spec_outcomes.items()})
+            times.update({f"{place}::{name}": took for name, took in spec_times.items()})
+        detail = moved + ", ".join(notes)
+        seconds = time.time() - started
+
+        def base_of(test):
+            place, _, name = test.partition("::")
+            return baseline.get(place, {}).get(name, "not-run")
+
+        # Only a reported test failure kills, the testbench's cycle watchdog
+        # included; a time-out or a run that left no result decides nothing
+        decided = {test: outcome for test, outcome in outcomes.items() if base_of(test) == "passed"}
+        killers = sorted((test for test, outcome in decided.items() if outcome == "failed"),
+                         key=lambda test: times.get(test, 0))
+        if killers:
+            if self.args.search:
+                detail += "; " + " ".join(f"{test} {times.get(test, 0):.1f} s" for test in killers)
+            self.clean(folder)
+            return row, "killed", killers[0], seconds, detail
+        if any(outcome == "no-build" for outcome in outcomes.values()):
+            return row, "no-build", "-", seconds, f"{detail}; see {folder}"
+        lost = [test for test, outcome in decided.items() if outcome != "passed"]
+        if lost or not outcomes:
+            if not elaborates(folder, tree / "rtl", self.parameters, 600):
+                return row, "no-build", "-", seconds, f"{detail}; the mutated top level does not elaborate, see {folder / 'lint.log'}"
+            lost_text = ", ".join(f"{test} {outcomes[test]}" for test in lost) or "no test ran"
+            return row, "undecided", "-", seconds, f"{lost_text}; {detail}; see {folder}"
+        failing = [test for test in outcomes if test not in decided]
+        if failing:
+            known = [test for test in failing if known_name(test) in self.known]
+            if known and len(known) == len(failing):
+                self.clean(folder)
+                return row, "excluded", "-", seconds, f"named test is a known failure; {detail}"
+            listed = ", ".join(f"{test} {base_of(test)}" for test in failing)
+            return row, "undecided", "-", seconds, f"without the mutant: {listed}; {detail}"
+
+        # Survivor
+        if row["id"] in self.waivers:
+            self.clean(folder)
+            return row, "waived", "-", seconds, f"{self.waivers[row['id']]}; {detail}"
+        if self.args.search:
+            return row, "survived", "-", seconds, f"no proof run in a search; {detail}"
+        if not (PROOFS / f"{row['id']}.eqy").exists():
+            return row, "survived", "-", seconds, f"no proof script; {detail}"
+        stamp = fingerprint(row, number, self.parameters)
+        if self.proved.get(row["id"]) == stamp and not self.args.reprove:
+            self.clean(folder)
+            return row, "equivalent", "-", seconds, f"proof {stamp} recorded for these inputs; {detail}"
+        if self.args.ci:
+            return row, "survived", "-", seconds, \
+                f"the proof's inputs changed since it was recorded, run make mutants-prove; {detail}"
+        passed, proof = prove(folder, tree, row, self.parameters, self.args.make_jobs,
+                              self.remaining(self.args.proof_timeout))
+        seconds = time.time() - started
+        if passed:
+            self.proved[row["id"]] = stamp
+            self.clean(folder)
+            return row, "equivalent", "-", seconds, f"{proof}, fingerprint {stamp}; {detail}"
+        return row, "survived", "-", seconds, f"{proof}; {detail}"
+
+    def prove_only(self, row, located):
+        state, number, current = located
+        started = time.time()
+        if number is None:
+            return row, state, "-", 0.0, "line no longer holds the old text"
+        folder = self.args.build_dir / row["id"]
+        folder.mkdir(parents=True, exist_ok=True)
+        tree = make_tree(folder, row, number, current)
+        stamp = fingerprint(row, number, self.parameters)
+        passed, proof = prove(folder, tree, row, self.parameters, self.args.make_jobs,
+                              self.remaining(self.args.proof_timeout))
+        if passed:
+            self.proved[row["id"]] = stamp
+            self.clean(folder)
+            return row, "equivalent", "-", time.time() - started, f"{proof}, fingerprint {stamp}"
+        self.proved.pop(row["id"], None)
+        return row, "unproved", "-", time.time() - started, proof
+
+    def clean(self, folder):
+        if not self.args.keep:
+            shutil.rmtree(folder / "tree", ignore_errors=True)
+            shutil.rmtree(folder / "obj", ignore_errors=True)
+
+
+SETTLED = ("killed", "equivalent", "waived", "excluded")
+
+
+def write_results(path, header, results):
+    with open(path, "w") as handle:
+        handle.write(f"# Generated by scripts/run_mutants.py: {header}\n")
+        handle.write("id\tfile\tline\toperator\ttest\tstatus\tkiller\tseconds\tdetail\n")
+        for row, status, killer, seconds, detail in sorted(results, key=lambda item: item[0]["id"]):
+            fields = [row["id"], row["file"], row["line"], row["operator"], row["test"], status, killer,
+                      f"{seconds:.0f}", detail]
+            handle.write("\t".join(fields) + "\n")
+
+
+def merge_results(path, header, results):
+    # Replace the rows of this run in the committed results, keep the others
+    lines = {}
+    if path.exists():
+        for line in path.read_text().splitlines():
+            fields = line.split("\t")
+            if not line.startswith("#") and len(fields) == 9 and fields[0] != "id":
+                lines[fields[0]] = line
+    for row, status, killer, seconds, detail in results:
+        lines[row["id"]] = "\t".join([row["id"], row["file"], row["line"], row["operator"], row["test"], status,
+                                      killer, f"{seconds:.0f}", detail])
+    text = "# Generated by scripts/run_mutants.py; each row is from the latest run that included it\n"
+    text += f"# Latest run: {len(results)} rows, {header}\n"
+    text += "id\tfile\tline\toperator\ttest\tstatus\tkiller\tseconds\tdetail\n"
+    path.write_text(text + "".join(lines[key] + "\n" for key in sorted(lines)))
 
 
 def main():
-    parser = argparse.ArgumentParser(description="Apply each mutant to a copy of rtl/ and run its test")
+    parser = argparse.ArgumentParser(description="Apply each mutant to a copy of the RTL and run its test")
     parser.add_argument("--table", type=Path, default=TABLE)
     parser.add_argument("--ids", default=None, help="comma-separated mutant ids, default all")
-    parser.add_argument("--build", choices=sorted(tb_run.BUILDS), default="test")
+    parser.add_argument("--build", choices=sorted(tb_run.BUILDS), default="test",
+                        help="top-level build for top-level tests and proofs")
     parser.add_argument("--build-dir", type=Path,
-                        default=Path(os.environ.get("BUILD_DIR", ROOT.parent / "build")) / "mutants")
+                        default=Path(os.environ.get("BUILD_DIR", ROOT / "build")) / "mutants")
     parser.add_argument("--jobs", type=int, default=2, help="mutants built and run at once")
-    parser.add_argument("--make-jobs", type=int, default=4)
+    parser.add_argument("--make-jobs", type=int, default=1, help="make and eqy jobs inside each mutant")
     parser.add_argument("--seed", type=int, default=1)
-    parser.add_argument("--build-timeout", type=int, default=3600)
-    parser.add_argument("--test-timeout", type=int, default=1800)
-    parser.add_argument("--keep", action="store_true", help="keep each mutant's build")
+    parser.add_argument("--test-timeout", type=int, default=1800, help="seconds for one build and test")
+    parser.add_argument("--proof-timeout", type=int, default=3600)
+    parser.add_argument("--budget", type=int, default=None,
+                        help="wall-clock seconds for the whole run; rows not reached in time fail")
+    parser.add_argument("--ci", action="store_true",
+                        help="CI mode: two at a time, a 720 s budget, recorded proofs only")
+    parser.add_argument("--optimize", default=None,
+                        help="C++ optimization of unit bench models, default -O0 (none with --search)")
+    parser.add_argument("--keep", action="store_true", help="keep each mutant's tree and build")
     parser.add_argument("--tests", default=None,
-                        help="module::test[,test...] items separated by ';', run instead of each row's test")
-    parser.add_argument("--results", default="results.tsv", help="result file name in the build folder")
+                        help="test specs separated by ';', run instead of each row's test")
+    parser.add_argument("--search", action="store_true",
+                        help="run every test of the unit benches that hold each row's file, and list the killers")
+    parser.add_argument("--reprove", action="store_true", help="run proofs even when one is recorded")
+    parser.add_argument("--prove", action="store_true",
+                        help="run only the equivalence proofs of the rows that have one, and record them")
+    parser.add_argument("--record", action="store_true",
+                        help="write dv/mutants/results.tsv and the proof record")
+    parser.add_argument("--repoint", action="store_true",
+                        help="write moved line numbers and fresh context into the table, and stop")
     parser.add_argument("--prune", action="store_true",
                         help="drop table rows that do not build or whose line is gone")
     args = parser.parse_args()
+    if args.optimize is None:
+        args.optimize = "" if args.search else "-O0"
+    if args.ci:
+        args.jobs = 2
+        args.make_jobs = 1
+        args.budget = args.budget or 720
+        args.proof_timeout = 0
 
-    # The simulator runs in the test folder, so every path handed to it is absolute
-    args.build_dir = args.build_dir.resolve()
-    rows = read_table(args.table)
+    rows = table.read_table(args.table)
     if args.ids:
         wanted = set(args.ids.split(","))
         rows = [row for row in rows if row["id"] in wanted]
     if not rows:
         say("no mutant to run")
         return 1
-    args.build_dir.mkdir(parents=True, exist_ok=True)
-    parameters = tb_run.BUILDS[args.build]
-    say(f"{len(rows)} mutants on the {args.build} build in {args.build_dir}")
 
-    # Unmutated design and every named test of a mutant whose line is still there
-    live_tests = sorted({test for row in rows if line_state(row) == "ok" for test in tests_of(row, args)})
-    baseline = {}
-    obj = None
-    if live_tests:
-        base = args.build_dir / "base"
-        base.mkdir(parents=True, exist_ok=True)
-        obj, build_time = build(base, make_tree(base), parameters, args.make_jobs * args.jobs, args.build_timeout)
-        if obj is None:
-            say(f"the unmutated design does not build, see {base / 'build.log'}")
-            return 1
-        say(f"unmutated build done in {build_time:.0f} s")
-    for test in live_tests:
-        outcome, test_time = run_test(base, obj, test, args.build, args.seed, args.test_timeout)
-        baseline[test] = outcome
-        say(f"baseline {test}: {outcome} in {test_time:.0f} s")
+    # Find each row's line
+    located = {row["id"]: locate(row) for row in rows}
+    for row in rows:
+        state = located[row["id"]][0]
+        if state != "ok":
+            say(f"{row['id']} {row['file']}:{row['line']}: {state}")
+    if args.repoint:
+        return repoint(args.table, rows, located)
+
+    # Check every test name before any run
+    run = Run(args)
+    try:
+        for row in rows:
+            for spec in run.specs_of(row):
+                parse_test(spec)
+    except ValueError as error:
+        say(f"bad test name: {error}")
+        return 1
+
+    # The simulator runs in the test folder, so every path handed to it is absolute
+    args.build_dir = args.build_dir.resolve()
+    args.build_dir.mkdir(parents=True, exist_ok=True)
+    for name in ["base"] + [row["id"] for row in rows]:
+        shutil.rmtree(args.build_dir / name, ignore_errors=True)
+    mode = f"CI mode, budget {args.budget} s" if args.ci else "full mode"
+    say(f"{len(rows)} mutants, {args.jobs} at once, {mode}, in {args.build_dir}")
+
+    # Unmutated design first, for every named test of a row still in place
+    if args.prove:
+        rows = [row for row in rows if (PROOFS / f"{row['id']}.eqy").exists()]
+        job = run.prove_only
+    else:
+        live = [row for row in rows if located[row["id"]][1] is not None]
+        baseline = run.baseline([spec for row in live for spec in run.specs_of(row)])
+
+        def job(row, located_row):
+            return run.mutant(row, located_row, baseline)
 
     # Mutants
     results = []
     with ThreadPoolExecutor(max_workers=args.jobs) as pool:
-        futures = [pool.submit(run_mutant, row, args, parameters, baseline) for row in rows]
+        futures = [pool.submit(job, row, located[row["id"]]) for row in rows]
         for future in futures:
-            row, status, killer, detail = future.result()
-            results.append((row, status, killer, detail))
+            row, status, killer, seconds, detail = future.result()
+            results.append((row, status, killer, seconds, detail))
             by = f" by {killer}" if status == "killed" else ""
-            say(f"{row['id']} {row['file']}:{row['line']} {row['operator']}: {status}{by} ({detail})")
+            say(f"{row['id']} {row['file']}:{row['line']} {row['operator']}: {status}{by}, {seconds:.0f} s ({detail})")
+    wall = time.time() - run.start
 
     # Record and summarize
-    record = args.build_dir / args.results
-    with open(record, "w") as handle:
-        handle.write(f"# Generated by scripts/run_mutants.py on the {args.build} build, seed {args.seed}\n")
-        handle.write("id\tfile\tline\toperator\tstatus\tkiller\tdetail\n")
-        for row, status, killer, detail in results:
-            fields = [row["id"], row["file"], row["line"], row["operator"], status, killer, detail]
-            handle.write("\t".join(fields) + "\n")
+    header = f"{mode}, {args.build} build, seed {args.seed}, wall time {wall:.0f} s"
+    record = args.build_dir / "results.tsv"
+    write_results(record, header, results)
+    if args.record or args.prove:
+        write_proved(run.proved)
+    if args.record:
+        merge_results(MUTANT_DIR / "results.tsv", header, results)
     counts = {}
-    for _, status, _, _ in results:
+    for _, status, _, _, _ in results:
         counts[status] = counts.get(status, 0) + 1
     say("summary: " + ", ".join(f"{count} {status}" for status, count in sorted(counts.items())))
-    say(f"results in {record}")
+    say(f"wall time {wall:.0f} s, results in {record}")
     if args.prune:
-        gone = {row["id"] for row, status, _, _ in results if status in ("no-build", "line-gone")}
+        gone = {row["id"] for row, status, _, _, _ in results if status in ("no-build", "line-gone")}
         if gone:
-            kept = [row for row in read_table(args.table) if row["id"] not in gone]
-            write_table(args.table, kept)
-            say(f"dropped {sorted(gone)} from {args.table}")
-    # Only killed and proved-equivalent rows are settled
-    settled = counts.get("killed", 0) + counts.get("equivalent", 0)
-    return 0 if settled == len(results) else 1
+            kept = [row for row in table.read_table(args.table) if row["id"] not in gone]
+            table.write_table(args.table, kept)
+            say(f"dropped {', '.join(sorted(gone))} from {args.table}")
+    unsettled = [row["id"] for row, status, _, _, _ in results if status not in SETTLED]
+    if unsettled:
+        say(f"FAILED: {', '.join(unsettled)} neither killed, proved equivalent nor waived")
+        return 1
+    say("passed: every mutant is killed, proved equivalent or waived")
+    return 0
+
+
+def repoint(path, rows, located):
+    # Trust a line that still holds the row's text, else the located line
+    ambiguous = []
+    updated = {}
+    for row in rows:
+        state, number, _ = located[row["id"]]
+        lines = (ROOT / "rtl" / row["file"]).read_text().splitlines() if (ROOT / "rtl" / row["file"]).exists() else []
+        recorded = int(row["line"])
+        if recorded <= len(lines) and table.normalize(lines[recorded - 1]) == table.normalize(row["old"]):
+            number = recorded
+        if number is None:
+            if state.startswith("line-ambiguous"):
+                ambiguous.append(row["id"])
+            continue
+        updated[row["id"]] = (str(number), table.line_context(lines, number))
+    all_rows = table.read_table(path)
+    for row in all_rows:
+        if row["id"] in updated:
+            row["line"], row["context"] = updated[row["id"]]
+    table.write_table(path, all_rows)
+    say(f"re-pointed {len(updated)} rows in {path}")
+    if ambiguous:
+        say(f"{', '.join(ambiguous)}: set the line number by hand, then run --repoint again")
+        return 1
+    return 0
 
 
 if __name__ == "__main__":
