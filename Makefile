@@ -14,7 +14,7 @@ export PARAMS_lean PARAMS_small
 
 include tools/flow.mk
 
-.PHONY: all lint test elab coverage mutants formal synth synth-units rank-table clean
+.PHONY: all lint test elab coverage mutants mutants-ci mutants-prove formal synth synth-units rank-table clean
 
 all: lint test elab
 
@@ -45,9 +45,18 @@ test:
 coverage:
 	BUILD_DIR=$(abspath $(BUILD))/coverage $(PYTHON) dv/tb/run.py --suite ci --coverage --only-build test
 
-# Deliberate one-line faults on copies of the RTL (outside CI)
+# Deliberate one-line faults on copies of the RTL, each against its named
+# test, with equivalence proofs rerun where their inputs changed
 mutants:
-	$(PYTHON) scripts/run_mutants.py --build-dir $(abspath $(BUILD))/mutants --jobs 2 --make-jobs 2
+	$(PYTHON) scripts/run_mutants.py --build-dir $(abspath $(BUILD))/mutants --jobs 2 --make-jobs 2 --record
+
+# The same rows in CI: two at a time within a wall-clock budget, and only
+# proofs already recorded for the current inputs
+mutants-ci:
+	$(PYTHON) scripts/run_mutants.py --ci --build-dir $(abspath $(BUILD))/mutants-ci
+
+mutants-prove:
+	$(PYTHON) scripts/run_mutants.py --prove --build-dir $(abspath $(BUILD))/mutants-prove --jobs 2 --make-jobs 2
 
 # Elaboration checks of every shipped build
 elab: tool-elab
