@@ -6,6 +6,7 @@ import hashlib
 import json
 import os
 import re
+import shlex
 import shutil
 import signal
 import subprocess
@@ -347,6 +348,11 @@ def run_unit(folder, tree, parsed, timeout, optimize):
     if parsed["tests"] != ["*"]:
         names = "|".join(re.escape(name) for name in parsed["tests"])
         environment["COCOTB_TEST_FILTER"] = rf"\.({names})$"
+
+        # The make flow of cocotb expands the filter as a make variable and
+        # hands it to a shell unquoted
+        if command[0] == "make":
+            environment["COCOTB_TEST_FILTER"] = shlex.quote(environment["COCOTB_TEST_FILTER"]).replace("$", "$$")
     else:
         environment.pop("COCOTB_TEST_FILTER", None)
     with open(run_dir / "run.log", "w") as log:
@@ -641,7 +647,7 @@ class Run:
             return row, "equivalent", "-", seconds, f"proof {stamp} recorded for these inputs; {detail}"
         if self.args.ci:
             return row, "survived", "-", seconds, \
-                f"the proof's inputs changed since it was recorded, run make mutants-prove; {detail}"
+                f"no proof is recorded for the current inputs, run make mutants-prove; {detail}"
         passed, proof = prove(folder, tree, row, self.parameters, self.args.make_jobs,
                               self.remaining(self.args.proof_timeout))
         seconds = time.time() - started
