@@ -898,75 +898,199 @@ Mutants
 -------
 
 Deliberate one-line faults are kept in ``dv/mutants/mutants.tsv``, one row
-each with the file, the line, the old and new text, the fault operator and
-the test that must catch the fault. ``scripts/draw_mutants.py`` drew the 30
-lines once with ``shuf`` from a fixed seed across the RTL units, half of them
-control lines (inside an ``always`` block, with a branch or a state, valid,
-ready or enable name), and picks each line's fault from a fixed list of
-operators: ``==`` and ``!=`` exchanged, AND and OR exchanged, ``+`` and
-``-`` exchanged, a constant off by one, an inverted condition, swapped
-ternary arms, a stuck reset value, ``<`` to ``<=``, ``>=`` to ``>`` and a
-dropped negation. The table is committed before any run. A row leaves it
-only when it does not build or its line is gone, and later draws only add
-rows.
+per fault. ``scripts/draw_mutants.py`` drew the first 30 lines once with
+``shuf`` from a fixed seed across the RTL units, half of them control lines
+(inside an ``always`` block, with a branch or a state, valid, ready or enable
+name), and picks each line's fault from a fixed list of operators: ``==`` and
+``!=`` exchanged, AND and OR exchanged, ``+`` and ``-`` exchanged, a constant
+off by one, an inverted condition, swapped ternary arms, a stuck reset value,
+``<`` to ``<=``, ``>=`` to ``>`` and a dropped negation. The table is
+committed before any run. A row leaves it only when it does not build or its
+line is gone, and later draws only add rows.
 
-Rows M02 and M15, both in the termination control, had moved by a few
-lines when the table was first run, and a check by line number alone took
-them for gone. M31 and M32 were drawn with ``--add`` at that point. M02 and
-M15 were then re-pointed to the lines that hold their text, so the table has
-32 rows. ``run_mutants.py`` now reports a moved line as moved, with its new
-number, and drops a row only when its text is nowhere in the file.
+.. list-table::
+   :header-rows: 1
+   :widths: 14 86
+
+   * - Column
+     - Content
+   * - id
+     - Row name, ``M01`` upwards in the order drawn
+   * - file
+     - RTL file in ``rtl/``
+   * - line
+     - Line number where the old text was last found
+   * - old, new
+     - The line before and after the fault, never edited after the draw
+   * - operator
+     - Fault operator from the list above
+   * - test
+     - The test that must catch the fault (see below)
+   * - context
+     - Short hashes of the three code lines above and the three below, so
+       that a line whose text occurs more than once in its file can be found
+       again after the file changes
+
+A test is named in one of two forms. ``module::test`` is a top-level test of
+``dv/tb``, run on the test-size build. ``unit/<bench>/<config>::test`` is a
+test of a unit testbench in ``dv/unit/<bench>``, run by that bench's own
+runner on the named configuration, for example
+``unit/host_regs/small::test_register_access`` or
+``unit/score_engine/64::exact_ties``, where the configuration of the score
+engine is its ``MAX_GENS``. The commit and correction output benches take no
+configuration (``unit/commit::beat_packing``). A unit bench builds in well
+under a minute, against about 100 seconds for the top level, so every row
+names the cheapest test found to kill it: a test of the bench of its own
+unit where one kills it, else a top-level test.
+
+Running the table
+~~~~~~~~~~~~~~~~~
+
+``scripts/run_mutants.py`` copies ``rtl/`` and ``dv/`` into a folder per
+mutant, applies the fault to the copy and runs the row's test there, so the
+unit runners build the copied RTL unchanged. Before any mutant it runs every
+named test on an unmodified copy. A mutant is killed when its test reports a
+failure, the testbench's cycle watchdog included. A wall-clock time-out or a
+run that leaves no result decides nothing, and a test that already fails
+without the mutant makes the mutant undecided. When a test leaves no result,
+the mutated top level is linted, and a mutant that does not elaborate is
+reported as not building, never as killed. A survivor needs a new test, a
+proof that it is equivalent, or a waiver.
+
+The runner finds each row's line before it runs. A line that still holds
+the old text at its number is used. Otherwise the line is looked up by its
+text, ignoring white space, and where the text occurs more than once by the
+context column, and the fault is applied to the line where it now stands. A
+row whose text is nowhere in the file is reported as gone. A row whose text
+occurs several times with no clear best context match is reported as
+ambiguous, and you set its line number by hand. Gone and ambiguous rows fail
+the run, so the table is kept in step with the RTL:
 
 .. code-block:: sh
 
-   python3 scripts/draw_mutants.py --dry-run           # show a draw, write nothing
-   python3 scripts/draw_mutants.py --add --count N     # add N rows to the table
-   python3 scripts/run_mutants.py --jobs 2
-   python3 scripts/run_mutants.py --ids M03,M17
+   python3 scripts/run_mutants.py --repoint          # write moved line numbers and fresh context
+   python3 scripts/run_mutants.py --prune            # drop rows that are gone or do not build
 
-``run_mutants.py`` first runs every named test on the unmodified design. It
-then applies each mutant to a copy of ``rtl/`` in the build folder, builds it
-with the checkers and runs its test. A mutant is killed when its test
-reports a failure, the testbench's cycle watchdog included. A wall-clock
-time-out or a run that leaves no result decides nothing, and a test that
-already fails without the mutant makes the mutant undecided. A survivor
-needs a new test or a proof that it is equivalent. A survivor with a proof
-script in ``dv/mutants/proofs`` is run through eqy and counts as equivalent
-only when the proof passes.
+``--repoint`` trusts a line number that still holds the row's text, so after
+you fix an ambiguous row by hand it records that line's context.
+
+CI and full runs
+~~~~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 78
+
+   * - Target
+     - What it runs
+   * - ``make mutants-ci``
+     - Every row against its test, two mutants at once, within a wall-clock
+       budget of 900 seconds (``--budget``). Unit bench models are compiled
+       at ``-O0``. A survivor counts as equivalent only when a proof is
+       recorded for exactly the current inputs (below). CI runs it after
+       ``make lint test elab``.
+   * - ``make mutants``
+     - The same rows without a budget, rerunning any proof whose inputs
+       changed, and writes ``dv/mutants/results.tsv`` and the proof record.
+   * - ``make mutants-prove``
+     - Only the equivalence proofs, and records them.
+
+Each run writes ``results.tsv`` in its build folder, with the row's status,
+the killing test, the seconds taken and the detail. The run fails on a row
+that is not killed, proved equivalent, waived or excluded. Excluded is a row
+whose top-level test is listed in ``dv/known_failures.txt``. A row that could
+not run (a test that leaves no result, a time-out, a row not reached within
+the budget, a gone or ambiguous line) fails it too.
+
+An equivalence proof is an eqy script ``dv/mutants/proofs/<id>.eqy`` that
+compares the unmutated RTL (``@GOLD@``) with the mutated copy (``@GATE@``)
+at the parameters of the test-size build. A proof takes from several minutes
+to over twenty, which does not fit CI. When a proof passes, the runner
+records in ``dv/mutants/proofs/proved.tsv`` a fingerprint of the script, the
+RTL files it reads, every header in ``rtl/``, the fault and the parameters.
+CI accepts the proof only while that fingerprint is unchanged. After any
+change to those files, CI fails on the row until ``make mutants-prove`` is
+run and its record committed.
+
+At most two rows can be waived, each in ``dv/mutants/waivers.tsv`` with its
+reason. None is waived.
+
+Adding rows
+~~~~~~~~~~~
+
+New rows are drawn only with ``--add``, which never redraws a line already in
+the table. You then list the tests that kill each new row, put the cheapest
+in its test column, and record a full run of those rows:
+
+.. code-block:: sh
+
+   python3 scripts/draw_mutants.py --add --count N --dry-run
+   python3 scripts/draw_mutants.py --add --count N
+   python3 scripts/run_mutants.py --search --ids M33,M34
+   python3 scripts/run_mutants.py --ids M33,M34 --record
+
+``--search`` runs every test of the first unit bench that holds the row's
+file (the lane bench for the termination control, collector and lane) and
+lists the tests that fail, fastest first. ``--tests`` runs other tests
+instead of each row's own, for example a top-level module.
 
 Results
 ~~~~~~~
 
-``dv/mutants/results.tsv`` holds the last run, written by the script. Of the
-32 rows, 30 are killed and 2 are proved equivalent. None survives and none
-is waived. The baseline run of every named test passed.
+``dv/mutants/results.tsv`` holds the last recorded run, written by the
+script. In CI mode, with the test-size build and seed 1, 30 rows are killed,
+M24 is equivalent by its recorded proof and M21 survives its test. M21 is
+proved equivalent by eqy at the test-size build, but its proof was rerun
+after the proof record was introduced and is recorded only once
+``make mutants-prove`` has passed on it. None is waived. Every baseline run
+passed.
 
-=====  =====================================================================
-Row    How it was settled
-=====  =====================================================================
-M03    Survived the first run. A held register write was applied again on
-       idle cycles, which shows only when the same write would later have
-       another effect. ``test_host_edges::test_geometry_write_during_commit``
-       writes the geometry while a commit is evaluated, gets SLVERR, and
-       requires the register to keep its value. It passes on the design and
-       fails on the mutant.
-M14    Survived its first named test. ``test_corners::test_stall_identical_beats``
-       kills it, because rounds come out of order.
-M17    Survived its first named test. ``test_ports::test_register_reset_values``
-       kills it (FRAMING_ERRORS reads 1 after reset).
-M31    Survived its first named test. ``test_ports::test_register_access``
-       kills it (a geometry write after a second LOAD_REQUEST gets SLVERR).
-M21    Equivalent. The changed padding condition elaborates to the same
-       logic at 256 and at 1,024 generators (eqy on ``bol_score_engine``).
-M24    Equivalent at the ports. The changed reset value of the commit verdict
+The whole table took 898 seconds of wall time with two mutants at once, on a
+shared eight-core machine under heavy load, and rows M21, M23 and M25 were
+then run again because the score engine bench had left no result (its test
+filter was not quoted for the make flow of cocotb). A mutant on a unit bench
+takes 16 to 58 seconds, with the score engine at 45 to 58 and the selector at
+33 to 37. The three rows that keep a top-level test take 132 to 212 seconds,
+because the top level builds in 111 to 125 seconds, and the top-level
+baseline adds one more build. These three and the unit baselines are most of
+the CI time.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 8 52 40
+
+   * - Row
+     - Test
+     - Why it is there
+   * - M02, M15
+     - ``test_corners::test_deadline_sweep``
+     - The termination control has no bench of its own. The lane bench
+       (engines2) kills M02, but each of its tests then runs 200
+       microseconds of simulated time before it fails, which costs more than
+       a top-level build. M15 was not tried on the lane bench.
+   * - M13
+     - ``test_ports::test_register_access``
+     - The write channel is held in reset while running, so
+       ``test_register_access`` of the host register bench waits for a write
+       response that never comes. That bench has no cycle watchdog, so it
+       hangs instead of failing (M01 hangs ``test_same_cycle_rules`` the
+       same way).
+   * - M21
+     - ``unit/score_engine/64::exact_ties``
+     - Equivalent. The changed padding condition elaborates to the same logic
+       at 256 and at 1,024 generators (eqy on ``bol_score_engine``).
+   * - M24
+     - ``unit/loader/odd1::test_violation_kinds``
+     - Equivalent at the ports. The changed reset value of the commit verdict
        is read only in the cycle its strobe is high. eqy proves the host
        register file and the loader, joined as in the top level with the
        verdict kept inside (``dv/mutants/proofs/host_loader_pair.v``), equal
-       with and without the mutant. The same proof fails when the verdict is
-       made constant.
-=====  =====================================================================
+       with and without the mutant.
 
-A mutant build takes 76 to 109 seconds and the whole table about half an
-hour on three cores, so the mutants run outside ``make test``. The draw is thin in places: the
-termination control has two rows, and the tracker, collector, lane and code
-tables have none.
+Every other row names a unit bench test that kills it. Before the unit
+benches were used, M03, M14, M17 and M31 each survived their first named
+top-level test and were settled by another top-level test, and M03 needed a
+new one (``test_host_edges::test_geometry_write_during_commit``). The draw
+is thin in places: the termination control has two rows, and the tracker,
+collector, lane and code tables have none.
+

@@ -727,7 +727,7 @@ def main():
     parser.add_argument("--budget", type=int, default=None,
                         help="wall-clock seconds for the whole run; rows not reached in time fail")
     parser.add_argument("--ci", action="store_true",
-                        help="CI mode: two at a time, a 720 s budget, recorded proofs only")
+                        help="CI mode: two at a time, a 900 s budget, recorded proofs only")
     parser.add_argument("--optimize", default=None,
                         help="C++ optimization of unit bench models, default -O0 (none with --search)")
     parser.add_argument("--keep", action="store_true", help="keep each mutant's tree and build")
@@ -750,7 +750,7 @@ def main():
     if args.ci:
         args.jobs = 2
         args.make_jobs = 1
-        args.budget = args.budget or 720
+        args.budget = args.budget or 900
         args.proof_timeout = 0
 
     rows = table.read_table(args.table)
