@@ -300,21 +300,27 @@ def normalize(text):
 
 
 def line_context(lines, number):
-    # Hash the code lines above and below, so a row whose text occurs more
-    # than once in a file can still be found after the file is edited
+    # Hash each of the nearest code lines above and below, so a row whose text
+    # occurs more than once in a file can still be found after the file changes
     def side(indices):
         picked = []
         for index in indices:
             text = normalize(lines[index])
             if text:
-                picked.append(text)
+                picked.append(hashlib.sha256(text.encode()).hexdigest()[:4])
             if len(picked) == CONTEXT_LINES:
                 break
-        return hashlib.sha256("\n".join(picked).encode()).hexdigest()[:8]
+        return ",".join(picked)
 
-    above = side(range(number - 2, -1, -1))
-    below = side(range(number, len(lines)))
-    return f"{above}:{below}"
+    return side(range(number - 2, -1, -1)) + ":" + side(range(number, len(lines)))
+
+
+def context_score(first, second):
+    # Neighbouring lines that two contexts share, position by position
+    score = 0
+    for side_first, side_second in zip(first.split(":"), second.split(":")):
+        score += sum(a == b for a, b in zip(side_first.split(","), side_second.split(",")))
+    return score
 
 
 # Drawing
