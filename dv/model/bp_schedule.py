@@ -1,5 +1,6 @@
 # BP placement and schedule compiler
 
+import itertools
 import time
 
 import numpy as np
@@ -7,11 +8,15 @@ import numpy as np
 from .bp import (BANKS, DELAY, MAX_BEATS, MAX_EDGES, PORT_BANKS, PORTS, PROC_CHECKS, PROCS,
                  BpTables, ScheduleError, check_tables, pending_fault, schedule_word)
 
+# Cached schedules of an older compiler are compiled again
+COMPILER_REVISION = 2
+
 # Search effort per stage
 GROUP_STEPS = 200000
 SLOT_STEPS = 20000
 SHRINK_STEPS = 4000
 BANK_STEPS = 150000
+BANK_RESTARTS = 3
 LIST_RESTARTS = 20
 
 
@@ -204,33 +209,41 @@ def _assign_slots(problem, slots, rng, verbose, deadline, initial=None, steps_li
 
 class _GroupBanks:
     # Bank of each qubit of one port group and the beat of each of its reads,
-    # so that no bank is read twice in one beat
-    def __init__(self, problem, group_of, g, slot, rng):
+    # so that no bank is read twice in one beat and no qubit is read again
+    # within DELAY beats of its last read
+    def __init__(self, problem, group_of, g, start, rng):
         self.rng = rng
         self.span = problem.beats_per_check
         self.rows = problem.rows
         self.qubits = [q for q in range(problem.n) if group_of[q] == g]
         local = {q: index for index, q in enumerate(self.qubits)}
         self.units = []
-        self.unit_slot = []
+        self.unit_start = []
+        self.unit_check = []
         for index, support in enumerate(problem.supports):
             members = [local[q] for q in support if group_of[q] == g]
             if members:
                 self.units.append(members)
-                self.unit_slot.append(int(slot[index]))
+                self.unit_start.append(int(start[index]))
+                self.unit_check.append(index)
         self.reads_of = [[] for _ in self.qubits]
         for u, members in enumerate(self.units):
             for position, q in enumerate(members):
                 self.reads_of[q].append((u, position))
         self.orient = rng.integers(self.span, size=len(self.units))
-        beats = (max(self.unit_slot, default=0) + 1) * self.span
+        beats = max(self.unit_start, default=0) + self.span
         self.count = np.zeros((beats, PORT_BANKS), dtype=np.int64)
         self.bank = np.full(len(self.qubits), -1, dtype=np.int64)
         self.fill = np.zeros(PORT_BANKS, dtype=np.int64)
+        self.pending = np.array([self.pending_of(q) for q in range(len(self.qubits))], dtype=np.int64)
 
     def beat(self, u, position):
-        members = len(self.units[u])
-        return self.unit_slot[u] * self.span + (position + self.orient[u]) % self.span if members else 0
+        return self.unit_start[u] + (position + self.orient[u]) % self.span
+
+    def pending_of(self, q):
+        # Pairs of reads of q closer than the write-back
+        beats = sorted(self.beat(u, position) for u, position in self.reads_of[q])
+        return sum(1 for a in range(len(beats)) for b in range(a + 1, len(beats)) if beats[b] - beats[a] <= DELAY)
 
     def beats_of(self, q):
         return np.array([self.beat(u, position) for u, position in self.reads_of[q]], dtype=np.int64)
@@ -240,7 +253,7 @@ class _GroupBanks:
         self.fill[bank] += sign
 
     def cost(self):
-        return int(np.maximum(self.count - 1, 0).sum())
+        return int(np.maximum(self.count - 1, 0).sum()) + int(self.pending.sum())
 
     def initial(self):
         order = sorted(range(len(self.qubits)), key=lambda q: (-len(self.reads_of[q]), self.rng.random()))
@@ -270,7 +283,11 @@ class _GroupBanks:
             self.count[cell] -= 1
         for cell in removed:
             self.count[cell] += 1
-        return after - before
+        members = self.units[u]
+        self.orient[u] = new
+        pending = sum(self.pending_of(q) for q in members)
+        self.orient[u] = old
+        return after - before + pending - int(self.pending[members].sum())
 
     def cost_cells(self, cells):
         return sum(max(0, int(self.count[cell]) - 1) for cell in set(cells))
@@ -281,6 +298,7 @@ class _GroupBanks:
         self.orient[u] = new
         for position, q in enumerate(self.units[u]):
             self.count[self.beat(u, position), self.bank[q]] += 1
+            self.pending[q] = self.pending_of(q)
 
     def solve(self, deadline):
         self.initial()
@@ -292,6 +310,14 @@ class _GroupBanks:
                 break
             steps += 1
             cells = np.argwhere(self.count > 1)
+            early = np.flatnonzero(self.pending)
+            if self.rng.random() * (len(cells) + len(early)) < len(early):
+                # Reorder a unit that reads a qubit too early
+                q = int(early[self.rng.integers(len(early))])
+                options = [(self.flip_delta(u, new), "flip", u, new) for u, _ in self.reads_of[q]
+                           for new in range(self.span) if new != self.orient[u]]
+                cost += self.take(options)
+                continue
             beat, bank = cells[self.rng.integers(len(cells))]
             readers = [(q, u, position) for q in np.flatnonzero(self.bank == bank)
                        for u, position in self.reads_of[q] if self.beat(u, position) == beat]
@@ -316,28 +342,32 @@ class _GroupBanks:
                 if len(others):
                     other = int(others[self.rng.integers(len(others))])
                     options.append((self.swap_delta(q, other), "swap", q, other))
-            if not options:
-                continue
-            weights = np.array([option[0] for option in options], dtype=float)
-            if self.rng.random() < 0.05:
-                choice = options[self.rng.integers(len(options))]
-            else:
-                low = weights.min()
-                picks = [option for option, weight in zip(options, weights) if weight == low]
-                choice = picks[self.rng.integers(len(picks))]
-            _, kind, a, b = choice
-            if kind == "flip":
-                self.flip(a, b)
-            elif kind == "move":
-                self.place(a, self.bank[a], -1)
-                self.bank[a] = b
-                self.place(a, b, 1)
-            else:
-                self.swap(a, b)
-            cost += choice[0]
+            cost += self.take(options)
             if cost < best[0]:
                 best = (cost, self.bank.copy(), self.orient.copy())
         return cost, steps, best[0]
+
+    def take(self, options):
+        # Apply the cheapest option, or now and then a random one
+        if not options:
+            return 0
+        weights = np.array([option[0] for option in options], dtype=float)
+        if self.rng.random() < 0.05:
+            choice = options[self.rng.integers(len(options))]
+        else:
+            low = weights.min()
+            picks = [option for option, weight in zip(options, weights) if weight == low]
+            choice = picks[self.rng.integers(len(picks))]
+        _, kind, a, b = choice
+        if kind == "flip":
+            self.flip(a, b)
+        elif kind == "move":
+            self.place(a, self.bank[a], -1)
+            self.bank[a] = b
+            self.place(a, b, 1)
+        else:
+            self.swap(a, b)
+        return choice[0]
 
     def swap(self, a, b):
         bank_a, bank_b = self.bank[a], self.bank[b]
@@ -348,116 +378,172 @@ class _GroupBanks:
         self.place(b, bank_a, 1)
 
     def swap_delta(self, a, b):
-        beats = np.concatenate([self.beats_of(a), self.beats_of(b)])
-        banks = [self.bank[a], self.bank[b]]
-        before = int(np.maximum(self.count[np.ix_(np.unique(beats), banks)] - 1, 0).sum())
-        self.swap(a, b)
-        after = int(np.maximum(self.count[np.ix_(np.unique(beats), banks)] - 1, 0).sum())
-        self.swap(a, b)
-        return after - before
+        # Clash change of exchanging the banks of a and b
+        bank_a, bank_b = int(self.bank[a]), int(self.bank[b])
+        change = {}
+        for beat in self.beats_of(a).tolist():
+            change[beat, bank_a] = change.get((beat, bank_a), 0) - 1
+            change[beat, bank_b] = change.get((beat, bank_b), 0) + 1
+        for beat in self.beats_of(b).tolist():
+            change[beat, bank_b] = change.get((beat, bank_b), 0) - 1
+            change[beat, bank_a] = change.get((beat, bank_a), 0) + 1
+        delta = 0
+        for cell, step in change.items():
+            held = int(self.count[cell])
+            delta += max(0, held + step - 1) - max(0, held - 1)
+        return delta
 
 
 # Product codes
 
-def _spread_labels(sets, count, size, gap, rng, injective, steps):
-    # Labels in Z_size such that members of one set are at least gap apart
-    # around the circle; injective labels are all distinct
-    mates = [set() for _ in range(count)]
-    for members in sets:
-        for x in members:
-            mates[x].update(y for y in members if y != x)
-    mates = [sorted(item) for item in mates]
-    label = rng.permutation(size)[:count] if injective else rng.integers(size, size=count)
-    conflict = np.zeros((count, size), dtype=np.int64)
-    reach = np.arange(-gap + 1, gap)
+def _colouring(mates, node_limit=200000):
+    # Fewest colours such that mates differ, by a search that colours the
+    # item with the fewest free colours next
+    count = len(mates)
+    for colours in range(1, count + 1):
+        colour = [-1] * count
+        nodes = [0]
 
-    def mark(x, value, sign):
-        for y in mates[x]:
-            conflict[y, (value + reach) % size] += sign
+        def search():
+            nodes[0] += 1
+            if nodes[0] > node_limit:
+                return False
+            best = None
+            for x in range(count):
+                if colour[x] < 0:
+                    free = [k for k in range(colours) if all(colour[y] != k for y in mates[x])]
+                    if best is None or len(free) < len(best[1]):
+                        best = (x, free)
+            if best is None:
+                return True
+            x, free = best
+            used = max(colour) + 1
+            for k in free:
+                # Try one unused colour only, as the unused ones are alike
+                if k > used:
+                    break
+                colour[x] = k
+                if search():
+                    return True
+                colour[x] = -1
+            return False
 
-    for x in range(count):
-        mark(x, label[x], 1)
-    rows = np.arange(count)
-    for _ in range(steps):
-        own = conflict[rows, label]
-        if not own.any():
-            return label
-        bad = np.flatnonzero(own)
-        x = int(bad[rng.integers(len(bad))])
-        if injective:
-            # Swap with another item, or take a free label
-            swap = conflict[x, label] - own[x] + conflict[rows, label[x]] - own
-            swap = swap.astype(float) + rng.random(count) * 0.9
-            swap[x] = np.inf
-            free = np.setdiff1d(np.arange(size), label)
-            move = conflict[x, free] - own[x] + rng.random(len(free)) * 0.9 if len(free) else np.array([])
-            y = int(np.argmin(swap))
-            if len(free) and move.min() < swap[y]:
-                mark(x, label[x], -1)
-                label[x] = free[int(np.argmin(move))]
-                mark(x, label[x], 1)
-            else:
-                mark(x, label[x], -1)
-                mark(y, label[y], -1)
-                label[x], label[y] = label[y], label[x]
-                mark(x, label[x], 1)
-                mark(y, label[y], 1)
-        else:
-            mark(x, label[x], -1)
-            label[x] = int(np.argmin(conflict[x] + rng.random(size) * 0.9))
-            mark(x, label[x], 1)
+        if search():
+            return colours, colour
     return None
 
 
-def product_slots(h1, lane, seed=0, max_slots=64, restarts=12, steps=1500):
-    # Slots for the checks of a hypergraph product of h1 with itself. Checks
-    # of the X lane are (bit i, check r) and those of the Z lane (check a,
-    # bit j). A check at alpha(bit) + beta(check) mod S meets every check
-    # that shares a qubit with it at least the separation away, when alpha
-    # spreads the bits of each row of h1 and beta the rows through each bit.
+def _circular_labels(mates, count, size, gap, rng, node_limit=300, restarts=1000):
+    # Distinct labels in Z_size with mates at least gap apart around the
+    # circle, by a search that fills the labels in order, each with an item
+    # or left empty. The search time has a long tail, so many short searches
+    # in new random orders find labels sooner than one long one.
+    if count > size:
+        return None
+    mates = [set(item) for item in mates]
+    for _ in range(restarts):
+        rank = rng.permutation(count)
+        order = sorted(range(count), key=lambda x: (-len(mates[x]), rank[x]))
+        holder = [-1] * size
+        label = np.full(count, -1, dtype=np.int64)
+        nodes = [0]
+
+        def fits(x, value):
+            for step in range(1, gap):
+                for other in (holder[(value - step) % size], holder[(value + step) % size]):
+                    if other >= 0 and other in mates[x]:
+                        return False
+            return True
+
+        def search(value, left):
+            nodes[0] += 1
+            if nodes[0] > node_limit:
+                return False
+            if left == 0:
+                return True
+            if size - value < left:
+                return False
+            for x in order:
+                if label[x] < 0 and fits(x, value):
+                    holder[value], label[x] = x, value
+                    if search(value + 1, left - 1):
+                        return True
+                    holder[value], label[x] = -1, -1
+            return size - value > left and search(value + 1, left)
+
+        if search(0, count):
+            return label
+    return None
+
+
+def product_starts(h1, lane, seed=0, ordered=True):
+    # Start beats for the checks of a hypergraph product of h1 with itself.
+    # Checks of the X lane are (bit i, check r) and those of the Z lane
+    # (check a, bit j), and a check starts at alpha(bit) + beta(check) modulo
+    # a period. Checks of one bit that share a qubit differ in beta, which
+    # keeps the checks through each bit DELAY + span beats apart, so their
+    # reads may come in any order. Checks of one row differ in alpha, which
+    # gives each bit a colour, distinct within a row, and spaces the colours
+    # at least DELAY + 1 beats apart. Two colours closer than DELAY + span
+    # need the earlier check to read the shared qubit no later in its span
+    # than the later check, which the bank search arranges. With ordered
+    # False every colour is DELAY + span beats from the next, which asks
+    # nothing of the read order and takes a longer period.
     h1 = np.asarray(h1, dtype=np.uint8)
     m1, n1 = h1.shape
-    if n1 > PROCS:
-        return None
     rng = np.random.default_rng(seed)
     rows = [np.flatnonzero(h1[a]).tolist() for a in range(m1)]
     columns = [np.flatnonzero(h1[:, j]).tolist() for j in range(n1)]
-    gap = -(-(DELAY + 2) // 2)
-    widest = max(max(len(item) for item in rows), max(len(item) for item in columns))
-
-    def labels(size):
-        alpha = beta = None
-        for _ in range(restarts):
-            alpha = alpha if alpha is not None else _spread_labels(rows, n1, size, gap, rng, False, steps)
-            beta = beta if beta is not None else _spread_labels(columns, m1, size, gap, rng, True, steps)
-            if alpha is not None and beta is not None:
-                return alpha, beta
+    weight = max(len(item) for item in rows) + max(len(item) for item in columns)
+    if weight > MAX_EDGES:
         return None
-
-    # Find a size that works a few above the bound, then shrink it while that works
-    lower = max(m1, widest * gap)
-    size = lower + 6
-    found = None
-    while size <= max_slots and found is None:
-        found = labels(size)
-        size += found is None
+    span = -(-weight // PORTS)
+    bit_mates = [sorted({x for a in columns[j] for x in rows[a]} - {j}) for j in range(n1)]
+    check_mates = [sorted({x for j in rows[a] for x in columns[j]} - {a}) for a in range(m1)]
+    found = _colouring(bit_mates)
     if found is None:
         return None
-    while size > lower:
-        smaller = labels(size - 1)
-        if smaller is None:
-            break
-        size, found = size - 1, smaller
-    alpha, beta = found
-    if lane == 0:
-        return np.array([(alpha[i] + beta[r]) % size for i in range(n1) for r in range(m1)])
-    return np.array([(alpha[j] + beta[a]) % size for a in range(m1) for j in range(n1)])
+    colours, colour = found
+    check_gap = -(-(DELAY + span) // span)
+    colour_gap = DELAY + 1 if ordered else DELAY + span
+
+    # Shortest period whose labels fit the processors
+    shortest = max(span * m1, colours * colour_gap, span * check_gap * max(len(item) for item in columns))
+    for period in range(-(-shortest // span) * span, MAX_BEATS - span + 2, span):
+        beta = _circular_labels(check_mates, m1, period // span, check_gap, rng)
+        if beta is None:
+            continue
+        positions = [k * period // colours for k in range(colours)]
+
+        # Put the colours that share fewest rows closest together
+        def close_pairs(order):
+            place = [positions[order[k]] for k in range(colours)]
+            total = 0
+            for members in rows:
+                for a, x in enumerate(members):
+                    for y in members[a + 1:]:
+                        distance = abs(place[colour[x]] - place[colour[y]])
+                        total += min(distance, period - distance) < DELAY + span
+            return total
+
+        orders = itertools.permutations(range(colours)) if colours <= 6 else [tuple(range(colours))]
+        order = min(orders, key=close_pairs)
+        alpha = np.array([positions[order[colour[j]]] for j in range(n1)], dtype=np.int64)
+        if lane == 0:
+            start = np.array([(alpha[i] + span * beta[r]) % period for i in range(n1) for r in range(m1)])
+        else:
+            start = np.array([(alpha[j] + span * beta[a]) % period for a in range(m1) for j in range(n1)])
+        open_checks = np.zeros(period + span, dtype=np.int64)
+        for offset in range(span):
+            open_checks += np.bincount(start + offset, minlength=period + span)
+        if open_checks.max() <= PROCS:
+            return start
+    return None
 
 
 # Table assembly
 
-def _assemble(problem, group_of, slot, solutions, max_qubits):
-    span = problem.beats_per_check
+def _assemble(problem, group_of, start, solutions, max_qubits):
     placement = [None] * max_qubits
     location = {}
     for g, solution in enumerate(solutions):
@@ -469,33 +555,38 @@ def _assemble(problem, group_of, slot, solutions, max_qubits):
             placement[row * BANKS + bank] = q
             location[q] = (bank, row)
 
-    # Beat of every read
-    read_beat = {}
-    for g, solution in enumerate(solutions):
+    # Collect the reads of every check by beat
+    reads = [{} for _ in range(problem.count)]
+    for solution in solutions:
         for u, members in enumerate(solution.units):
+            index = solution.unit_check[u]
             for position, local in enumerate(members):
-                read_beat[solution.qubits[local], solution.unit_slot[u]] = solution.beat(u, position)
+                q = solution.qubits[local]
+                reads[index].setdefault(solution.beat(u, position), []).append(location[q])
 
-    # Give each slot's checks distinct processors, least loaded first
+    # Give each check a processor that is free from its first beat, least
+    # loaded first, taking the checks in order of their first beat
     words = np.zeros((PROCS, MAX_BEATS), dtype=np.uint64)
     load = np.zeros(PROCS, dtype=np.int64)
+    free_from = np.zeros(PROCS, dtype=np.int64)
     beats = 0
-    for s in range(int(slot.max()) + 1):
-        members = np.flatnonzero(slot == s)
-        procs = np.argsort(load, kind="stable")[:len(members)]
-        for index, proc in zip(members, procs):
-            load[proc] += 1
-            if load[proc] > PROC_CHECKS:
-                raise ScheduleError(f"processor {proc} takes more than {PROC_CHECKS} checks")
-            reads = {}
-            for q in problem.supports[index]:
-                reads.setdefault(read_beat[q, s], []).append(location[q])
-            first = s * span
-            last = max(reads)
-            for beat in range(first, last + 1):
-                words[proc, beat] = schedule_word(reads.get(beat, []), check=problem.checks[index],
-                                                  first=beat == first, last=beat == last)
-            beats = max(beats, last + 1)
+    for index in sorted(range(problem.count), key=lambda item: (int(start[item]), item)):
+        first = int(start[index])
+        last = max(reads[index])
+        if last >= MAX_BEATS:
+            raise ScheduleError(f"check {problem.checks[index]} ends after beat {MAX_BEATS - 1}")
+        free = np.flatnonzero(free_from <= first)
+        if not len(free):
+            raise ScheduleError(f"more than {PROCS} checks open at beat {first}")
+        proc = int(free[np.argmin(load[free])])
+        load[proc] += 1
+        if load[proc] > PROC_CHECKS:
+            raise ScheduleError(f"processor {proc} takes more than {PROC_CHECKS} checks")
+        free_from[proc] = last + 1
+        for beat in range(first, last + 1):
+            words[proc, beat] = schedule_word(reads[index].get(beat, []), check=problem.checks[index],
+                                              first=beat == first, last=beat == last)
+        beats = max(beats, last + 1)
     return BpTables(beats=int(beats), placement=placement, words=words)
 
 
@@ -534,20 +625,28 @@ def _list_slots(problem, rng):
     return slot
 
 
-def _slots_valid(problem, slot):
-    if slot is None or len(slot) != problem.num_checks:
+def _starts_valid(problem, start):
+    # A start beat per check with at most PROCS checks open in a beat, and
+    # checks sharing a qubit far enough apart for some order of their reads
+    span = problem.beats_per_check
+    if start is None or len(start) != problem.num_checks:
         return None
-    slot = np.asarray(slot, dtype=np.int64)[problem.checks]
-    if np.bincount(slot).max() > PROCS:
+    start = np.asarray(start, dtype=np.int64)[problem.checks]
+    if start.min() < 0:
+        return None
+    open_checks = np.zeros(int(start.max()) + span, dtype=np.int64)
+    for offset in range(span):
+        open_checks += np.bincount(start + offset, minlength=len(open_checks))
+    if open_checks.max() > PROCS:
         return None
     for c, listed in enumerate(problem.neighbours):
-        if listed and (np.abs(slot[listed] - slot[c]) < problem.separation).any():
+        if listed and (np.abs(start[listed] - start[c]) < DELAY + 2 - span).any():
             return None
-    return slot
+    return start
 
 
 def compile_schedule(lane_tables, max_qubits=2048, seed=0, max_beats=MAX_BEATS, search_time=30.0,
-                     time_limit=120.0, slot_hint=None, verbose=False):
+                     time_limit=120.0, start_hints=(), verbose=False):
     started = time.monotonic()
     problem = _Problem(lane_tables, max_qubits)
     if problem.count == 0:
@@ -570,30 +669,35 @@ def compile_schedule(lane_tables, max_qubits=2048, seed=0, max_beats=MAX_BEATS, 
         if shorter is None:
             break
         best = shorter
-    candidates = [best] + candidates
-    hint = _slots_valid(problem, slot_hint)
-    if slot_hint is not None:
-        _log(verbose, f"  slot hint: {'refused' if hint is None else f'{int(hint.max()) + 1} slots'}")
-    if hint is not None:
-        candidates.insert(0, hint)
+    candidates = [item * span for item in [best] + candidates]
+    for given in start_hints:
+        hint = _starts_valid(problem, given)
+        _log(verbose, f"  start hint: {'refused' if hint is None else f'last start {int(hint.max())}'}")
+        if hint is not None:
+            candidates.append(hint)
     candidates.sort(key=lambda item: int(item.max()))
 
     # Place banks for the shortest assignment that admits them
-    for slot in candidates:
-        slots = int(slot.max()) + 1
-        if slots * span > max_beats:
+    for start in candidates:
+        length = int(start.max()) + span
+        if length > max_beats:
             break
         solutions = []
         for g in range(PORTS):
-            solution = _GroupBanks(problem, group_of, g, slot, rng)
-            cost, steps, best = solution.solve(time.monotonic() + time_limit / 8)
-            _log(verbose, f"  slots {slots}: port {g} has {cost} bank clashes after {steps} steps")
-            if cost:
+            # Restart a search that stalls from a new random order
+            for attempt in range(BANK_RESTARTS):
+                solution = _GroupBanks(problem, group_of, g, start, rng)
+                cost, steps, best = solution.solve(time.monotonic() + time_limit / 8)
+                _log(verbose, f"  {length} beats: port {g} has {cost} bank clashes and early reads "
+                              f"after {steps} steps")
+                if not cost:
+                    solutions.append(solution)
+                    break
+            if len(solutions) <= g:
                 break
-            solutions.append(solution)
         if len(solutions) < PORTS:
             continue
-        tables = _assemble(problem, group_of, slot, solutions, max_qubits)
+        tables = _assemble(problem, group_of, start, solutions, max_qubits)
         problem_found = check_tables(tables, problem.n, problem.num_checks)
         fault = pending_fault(tables)
         if problem_found is not None or fault is not None:
@@ -604,7 +708,7 @@ def compile_schedule(lane_tables, max_qubits=2048, seed=0, max_beats=MAX_BEATS, 
 
 
 def lane_schedule(code, lane, max_qubits=2048, seed=0, cache_dir=None, verbose=False):
-    # Compile one lane of a code, with the product slots when the code is a
+    # Compile one lane of a code, with the product starts when the code is a
     # product, and keep the result in cache_dir when one is given
     import hashlib
     import os
@@ -612,7 +716,8 @@ def lane_schedule(code, lane, max_qubits=2048, seed=0, cache_dir=None, verbose=F
     from .tables import lane_tables
 
     gens, checks = code.lane_matrices(lane)
-    key = hashlib.sha256(np.packbits(checks).tobytes() + f"{code.n}:{max_qubits}:{seed}".encode()).hexdigest()[:16]
+    text = f"{code.n}:{max_qubits}:{seed}:{COMPILER_REVISION}"
+    key = hashlib.sha256(np.packbits(checks).tobytes() + text.encode()).hexdigest()[:16]
     path = os.path.join(cache_dir, f"bp_{code.name}_{lane}_{key}.npz") if cache_dir else None
     if path and os.path.exists(path):
         data = np.load(path)
@@ -620,10 +725,10 @@ def lane_schedule(code, lane, max_qubits=2048, seed=0, cache_dir=None, verbose=F
         cached = BpTables(beats=int(data["beats"]), placement=placement, words=data["words"].astype(np.uint64))
         if check_tables(cached, code.n, checks.shape[0]) is None and pending_fault(cached) is None:
             return cached
-    hint = None
+    hints = []
     if code.h1 is not None and code.name.startswith("hgp"):
-        hint = product_slots(code.h1, lane, seed=seed)
-    tables = compile_schedule(lane_tables(gens, checks, code.n), max_qubits, seed=seed, slot_hint=hint,
+        hints = [product_starts(code.h1, lane, seed=seed, ordered=ordered) for ordered in (True, False)]
+    tables = compile_schedule(lane_tables(gens, checks, code.n), max_qubits, seed=seed, start_hints=hints,
                               verbose=verbose)
     if path:
         os.makedirs(cache_dir, exist_ok=True)
