@@ -173,14 +173,14 @@ def test_reserve_replay():
 
 
 def test_reserve_cut_rule():
-    # L = 50 gives 62-cycle iterations; D - reserve = 700 admits 11
+    # L = 50 gives 61-cycle iterations; D - reserve = 700 admits 11
     assert block.reserve_cut_allowed(11, 50, 1000, 300, 0)
     assert not block.reserve_cut_allowed(12, 50, 1000, 300, 0)
     assert not block.reserve_cut_allowed(5, 50, 1000, 300, 24)
     assert block.reserve_cut_allowed(5, 50, 1000, 300, 400)
     assert block.reserve_cut_allowed(0, 50, 1000, 1000, 0)
     assert not block.reserve_cut_allowed(1, 50, 1000, 1000, 0)
-    assert bp.iteration_may_start(638, 50, 1000, 300) and not bp.iteration_may_start(639, 50, 1000, 300)
+    assert bp.iteration_may_start(639, 50, 1000, 300) and not bp.iteration_may_start(640, 50, 1000, 300)
 
 
 def test_fault_schedule_stops_the_round():
