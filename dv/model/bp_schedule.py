@@ -9,14 +9,14 @@ from .bp import (BANKS, DELAY, MAX_BEATS, MAX_EDGES, PORT_BANKS, PORTS, PROC_CHE
                  BpTables, ScheduleError, check_tables, pending_fault, schedule_word)
 
 # Cached schedules of an older compiler are compiled again
-COMPILER_REVISION = 2
+COMPILER_REVISION = 3
 
 # Search effort per stage
 GROUP_STEPS = 200000
 SLOT_STEPS = 20000
 SHRINK_STEPS = 4000
-BANK_STEPS = 150000
-BANK_RESTARTS = 3
+BANK_STEPS = 25000
+BANK_RESTARTS = 4
 LIST_RESTARTS = 20
 
 
@@ -684,10 +684,13 @@ def compile_schedule(lane_tables, max_qubits=2048, seed=0, max_beats=MAX_BEATS, 
             break
         solutions = []
         for g in range(PORTS):
-            # Restart a search that stalls from a new random order
+            # Restart a search that stalls from a new random order. Each
+            # attempt draws from its own generator and stops after a step
+            # count, so the result does not depend on the machine's speed.
             for attempt in range(BANK_RESTARTS):
-                solution = _GroupBanks(problem, group_of, g, start, rng)
-                cost, steps, best = solution.solve(time.monotonic() + time_limit / 8)
+                draws = np.random.default_rng([seed, length, g, attempt])
+                solution = _GroupBanks(problem, group_of, g, start, draws)
+                cost, steps, best = solution.solve(time.monotonic() + time_limit)
                 _log(verbose, f"  {length} beats: port {g} has {cost} bank clashes and early reads "
                               f"after {steps} steps")
                 if not cost:
