@@ -15,12 +15,15 @@ module bol_collector (
     c2g_rd_en,
     c2g_rd_index,
     c2g_rd_data,
+    adj_hold,
     adj_rd_en,
     adj_rd_index,
     disp_valid,
     disp_gen,
     busy,
-    done
+    done,
+    overflow,
+    set_empty
 );
 
   parameter integer MAX_GENS = 1024;
@@ -33,130 +36,682 @@ module bol_collector (
   input wire clk;
   input wire rst_n;
   input wire [BOL_NG_W-1:0] num_gens;
+  input wire [BOL_NG_W-1:0] num_checks;
   input wire epoch_start;
+  input wire epoch_first;
   // The port name abort is also a C library name, which the lint flags
   /* verilator lint_off SYMRSVDWORD */
   input wire abort;
   /* verilator lint_on SYMRSVDWORD */
+  input wire [MAX_GENS-1:0] live;
+  input wire changed_valid;
+  input wire [BOL_MAX_ADJ*BOL_CHECK_W-1:0] changed_checks;
+  input wire [BOL_MAX_ADJ-1:0] changed_mask;
   output wire c2g_rd_en;
   output wire [BOL_CHECK_W-1:0] c2g_rd_index;
+  input wire [BOL_C2G_W-1:0] c2g_rd_data;
+  input wire adj_hold;
   output wire [NUM_ENGINES-1:0] adj_rd_en;
   output wire [NUM_ENGINES*BOL_GEN_W-1:0] adj_rd_index;
   output wire [NUM_ENGINES-1:0] disp_valid;
   output wire [NUM_ENGINES*BOL_GEN_W-1:0] disp_gen;
   output wire busy;
   output wire done;
+  output wire overflow;
+  output wire set_empty;
 
-  // The check walk is not built yet, so its inputs are not read
-  /* verilator lint_off UNUSEDSIGNAL */
-  input wire [BOL_NG_W-1:0] num_checks;
-  input wire epoch_first;
-  input wire [MAX_GENS-1:0] live;
-  input wire changed_valid;
-  input wire [BOL_MAX_ADJ*BOL_CHECK_W-1:0] changed_checks;
-  input wire [BOL_MAX_ADJ-1:0] changed_mask;
-  input wire [BOL_C2G_W-1:0] c2g_rd_data;
-  /* verilator lint_on UNUSEDSIGNAL */
+  // Probe lanes and slot groups of a check-to-generator entry
+  localparam integer PROBES = 8;
+  localparam integer PROBE_W = 3;
+  localparam integer SLOTS = BOL_MAX_CHECK_GENS;
+  localparam integer GROUPS = SLOTS / PROBES;
+  localparam integer BUCKET_W = 6;
 
-  // States
-  localparam [1:0] STATE_IDLE = 2'd0;
-  localparam [1:0] STATE_SWEEP = 2'd1;
-  localparam [1:0] STATE_DRAIN = 2'd2;
+  // Live syndrome words for the first walk
+  localparam integer WORD_W = (MAX_GENS < 32) ? MAX_GENS : 32;
+  localparam integer WORD_BIT_W = (WORD_W > 1) ? $clog2(WORD_W) : 1;
+  localparam integer WORDS = MAX_GENS / WORD_W;
+  localparam integer WORD_INDEX_W = (WORDS > 1) ? $clog2(WORDS) : 1;
 
-  localparam [BOL_NG_W-1:0] GROUP_STEP = NUM_ENGINES[BOL_NG_W-1:0];
+  // Dispatch queue of probe vectors
+  localparam integer QUEUE_DEPTH = 8;
+  localparam integer QUEUE_PTR_W = 3;
+  localparam integer QUEUE_COUNT_W = 4;
+  localparam integer WINDOW = 2 * PROBES;
+  localparam integer RANK_W = 5;
+  localparam [QUEUE_COUNT_W-1:0] QUEUE_FULL = QUEUE_DEPTH[QUEUE_COUNT_W-1:0];
+  localparam [RANK_W-1:0] ENGINES = NUM_ENGINES[RANK_W-1:0];
 
-  reg [1:0] state_reg;
-  reg [1:0] state_next;
-  reg [BOL_NG_W-1:0] sweep_base_reg;
-  reg [BOL_NG_W-1:0] sweep_base_next;
-  reg [NUM_ENGINES-1:0] disp_valid_reg;
-  reg [NUM_ENGINES*BOL_GEN_W-1:0] disp_gen_reg;
+  // Generator limit of the lane, no larger than the build
+  localparam [BOL_NG_W-1:0] BUILD_GENS = MAX_GENS[BOL_NG_W-1:0];
+  wire [BOL_NG_W-1:0] gen_limit = (num_gens < BUILD_GENS) ? num_gens : BUILD_GENS;
+
+  // Bucket hashes, both XOR folds of the generator index
+  function [BUCKET_W-1:0] hash_first;
+    input [BOL_GEN_W-1:0] gen;
+    begin
+      hash_first = gen[5:0] ^ {gen[8:6], gen[9:7]};
+    end
+  endfunction
+
+  function [BUCKET_W-1:0] hash_second;
+    input [BOL_GEN_W-1:0] gen;
+    begin
+      hash_second = gen[9:4] ^ {gen[1:0], gen[3:0]};
+    end
+  endfunction
+
+  function [BOL_ADJ_BANK_W-1:0] adj_bank;
+    input [BOL_GEN_W-1:0] gen;
+    begin
+      adj_bank = gen[2:0] ^ gen[5:3] ^ gen[8:6] ^ {2'b00, gen[9]};
+    end
+  endfunction
+
+  // Epoch state
+  reg epoch_active_reg;
+  reg first_reg;
+  reg sweep_reg;
   reg done_reg;
+  reg overflow_reg;
+  wire restart = epoch_start || abort;
 
-  // Sweep path
-  wire sweep_active = state_reg == STATE_SWEEP;
-  wire sweep_last = sweep_base_reg + GROUP_STEP >= num_gens;
-  reg [NUM_ENGINES-1:0] sweep_issue;
-  reg [NUM_ENGINES*BOL_GEN_W-1:0] sweep_gen;
+  // Probe results from the hash set
+  wire probe_insert;
+  wire [PROBES-1:0] probe_valid;
+  reg [PROBES*BOL_GEN_W-1:0] probe_gen;
+  reg [PROBES*BUCKET_W-1:0] probe_first;
+  reg [PROBES*BUCKET_W-1:0] probe_second;
+  wire [PROBES-1:0] probe_hit;
+  wire [PROBES-1:0] probe_added;
+  wire [PROBES-1:0] probe_retry;
+  wire [PROBES-1:0] probe_full;
+  wire set_full = |probe_full;
 
-  // Issue one aligned group, engine e taking base + e
-  always @(*) begin : p_sweep_group
-    integer e;
-    reg [BOL_NG_W-1:0] gen;
-    for (e = 0; e < NUM_ENGINES; e = e + 1) begin
-      gen = sweep_base_reg + e[BOL_NG_W-1:0];
-      sweep_issue[e] = sweep_active && !abort && gen < num_gens;
-      sweep_gen[e*BOL_GEN_W+:BOL_GEN_W] = gen[BOL_GEN_W-1:0];
-    end
-  end
+  // Changed checks of the last commit
+  reg changed_seen_reg;
+  reg [BOL_MAX_ADJ*BOL_CHECK_W-1:0] changed_checks_reg;
+  reg [BOL_MAX_ADJ-1:0] changed_keep_reg;
+  reg [BOL_MAX_ADJ-1:0] list_pending_reg;
+  reg [BOL_MAX_ADJ-1:0] changed_keep;
 
-  // Control
-  always @(*) begin
-    state_next = state_reg;
-    sweep_base_next = sweep_base_reg;
-    case (state_reg)
-      STATE_IDLE: begin
-        if (epoch_start) begin
-          state_next = STATE_SWEEP;
-          sweep_base_next = {BOL_NG_W{1'b0}};
-        end
-      end
-      STATE_SWEEP: begin
-        sweep_base_next = sweep_base_reg + GROUP_STEP;
-        if (sweep_last) begin
-          state_next = STATE_DRAIN;
-        end
-      end
-      STATE_DRAIN: begin
-        state_next = STATE_IDLE;
-      end
-      default: begin
-        state_next = STATE_IDLE;
-      end
-    endcase
-
-    // Restart on a new epoch, stop on abort
-    if (epoch_start && state_reg != STATE_IDLE) begin
-      state_next = STATE_SWEEP;
-      sweep_base_next = {BOL_NG_W{1'b0}};
-    end
-    if (abort) begin
-      state_next = STATE_IDLE;
+  // Keep the slots that name a check of the lane
+  always @(*) begin : p_changed_keep
+    integer k;
+    reg [BOL_CHECK_W-1:0] check;
+    for (k = 0; k < BOL_MAX_ADJ; k = k + 1) begin
+      check = changed_checks[k*BOL_CHECK_W+:BOL_CHECK_W];
+      changed_keep[k] = changed_mask[k] && {1'b0, check} < num_checks && {1'b0, check} < BUILD_GENS;
     end
   end
 
   always @(posedge clk) begin
     if (!rst_n) begin
-      state_reg <= STATE_IDLE;
-      sweep_base_reg <= {BOL_NG_W{1'b0}};
-      done_reg <= 1'b0;
-    end else begin
-      state_reg <= state_next;
-      sweep_base_reg <= sweep_base_next;
-      done_reg <= state_reg == STATE_DRAIN && !abort && !epoch_start;
+      changed_seen_reg <= 1'b0;
+    end else if (epoch_start) begin
+      changed_seen_reg <= 1'b0;
+    end else if (changed_valid) begin
+      changed_seen_reg <= 1'b1;
     end
   end
 
-  // Dispatch to the engines one cycle after the adjacency read
+  always @(posedge clk) begin
+    if (changed_valid) begin
+      changed_checks_reg <= changed_checks;
+      changed_keep_reg   <= changed_keep;
+    end
+  end
+
+  // Live syndrome words, cut at num_checks
+  wire [31:0] checks_word = {
+    {(32 - BOL_NG_W + WORD_BIT_W) {1'b0}}, num_checks[BOL_NG_W-1:WORD_BIT_W]
+  };
+  wire [WORD_BIT_W-1:0] checks_bit = num_checks[WORD_BIT_W-1:0];
+  wire [WORD_W-1:0] partial_word = ~({WORD_W{1'b1}} << checks_bit);
+  reg [MAX_GENS-1:0] live_kept;
+
+  always @(*) begin : p_live_kept
+    integer w;
+    for (w = 0; w < WORDS; w = w + 1) begin
+      if (w < checks_word) begin
+        live_kept[w*WORD_W+:WORD_W] = live[w*WORD_W+:WORD_W];
+      end else if (w == checks_word) begin
+        live_kept[w*WORD_W+:WORD_W] = live[w*WORD_W+:WORD_W] & partial_word;
+      end else begin
+        live_kept[w*WORD_W+:WORD_W] = {WORD_W{1'b0}};
+      end
+    end
+  end
+
+  // Set bits of the first epoch, a word at a time
+  reg [MAX_GENS-1:0] live_pending_reg;
+  reg [WORD_W-1:0] word_reg;
+  // A one-word build walks the bit index alone
+  /* verilator lint_off UNUSEDSIGNAL */
+  reg [WORD_INDEX_W-1:0] word_index_reg;
+  /* verilator lint_on UNUSEDSIGNAL */
+  reg [WORDS-1:0] word_any;
+  reg [WORDS-1:0] word_pick;
+  reg [WORD_INDEX_W-1:0] pick_index;
+  reg [WORD_W-1:0] pick_word;
+
+  always @(*) begin : p_word_pick
+    integer w;
+    reg seen;
+    seen = 1'b0;
+    pick_index = {WORD_INDEX_W{1'b0}};
+    pick_word = {WORD_W{1'b0}};
+    for (w = 0; w < WORDS; w = w + 1) begin
+      word_any[w]  = |live_pending_reg[w*WORD_W+:WORD_W];
+      word_pick[w] = word_any[w] && !seen;
+      if (word_pick[w]) begin
+        pick_index = w[WORD_INDEX_W-1:0];
+        pick_word  = live_pending_reg[w*WORD_W+:WORD_W];
+      end
+      seen = seen || word_any[w];
+    end
+  end
+
+  // Spread the picked word over the pending bits
+  reg [MAX_GENS-1:0] word_pick_bits;
+
+  always @(*) begin : p_word_pick_bits
+    integer w;
+    for (w = 0; w < WORDS; w = w + 1) begin
+      word_pick_bits[w*WORD_W+:WORD_W] = {WORD_W{word_pick[w]}};
+    end
+  end
+
+  // Next check to walk
+  wire [WORD_W-1:0] word_low = word_reg & (~word_reg + 1'b1);
+  wire [WORD_W-1:0] word_rest = word_reg & ~word_low;
+  wire [BOL_MAX_ADJ-1:0] list_low = list_pending_reg & (~list_pending_reg + 1'b1);
+  reg [WORD_BIT_W-1:0] word_bit;
+  reg [BOL_CHECK_W-1:0] list_check;
+
+  always @(*) begin : p_next_check
+    integer i;
+    word_bit   = {WORD_BIT_W{1'b0}};
+    list_check = {BOL_CHECK_W{1'b0}};
+    for (i = 0; i < WORD_W; i = i + 1) begin
+      if (word_low[i]) begin
+        word_bit = word_bit | i[WORD_BIT_W-1:0];
+      end
+    end
+    for (i = 0; i < BOL_MAX_ADJ; i = i + 1) begin
+      if (list_low[i]) begin
+        list_check = list_check | changed_checks_reg[i*BOL_CHECK_W+:BOL_CHECK_W];
+      end
+    end
+  end
+
+  wire [BOL_CHECK_W-1:0] word_check;
+
+  generate
+    if (WORDS > 1) begin : g_word_check
+      assign word_check = {
+        {(BOL_CHECK_W - WORD_INDEX_W - WORD_BIT_W) {1'b0}}, word_index_reg, word_bit
+      };
+    end else begin : g_bit_check
+      assign word_check = {{(BOL_CHECK_W - WORD_BIT_W) {1'b0}}, word_bit};
+    end
+  endgenerate
+
+  wire check_ready = first_reg ? |word_reg : |list_pending_reg;
+  wire [BOL_CHECK_W-1:0] next_check = first_reg ? word_check : list_check;
+
+  // Fetch entries while at most one waits for the probes
+  // The count leaves out the active entry's finish, which comes late in
+  // the cycle, at the cost of a bubble after a one-group entry.
+  reg fetch_reg;
+  reg held_valid_reg;
+  reg active_valid_reg;
+  wire walking = epoch_active_reg && !sweep_reg;
+  wire entries_busy = fetch_reg && (held_valid_reg || active_valid_reg) ||
+      held_valid_reg && active_valid_reg;
+  wire fetch = walking && check_ready && !entries_busy;
+
+  // Advance the check source
+  wire word_refill = first_reg && (word_reg == {WORD_W{1'b0}} || fetch && word_rest == {WORD_W{1'b0}});
+
+  always @(posedge clk) begin
+    if (!rst_n || abort) begin
+      list_pending_reg <= {BOL_MAX_ADJ{1'b0}};
+      live_pending_reg <= {MAX_GENS{1'b0}};
+      word_reg <= {WORD_W{1'b0}};
+      word_index_reg <= {WORD_INDEX_W{1'b0}};
+    end else if (epoch_start) begin
+      list_pending_reg <= epoch_first ? {BOL_MAX_ADJ{1'b0}} : changed_valid ? changed_keep :
+          changed_seen_reg ? changed_keep_reg : {BOL_MAX_ADJ{1'b0}};
+      live_pending_reg <= epoch_first ? live_kept : {MAX_GENS{1'b0}};
+      word_reg <= {WORD_W{1'b0}};
+      word_index_reg <= {WORD_INDEX_W{1'b0}};
+    end else if (!walking || set_full) begin
+      list_pending_reg <= {BOL_MAX_ADJ{1'b0}};
+      live_pending_reg <= {MAX_GENS{1'b0}};
+      word_reg <= {WORD_W{1'b0}};
+    end else begin
+      if (fetch && !first_reg) begin
+        list_pending_reg <= list_pending_reg & ~list_low;
+      end
+      if (word_refill) begin
+        word_reg <= pick_word;
+        word_index_reg <= pick_index;
+        live_pending_reg <= live_pending_reg & ~word_pick_bits;
+      end else if (fetch) begin
+        word_reg <= word_rest;
+      end
+    end
+  end
+
+  // Unpack a fetched entry
+  // A slot past the count, or naming a generator outside the lane, is
+  // dropped here. An entry count above the slot count reads every slot.
+  wire [BOL_CHECK_GENS_W-1:0] fetched_count = c2g_rd_data[BOL_CHECK_GENS_W-1:0];
+  reg [SLOTS-1:0] fetched_keep;
+
+  always @(*) begin : p_fetched
+    integer k;
+    reg [BOL_GEN_W-1:0] gen;
+    for (k = 0; k < SLOTS; k = k + 1) begin
+      gen = c2g_rd_data[BOL_C2G_GEN_LSB+k*BOL_GEN_W+:BOL_GEN_W];
+      fetched_keep[k] = k < fetched_count && {1'b0, gen} < gen_limit;
+    end
+  end
+
+  wire [SLOTS*BOL_GEN_W-1:0] fetched_gens = c2g_rd_data[BOL_C2G_GEN_LSB+:SLOTS*BOL_GEN_W];
+
+  // Entry under probe and one held behind it
+  reg [SLOTS*BOL_GEN_W-1:0] held_gens_reg;
+  reg [SLOTS-1:0] held_keep_reg;
+  reg [SLOTS*BOL_GEN_W-1:0] active_gens_reg;
+  reg [SLOTS-1:0] active_pending_reg;
+  reg [GROUPS-1:0] group_reg;
+
+  // Probe one group of the active entry, or one sweep group
+  reg [QUEUE_COUNT_W-1:0] queue_count_reg;
+  wire queue_room = queue_count_reg != QUEUE_FULL;
+  reg [BOL_NG_W-1:0] sweep_base_reg;
+  reg [PROBES-1:0] group_pending;
+  reg [PROBES-1:0] sweep_lanes;
+
+  always @(*) begin : p_probe_lanes
+    integer p;
+    integer g;
+    reg [BOL_GEN_W-1:0] gen;
+    reg [BOL_NG_W-1:0] sweep_gen;
+    group_pending = {PROBES{1'b0}};
+    for (p = 0; p < PROBES; p = p + 1) begin
+      gen = {BOL_GEN_W{1'b0}};
+      for (g = 0; g < GROUPS; g = g + 1) begin
+        if (group_reg[g]) begin
+          group_pending[p] = active_pending_reg[g*PROBES+p];
+          gen = gen | active_gens_reg[(g*PROBES+p)*BOL_GEN_W+:BOL_GEN_W];
+        end
+      end
+      sweep_gen = {sweep_base_reg[BOL_NG_W-1:PROBE_W], p[PROBE_W-1:0]};
+      sweep_lanes[p] = sweep_gen < gen_limit;
+      if (sweep_reg) begin
+        gen = sweep_gen[BOL_GEN_W-1:0];
+      end
+      probe_gen[p*BOL_GEN_W+:BOL_GEN_W]  = gen;
+      probe_first[p*BUCKET_W+:BUCKET_W]  = hash_first(gen);
+      probe_second[p*BUCKET_W+:BUCKET_W] = hash_second(gen);
+    end
+  end
+
+  wire sweeping = epoch_active_reg && sweep_reg && sweep_base_reg < gen_limit;
+  wire probing = epoch_active_reg && queue_room && (sweep_reg || active_valid_reg);
+  assign probe_insert = !sweep_reg;
+  assign probe_valid  = {PROBES{probing}} & (sweep_reg ? sweep_lanes : group_pending);
+
+  // Step through the entry's groups as their probes finish
+  wire [PROBES-1:0] lanes_left = group_pending & probe_retry;
+  wire group_finished = probing && !sweep_reg && lanes_left == {PROBES{1'b0}};
+  reg [SLOTS-1:0] pending_after;
+
+  always @(*) begin : p_pending_after
+    integer g;
+    pending_after = active_pending_reg;
+    for (g = 0; g < GROUPS; g = g + 1) begin
+      if (group_reg[g] && probing) begin
+        pending_after[g*PROBES+:PROBES] = lanes_left;
+      end
+    end
+  end
+
+  // Next group with a slot left, one-hot
+  wire [GROUPS-1:0] group_left;
+  genvar group;
+  generate
+    for (group = 0; group < GROUPS; group = group + 1) begin : g_group_left
+      assign group_left[group] = |pending_after[group*PROBES+:PROBES];
+    end
+  endgenerate
+  wire [GROUPS-1:0] group_next = group_left & (~group_left + 1'b1);
+  wire active_finish = active_valid_reg && group_left == {GROUPS{1'b0}};
+
+  // Group of a newly loaded entry
+  wire [GROUPS-1:0] fetched_left;
+  wire [GROUPS-1:0] held_left;
+  generate
+    for (group = 0; group < GROUPS; group = group + 1) begin : g_load_left
+      assign fetched_left[group] = |fetched_keep[group*PROBES+:PROBES];
+      assign held_left[group] = |held_keep_reg[group*PROBES+:PROBES];
+    end
+  endgenerate
+  wire [GROUPS-1:0] fetched_first = fetched_left & (~fetched_left + 1'b1);
+  wire [GROUPS-1:0] held_first = held_left & (~held_left + 1'b1);
+
+  // Move entries forward
+  wire active_free = !active_valid_reg || active_finish;
+  wire load_held = active_free && held_valid_reg;
+  wire load_fetched = active_free && !held_valid_reg && fetch_reg;
+  wire hold_fetched = fetch_reg && !load_fetched;
+  wire walk_stop = !walking || set_full;
+
+  always @(posedge clk) begin
+    if (!rst_n || restart || walk_stop) begin
+      fetch_reg <= 1'b0;
+      held_valid_reg <= 1'b0;
+      active_valid_reg <= 1'b0;
+    end else begin
+      fetch_reg <= fetch;
+      held_valid_reg <= hold_fetched || held_valid_reg && !load_held;
+      active_valid_reg <= !active_free || load_held || load_fetched;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (hold_fetched) begin
+      held_gens_reg <= fetched_gens;
+      held_keep_reg <= fetched_keep;
+    end
+    if (load_held) begin
+      active_gens_reg <= held_gens_reg;
+      active_pending_reg <= held_keep_reg;
+      group_reg <= held_first;
+    end else if (load_fetched) begin
+      active_gens_reg <= fetched_gens;
+      active_pending_reg <= fetched_keep;
+      group_reg <= fetched_first;
+    end else begin
+      active_pending_reg <= pending_after;
+      if (group_finished) begin
+        group_reg <= group_next;
+      end
+    end
+  end
+
+  // Sweep every generator after an overflow
+  always @(posedge clk) begin
+    if (!rst_n || restart) begin
+      sweep_reg <= 1'b0;
+      sweep_base_reg <= {BOL_NG_W{1'b0}};
+    end else if (walking && set_full) begin
+      sweep_reg <= 1'b1;
+      sweep_base_reg <= {BOL_NG_W{1'b0}};
+    end else if (sweeping && queue_room) begin
+      sweep_base_reg <= sweep_base_reg + PROBES[BOL_NG_W-1:0];
+    end
+  end
+
+  // Queue the new generators of this cycle
+  // The walk queues what it added to the set, and the sweep what it did
+  // not find there.
+  wire [PROBES-1:0] queue_lanes = sweep_reg ? probe_valid & ~probe_hit : probe_added;
+  wire queue_push = |queue_lanes;
+
+  reg [QUEUE_PTR_W-1:0] head_reg;
+  reg [QUEUE_PTR_W-1:0] tail_reg;
+  wire [QUEUE_PTR_W-1:0] head_second = head_reg + 1'b1;
+  wire push_accept = queue_push && probing;
+  wire [QUEUE_DEPTH*PROBES-1:0] slot_valid;
+  wire [QUEUE_DEPTH*PROBES*BOL_GEN_W-1:0] slot_gen;
+  wire [QUEUE_DEPTH*PROBES*BOL_ADJ_BANK_W-1:0] slot_bank;
+  reg [WINDOW-1:0] take;
+
+  // Queue slots, each a vector of one probe cycle
+  genvar slot;
+  generate
+    for (slot = 0; slot < QUEUE_DEPTH; slot = slot + 1) begin : g_queue_slot
+      reg [PROBES-1:0] valid_reg;
+      reg [PROBES*BOL_GEN_W-1:0] gen_reg;
+      reg [PROBES*BOL_ADJ_BANK_W-1:0] bank_reg;
+      wire written = push_accept && tail_reg == slot;
+      wire [PROBES-1:0] taken = (head_reg == slot ? take[PROBES-1:0] : {PROBES{1'b0}}) |
+          (head_second == slot ? take[WINDOW-1:PROBES] : {PROBES{1'b0}});
+
+      always @(posedge clk) begin
+        if (!rst_n || restart) begin
+          valid_reg <= {PROBES{1'b0}};
+        end else if (written) begin
+          valid_reg <= queue_lanes;
+        end else begin
+          valid_reg <= valid_reg & ~taken;
+        end
+      end
+
+      always @(posedge clk) begin : p_slot_data
+        integer p;
+        if (written) begin
+          gen_reg <= probe_gen;
+          for (p = 0; p < PROBES; p = p + 1) begin
+            bank_reg[p*BOL_ADJ_BANK_W+:BOL_ADJ_BANK_W] <=
+                adj_bank(probe_gen[p*BOL_GEN_W+:BOL_GEN_W]);
+          end
+        end
+      end
+
+      assign slot_valid[slot*PROBES+:PROBES] = valid_reg;
+      assign slot_gen[slot*PROBES*BOL_GEN_W+:PROBES*BOL_GEN_W] = gen_reg;
+      assign slot_bank[slot*PROBES*BOL_ADJ_BANK_W+:PROBES*BOL_ADJ_BANK_W] = bank_reg;
+    end
+  endgenerate
+
+  // Dispatch window: the head vector and the one behind it
+  reg [PROBES-1:0] head_valid;
+  reg [PROBES-1:0] second_valid;
+  reg [PROBES*BOL_GEN_W-1:0] head_gen;
+  reg [PROBES*BOL_GEN_W-1:0] second_gen;
+  reg [PROBES*BOL_ADJ_BANK_W-1:0] head_bank;
+  reg [PROBES*BOL_ADJ_BANK_W-1:0] second_bank;
+
+  always @(*) begin : p_window
+    integer q;
+    reg head_hit;
+    reg second_hit;
+    head_valid = {PROBES{1'b0}};
+    second_valid = {PROBES{1'b0}};
+    head_gen = {PROBES * BOL_GEN_W{1'b0}};
+    second_gen = {PROBES * BOL_GEN_W{1'b0}};
+    head_bank = {PROBES * BOL_ADJ_BANK_W{1'b0}};
+    second_bank = {PROBES * BOL_ADJ_BANK_W{1'b0}};
+    for (q = 0; q < QUEUE_DEPTH; q = q + 1) begin
+      head_hit = head_reg == q[QUEUE_PTR_W-1:0];
+      second_hit = head_second == q[QUEUE_PTR_W-1:0];
+      head_valid = head_valid | ({PROBES{head_hit}} & slot_valid[q*PROBES+:PROBES]);
+      second_valid = second_valid | ({PROBES{second_hit}} & slot_valid[q*PROBES+:PROBES]);
+      head_gen = head_gen | ({PROBES * BOL_GEN_W{head_hit}} &
+          slot_gen[q*PROBES*BOL_GEN_W+:PROBES*BOL_GEN_W]);
+      second_gen = second_gen | ({PROBES * BOL_GEN_W{second_hit}} &
+          slot_gen[q*PROBES*BOL_GEN_W+:PROBES*BOL_GEN_W]);
+      head_bank = head_bank | ({PROBES * BOL_ADJ_BANK_W{head_hit}} &
+          slot_bank[q*PROBES*BOL_ADJ_BANK_W+:PROBES*BOL_ADJ_BANK_W]);
+      second_bank = second_bank | ({PROBES * BOL_ADJ_BANK_W{second_hit}} &
+          slot_bank[q*PROBES*BOL_ADJ_BANK_W+:PROBES*BOL_ADJ_BANK_W]);
+    end
+  end
+
+  wire second_used = queue_count_reg > 4'd1;
+  wire [WINDOW-1:0] window_valid = {second_valid & {PROBES{second_used}}, head_valid};
+  wire [WINDOW*BOL_GEN_W-1:0] window_gen = {second_gen, head_gen};
+  wire [WINDOW*BOL_ADJ_BANK_W-1:0] window_bank = {second_bank, head_bank};
+
+  // Pick up to one generator per engine from distinct banks
+  // An element is eligible when no earlier valid element shares its bank,
+  // so the first NUM_ENGINES eligible elements never collide. Each element
+  // counts the eligible ones before it in a tree of its own rather than a
+  // running sum, which would ripple through the window.
+  wire request_free = !adj_hold;
+  reg [WINDOW-1:0] eligible;
+  reg [WINDOW*RANK_W-1:0] rank;
+  reg [NUM_ENGINES-1:0] pick_valid;
+  reg [NUM_ENGINES*BOL_GEN_W-1:0] pick_gen;
+
+  always @(*) begin : p_eligible
+    integer i;
+    integer j;
+    for (i = 0; i < WINDOW; i = i + 1) begin
+      eligible[i] = window_valid[i];
+      for (j = 0; j < i; j = j + 1) begin
+        if (window_valid[j] &&
+            window_bank[j*BOL_ADJ_BANK_W+:BOL_ADJ_BANK_W] ==
+            window_bank[i*BOL_ADJ_BANK_W+:BOL_ADJ_BANK_W]) begin
+          eligible[i] = 1'b0;
+        end
+      end
+    end
+  end
+
+  always @(*) begin : p_rank
+    integer i;
+    integer j;
+    reg [RANK_W-1:0] count;
+    for (i = 0; i < WINDOW; i = i + 1) begin
+      count = {RANK_W{1'b0}};
+      for (j = 0; j < i; j = j + 1) begin
+        count = count + {{(RANK_W - 1) {1'b0}}, eligible[j]};
+      end
+      rank[i*RANK_W+:RANK_W] = count;
+    end
+  end
+
+  always @(*) begin : p_dispatch_pick
+    integer i;
+    integer e;
+    pick_valid = {NUM_ENGINES{1'b0}};
+    pick_gen   = {NUM_ENGINES * BOL_GEN_W{1'b0}};
+    for (i = 0; i < WINDOW; i = i + 1) begin
+      take[i] = eligible[i] && rank[i*RANK_W+:RANK_W] < ENGINES && request_free && epoch_active_reg;
+      for (e = 0; e < NUM_ENGINES; e = e + 1) begin
+        if (take[i] && rank[i*RANK_W+:RANK_W] == e[RANK_W-1:0]) begin
+          pick_valid[e] = 1'b1;
+        end
+        pick_gen[e*BOL_GEN_W+:BOL_GEN_W] = pick_gen[e*BOL_GEN_W+:BOL_GEN_W] |
+            ({BOL_GEN_W{take[i] && rank[i*RANK_W+:RANK_W] == e[RANK_W-1:0]}} &
+            window_gen[i*BOL_GEN_W+:BOL_GEN_W]);
+      end
+    end
+  end
+
+  // Retire empty vectors at the head
+  wire head_empty = queue_count_reg != 4'd0 && head_valid == {PROBES{1'b0}};
+  wire second_empty = second_used && second_valid == {PROBES{1'b0}};
+  wire [1:0] queue_pops = head_empty ? (second_empty ? 2'd2 : 2'd1) : 2'd0;
+
+  always @(posedge clk) begin
+    if (!rst_n || restart) begin
+      head_reg <= {QUEUE_PTR_W{1'b0}};
+      tail_reg <= {QUEUE_PTR_W{1'b0}};
+      queue_count_reg <= {QUEUE_COUNT_W{1'b0}};
+    end else begin
+      if (push_accept) begin
+        tail_reg <= tail_reg + 1'b1;
+      end
+      head_reg <= head_reg + {1'b0, queue_pops};
+      queue_count_reg <= queue_count_reg + {3'd0, push_accept} - {2'd0, queue_pops};
+    end
+  end
+
+  // Adjacency reads, registered, held while another reader owns the banks
+  reg [NUM_ENGINES-1:0] request_valid_reg;
+  reg [NUM_ENGINES*BOL_GEN_W-1:0] request_gen_reg;
+  reg [NUM_ENGINES-1:0] disp_valid_reg;
+  reg [NUM_ENGINES*BOL_GEN_W-1:0] disp_gen_reg;
+  wire [NUM_ENGINES-1:0] issue = request_valid_reg & {NUM_ENGINES{request_free && !abort}};
+
+  always @(posedge clk) begin
+    if (!rst_n || restart) begin
+      request_valid_reg <= {NUM_ENGINES{1'b0}};
+    end else if (request_free) begin
+      request_valid_reg <= pick_valid;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (request_free) begin
+      request_gen_reg <= pick_gen;
+    end
+  end
+
   always @(posedge clk) begin
     if (!rst_n || abort) begin
       disp_valid_reg <= {NUM_ENGINES{1'b0}};
     end else begin
-      disp_valid_reg <= sweep_issue;
+      disp_valid_reg <= issue;
     end
   end
 
   always @(posedge clk) begin
-    disp_gen_reg <= sweep_gen;
+    disp_gen_reg <= request_gen_reg;
   end
 
-  assign adj_rd_en = sweep_issue;
-  assign adj_rd_index = sweep_gen;
+  // Finish when nothing is left to probe, queue or read
+  wire walk_idle = !check_ready && !fetch_reg && !held_valid_reg && !active_valid_reg &&
+      !(first_reg && |live_pending_reg);
+  wire finish = epoch_active_reg && !epoch_start && (sweep_reg ? !sweeping : walk_idle) &&
+      queue_count_reg == {QUEUE_COUNT_W{1'b0}} && request_valid_reg == {NUM_ENGINES{1'b0}};
+
+  always @(posedge clk) begin
+    if (!rst_n || abort) begin
+      epoch_active_reg <= 1'b0;
+      first_reg <= 1'b0;
+    end else if (epoch_start) begin
+      epoch_active_reg <= 1'b1;
+      first_reg <= epoch_first;
+    end else if (finish) begin
+      epoch_active_reg <= 1'b0;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (!rst_n || restart) begin
+      done_reg <= 1'b0;
+      overflow_reg <= 1'b0;
+    end else begin
+      done_reg <= finish;
+      overflow_reg <= walking && set_full;
+    end
+  end
+
+  // Hash set
+  bol_hash_set #(
+      .PROBES(PROBES)
+  ) u_hash_set (
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .clear       (restart),
+      .probe_insert(probe_insert),
+      .probe_valid (probe_valid),
+      .probe_gen   (probe_gen),
+      .probe_first (probe_first),
+      .probe_second(probe_second),
+      .probe_hit   (probe_hit),
+      .probe_added (probe_added),
+      .probe_retry (probe_retry),
+      .probe_full  (probe_full),
+      .empty       (set_empty)
+  );
+
+  assign c2g_rd_en = fetch;
+  assign c2g_rd_index = next_check;
+  assign adj_rd_en = issue;
+  assign adj_rd_index = request_gen_reg;
   assign disp_valid = disp_valid_reg;
   assign disp_gen = disp_gen_reg;
-  assign c2g_rd_en = 1'b0;
-  assign c2g_rd_index = {BOL_CHECK_W{1'b0}};
-  assign busy = state_reg != STATE_IDLE;
+  assign busy = epoch_active_reg;
   assign done = done_reg;
+  assign overflow = overflow_reg;
 
 endmodule

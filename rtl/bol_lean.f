@@ -8,6 +8,7 @@ bol_code_tables.v
 bol_tracker.v
 bol_score_engine.v
 bol_selector.v
+bol_hash_set.v
 bol_collector.v
 bol_commit.v
 bol_term_ctrl.v

@@ -7,14 +7,26 @@ module bol_collector_chk #(
     input logic clk,
     input logic rst_n,
     input logic [10:0] num_gens,
+    input logic [10:0] num_checks,
     input logic epoch_start,
+    input logic epoch_first,
     input logic abort,
+    input logic [MAX_GENS-1:0] live,
+    input logic changed_valid,
+    input logic [16*10-1:0] changed_checks,
+    input logic [15:0] changed_mask,
+    input logic c2g_rd_en,
+    input logic [9:0] c2g_rd_index,
+    input logic [164:0] c2g_rd_data,
+    input logic adj_hold,
     input logic [NUM_ENGINES-1:0] adj_rd_en,
     input logic [NUM_ENGINES*10-1:0] adj_rd_index,
     input logic [NUM_ENGINES-1:0] disp_valid,
     input logic [NUM_ENGINES*10-1:0] disp_gen,
     input logic busy,
-    input logic done
+    input logic done,
+    input logic overflow,
+    input logic set_empty
 );
 
   localparam int GenW = 10;
@@ -77,16 +89,64 @@ module bol_collector_chk #(
     end
   end
 
-  // Count every generator of the epoch once
+  // No read while another reader owns the adjacency banks
+  a_hold_respected :
+  assert property (@(posedge clk) disable iff (!rst_n) adj_hold |-> adj_rd_en == '0)
+  else $error("adjacency read during adj_hold");
+
+  // Nothing after an abort until the next epoch
+  a_quiet_after_abort :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      abort |=> disp_valid == '0 && !done && !busy && !overflow)
+  else $error("collector active in the cycle after abort");
+
+  // The set is cleared at every epoch start and abort
+  a_set_cleared :
+  assert property (@(posedge clk) disable iff (!rst_n) epoch_start || abort |=> set_empty)
+  else $error("hash set not empty after a restart");
+
+  // Expected content of the epoch
+  // The walk list is the live syndrome below num_checks at a first epoch,
+  // else the checks of the last changed_valid. Every fetched entry's
+  // generators below num_gens must be dispatched exactly once, and nothing
+  // else, unless the set overflowed, when every generator is.
+  localparam int Checks = MAX_GENS;
   logic epoch_active;
+  logic epoch_overflow;
   logic [10:0] epoch_gens;
   logic [MAX_GENS-1:0] seen;
+  logic [MAX_GENS-1:0] expected;
+  logic [Checks-1:0] walk_list;
+  logic [Checks-1:0] fetched;
+  logic [Checks-1:0] changed_list;
+  logic changed_seen;
+  logic fetch_pending;
+  logic [9:0] fetch_check;
+
+  function automatic logic [Checks-1:0] list_of(input logic [16*10-1:0] checks,
+                                                input logic [15:0] mask,
+                                                input logic [10:0] limit);
+    logic [Checks-1:0] list;
+    list = '0;
+    for (int k = 0; k < 16; k++) begin
+      if (mask[k] && int'(checks[k*10+:10]) < int'(limit) && int'(checks[k*10+:10]) < Checks) begin
+        list[checks[k*10+:10]] = 1'b1;
+      end
+    end
+    return list;
+  endfunction
 
   always @(posedge clk) begin
     if (!rst_n) begin
       epoch_active <= 1'b0;
+      epoch_overflow <= 1'b0;
       epoch_gens <= '0;
       seen <= '0;
+      expected <= '0;
+      fetched <= '0;
+      walk_list <= '0;
+      changed_seen <= 1'b0;
+      fetch_pending <= 1'b0;
     end else begin
       for (int e = 0; e < NUM_ENGINES; e++) begin
         if (disp_valid[e]) begin
@@ -108,13 +168,53 @@ module bol_collector_chk #(
         end
       end
 
+      // Follow the walk through the check-to-generator reads
+      fetch_pending <= c2g_rd_en;
+      fetch_check <= c2g_rd_index;
+      if (c2g_rd_en) begin
+        a_fetch_in_epoch :
+        assert (epoch_active)
+        else $error("check-to-generator read outside an epoch");
+        if (int'(c2g_rd_index) < Checks) begin
+          a_fetch_listed :
+          assert (walk_list[c2g_rd_index] && !fetched[c2g_rd_index])
+          else $error("check %0d read but not listed, or read twice", c2g_rd_index);
+          fetched[c2g_rd_index] <= 1'b1;
+        end
+      end
+      if (fetch_pending && epoch_active && !overflow && !epoch_overflow) begin
+        for (int k = 0; k < 16; k++) begin
+          if (k < int'(c2g_rd_data[4:0]) && int'(c2g_rd_data[5+k*10+:10]) < int'(epoch_gens) &&
+              int'(c2g_rd_data[5+k*10+:10]) < MAX_GENS) begin
+            expected[c2g_rd_data[5+k*10+:10]] <= 1'b1;
+          end
+        end
+      end
+
+      if (overflow) begin
+        a_overflow_in_epoch :
+        assert (epoch_active && !epoch_overflow)
+        else $error("overflow outside an epoch, or twice in one");
+        epoch_overflow <= 1'b1;
+      end
+
       if (done) begin
         for (int g = 0; g < MAX_GENS; g++) begin
-          if (g < int'(epoch_gens)) begin
+          if (g < int'(epoch_gens) && (epoch_overflow || expected[g])) begin
             a_dispatch_all :
             assert (seen[g])
             else $error("generator %0d never dispatched before done", g);
           end
+          if (!epoch_overflow && !expected[g]) begin
+            a_dispatch_expected :
+            assert (!seen[g])
+            else $error("generator %0d dispatched but adjacent to no walked check", g);
+          end
+        end
+        if (!epoch_overflow) begin
+          a_walk_complete :
+          assert (fetched == walk_list)
+          else $error("walk ended with listed checks unread");
         end
         a_done_in_epoch :
         assert (epoch_active)
@@ -122,10 +222,30 @@ module bol_collector_chk #(
         epoch_active <= 1'b0;
       end
 
+      if (changed_valid) begin
+        changed_list <= list_of(changed_checks, changed_mask, num_checks);
+        changed_seen <= 1'b1;
+      end
+
       if (epoch_start) begin
         epoch_active <= 1'b1;
+        epoch_overflow <= 1'b0;
         epoch_gens <= num_gens;
         seen <= '0;
+        expected <= '0;
+        fetched <= '0;
+        changed_seen <= 1'b0;
+        if (epoch_first) begin
+          for (int c = 0; c < Checks; c++) begin
+            walk_list[c] <= live[c] && c < int'(num_checks);
+          end
+        end else if (changed_valid) begin
+          walk_list <= list_of(changed_checks, changed_mask, num_checks);
+        end else if (changed_seen) begin
+          walk_list <= changed_list;
+        end else begin
+          walk_list <= '0;
+        end
       end
 
       if (abort) begin
@@ -143,12 +263,24 @@ bind bol_collector bol_collector_chk #(
     .clk(clk),
     .rst_n(rst_n),
     .num_gens(num_gens),
+    .num_checks(num_checks),
     .epoch_start(epoch_start),
+    .epoch_first(epoch_first),
     .abort(abort),
+    .live(live),
+    .changed_valid(changed_valid),
+    .changed_checks(changed_checks),
+    .changed_mask(changed_mask),
+    .c2g_rd_en(c2g_rd_en),
+    .c2g_rd_index(c2g_rd_index),
+    .c2g_rd_data(c2g_rd_data),
+    .adj_hold(adj_hold),
     .adj_rd_en(adj_rd_en),
     .adj_rd_index(adj_rd_index),
     .disp_valid(disp_valid),
     .disp_gen(disp_gen),
     .busy(busy),
-    .done(done)
+    .done(done),
+    .overflow(overflow),
+    .set_empty(set_empty)
 );

@@ -15,6 +15,7 @@ UNITS = [
     "bol_ram_sp",
     "bol_code_tables",
     "bol_tracker",
+    "bol_hash_set",
     "bol_collector",
     "bol_score_engine",
     "bol_selector",
