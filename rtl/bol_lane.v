@@ -106,6 +106,13 @@ module bol_lane (
   wire sweep_abort;
   wire sweep_busy;
   wire sweep_done;
+  // The overflow pulse feeds the bound checker and the tests only
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire collector_overflow;
+  /* verilator lint_on UNUSEDSIGNAL */
+  wire set_empty;
+  wire adj_hold;
+  wire live_stale;
   wire [NUM_ENGINES-1:0] sweep_adj_rd_en;
   wire [NUM_ENGINES*BOL_GEN_W-1:0] sweep_adj_rd_index;
   wire [NUM_ENGINES-1:0] disp_valid;
@@ -133,7 +140,6 @@ module bol_lane (
   wire commit_start;
   wire [BOL_GEN_W-1:0] commit_gen;
   wire [BOL_MASK_W-1:0] commit_mask;
-  wire commit_active;
   wire commit_adj_rd_en;
   wire [BOL_GEN_W-1:0] commit_adj_rd_index;
   wire tog_valid;
@@ -181,19 +187,21 @@ module bol_lane (
       .q2c_rd_data (q2c_rd_data)
   );
 
-  // Hand adjacency port 0 to the commit while it runs
+  // Give the commit's adjacency read priority on port 0
+  // The collector issues no read while adj_hold is high, which also covers
+  // the cycles before the commit's toggle reaches live.
+  assign adj_hold = live_stale || commit_adj_rd_en;
+
   generate
     if (NUM_ENGINES > 1) begin : g_adj_shared
-      assign adj_rd_en = {
-        sweep_adj_rd_en[NUM_ENGINES-1:1], commit_active ? commit_adj_rd_en : sweep_adj_rd_en[0]
-      };
+      assign adj_rd_en = {sweep_adj_rd_en[NUM_ENGINES-1:1], commit_adj_rd_en || sweep_adj_rd_en[0]};
       assign adj_rd_index = {
         sweep_adj_rd_index[NUM_ENGINES*BOL_GEN_W-1:BOL_GEN_W],
-        commit_active ? commit_adj_rd_index : sweep_adj_rd_index[BOL_GEN_W-1:0]
+        commit_adj_rd_en ? commit_adj_rd_index : sweep_adj_rd_index[BOL_GEN_W-1:0]
       };
     end else begin : g_adj_single
-      assign adj_rd_en = commit_active ? commit_adj_rd_en : sweep_adj_rd_en;
-      assign adj_rd_index = commit_active ? commit_adj_rd_index : sweep_adj_rd_index;
+      assign adj_rd_en = commit_adj_rd_en || sweep_adj_rd_en;
+      assign adj_rd_index = commit_adj_rd_en ? commit_adj_rd_index : sweep_adj_rd_index;
     end
   endgenerate
 
@@ -239,12 +247,15 @@ module bol_lane (
       .c2g_rd_en     (c2g_rd_en),
       .c2g_rd_index  (c2g_rd_index),
       .c2g_rd_data   (c2g_rd_data),
+      .adj_hold      (adj_hold),
       .adj_rd_en     (sweep_adj_rd_en),
       .adj_rd_index  (sweep_adj_rd_index),
       .disp_valid    (disp_valid),
       .disp_gen      (disp_gen),
       .busy          (sweep_busy),
-      .done          (sweep_done)
+      .done          (sweep_done),
+      .overflow      (collector_overflow),
+      .set_empty     (set_empty)
   );
 
   // Scoring engines
@@ -359,10 +370,11 @@ module bol_lane (
       .sel_gen         (sel_gen),
       .sel_mask        (sel_mask),
       .sel_empty       (sel_empty),
+      .set_empty       (set_empty),
       .commit_start    (commit_start),
       .commit_gen      (commit_gen),
       .commit_mask     (commit_mask),
-      .commit_active   (commit_active),
+      .adj_hold        (live_stale),
       .commit_tog_valid(tog_valid),
       .commit_busy     (commit_busy),
       .commit_done     (commit_done),

@@ -29,10 +29,11 @@ module bol_term_ctrl (
     sel_gen,
     sel_mask,
     sel_empty,
+    set_empty,
     commit_start,
     commit_gen,
     commit_mask,
-    commit_active,
+    adj_hold,
     commit_tog_valid,
     commit_busy,
     commit_done,
@@ -74,10 +75,11 @@ module bol_term_ctrl (
   input wire [BOL_GEN_W-1:0] sel_gen;
   input wire [BOL_MASK_W-1:0] sel_mask;
   input wire sel_empty;
+  input wire set_empty;
   output wire commit_start;
   output wire [BOL_GEN_W-1:0] commit_gen;
   output wire [BOL_MASK_W-1:0] commit_mask;
-  output wire commit_active;
+  output wire adj_hold;
   input wire commit_tog_valid;
   input wire commit_busy;
   input wire commit_done;
@@ -144,7 +146,7 @@ module bol_term_ctrl (
   endfunction
 
   // Accept a round only on a clean lane
-  wire lane_clean = state_reg == STATE_IDLE && sel_empty && !sweep_busy &&
+  wire lane_clean = state_reg == STATE_IDLE && sel_empty && set_empty && !sweep_busy &&
       results_reg == {RESULTS_W{1'b0}} && !track_busy && !commit_busy;
   wire round_accept = round_start && lane_clean;
   wire round_decode = round_kind == BOL_ROUND_DECODE;
@@ -180,6 +182,12 @@ module bol_term_ctrl (
   wire commit_settled = (commit_done_seen_reg || commit_done) && commit_tog_seen_reg &&
       !commit_tog_valid && !track_busy;
   wire [BOL_FLIPS_W-1:0] flips_plus_one = flips_reg + {{(BOL_FLIPS_W - 1) {1'b0}}, 1'b1};
+
+  // Start the next epoch as soon as the commit names its changed checks
+  // The engines read live, which the tracker toggles in the cycle after the
+  // commit's toggle, so adj_hold keeps the adjacency reads back until then.
+  wire epoch_begin = state_reg == STATE_EPOCH ||
+      state_reg == STATE_APPLY && commit_tog_valid && flips_plus_one != flip_cap_reg;
 
   // Deadline limit at round start
   wire [BOL_CYCLES_W:0] limit_minus_one_next = {1'b0, round_deadline} - GUARD_PLUS_ONE;
@@ -243,6 +251,8 @@ module bol_term_ctrl (
           end else if (!sel_found) begin
             state_next = STATE_STOP;
             stop_code_next = BOL_STOP_CONVERGED;
+          end else if (cor_room >= room_needed_next) begin
+            state_next = STATE_COMMIT;
           end else begin
             state_next = STATE_ROOM;
           end
@@ -272,7 +282,7 @@ module bol_term_ctrl (
             state_next = STATE_STOP;
             stop_code_next = BOL_STOP_DEADLINE;
           end else begin
-            state_next = STATE_EPOCH;
+            state_next = STATE_SCORE;
           end
         end
       end
@@ -312,14 +322,14 @@ module bol_term_ctrl (
       results_reg <= results_next;
 
       // Open dispatch for one epoch under a fresh tag
-      if (state_reg == STATE_EPOCH) begin
+      if (epoch_begin) begin
         tag_reg <= tag_reg + 1'b1;
         dispatch_open_reg <= 1'b1;
         sweep_done_reg <= 1'b0;
       end else if (state_reg == STATE_STOP) begin
         tag_reg <= tag_reg + 1'b1;
         dispatch_open_reg <= 1'b0;
-      end else if (state_reg == STATE_SCORE && sweep_done) begin
+      end else if (sweep_done) begin
         sweep_done_reg <= 1'b1;
       end
 
@@ -391,8 +401,8 @@ module bol_term_ctrl (
 
   assign idle = lane_clean;
   assign track_load = round_accept && round_decode;
-  assign epoch_start = state_reg == STATE_EPOCH;
-  assign epoch_first = flips_reg == {BOL_FLIPS_W{1'b0}};
+  assign epoch_start = epoch_begin;
+  assign epoch_first = state_reg == STATE_EPOCH;
   assign epoch_tag = tag_reg;
   assign dispatch_open = dispatch_open_reg;
   assign sweep_abort = state_reg == STATE_STOP;
@@ -401,7 +411,7 @@ module bol_term_ctrl (
   assign commit_start = state_reg == STATE_COMMIT;
   assign commit_gen = commit_gen_reg;
   assign commit_mask = commit_mask_reg;
-  assign commit_active = state_reg == STATE_COMMIT || state_reg == STATE_APPLY;
+  assign adj_hold = state_reg == STATE_COMMIT || state_reg == STATE_APPLY && !commit_tog_seen_reg;
   assign status_push = status_fire;
   assign status_beat = status_fields;
   assign ev_deadline_stop = status_fire && stop_code_reg == BOL_STOP_DEADLINE;

@@ -1,6 +1,7 @@
 // Lane invariant checker
 
 module bol_lane_chk #(
+    parameter integer ENTRY_W = 389,
     parameter integer MAX_GENS = 1024,
     parameter integer NUM_ENGINES = 4,
     parameter integer LANE = 0
@@ -8,6 +9,12 @@ module bol_lane_chk #(
     input logic clk,
     input logic rst_n,
     input logic [10:0] num_gens,
+    input logic [10:0] num_checks,
+    input logic tbl_wr_valid,
+    input logic [1:0] tbl_wr_table,
+    input logic [10:0] tbl_wr_index,
+    input logic [ENTRY_W-1:0] tbl_wr_data,
+    input logic tbl_clear,
     input logic frame_clear,
     input logic round_start,
     input logic idle,
@@ -29,6 +36,12 @@ module bol_lane_chk #(
     input logic sel_found,
     input logic [6:0] sel_rank,
     input logic sweep_busy,
+    input logic epoch_start,
+    input logic collector_overflow,
+    input logic [NUM_ENGINES-1:0] sweep_adj_rd_en,
+    input logic [NUM_ENGINES*10-1:0] sweep_adj_rd_index,
+    input logic commit_adj_rd_en,
+    input logic [9:0] commit_adj_rd_index,
     input logic commit_start,
     input logic commit_busy,
     input logic cor_push,
@@ -141,11 +154,47 @@ module bol_lane_chk #(
         commit_gain
     );
 
-  // Invariant 3: every generator scored exactly once between selections
+  // Engine results in flight
+  logic [InFlightW-1:0] in_flight;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      in_flight <= '0;
+    end else begin
+      in_flight <= in_flight + InFlightW'($countones(engine_in_valid)) -
+          InFlightW'($countones(result_valid));
+    end
+  end
+
+  // Shadow of each generator's adjacent checks
+  logic [BOL_ADJ_COUNT_W-1:0] adj_count[MAX_GENS];
+  logic [BOL_CHECK_W-1:0] adj_check[MAX_GENS][BOL_MAX_ADJ];
+
+  always_ff @(posedge clk) begin
+    if (tbl_clear) begin
+      for (int g = 0; g < MAX_GENS; g++) begin
+        adj_count[g] <= '0;
+      end
+    end else if (tbl_wr_valid && tbl_wr_table == BOL_TABLE_GEN && int'(tbl_wr_index) < MAX_GENS) begin
+      adj_count[tbl_wr_index] <= tbl_wr_data[BOL_ADJ_COUNT_LSB+:BOL_ADJ_COUNT_W];
+      for (int k = 0; k < BOL_MAX_ADJ; k++) begin
+        adj_check[tbl_wr_index][k] <= tbl_wr_data[BOL_ADJ_SLOT_LSB+k*BOL_ADJ_SLOT_W+:BOL_CHECK_W];
+      end
+    end
+  end
+
+  // Invariant 3: every generator adjacent to a changed check is scored
+  // exactly once between selections, and no generator twice. The changed
+  // checks are those whose live bit differs from the last selection, or
+  // every set bit at the first selection of a round. After a set overflow
+  // every generator is scored once.
   logic [1:0] score_count[MAX_GENS];
   logic [1:0] score_count_next[MAX_GENS];
+  logic [MAX_GENS-1:0] live_at_select;
+  logic overflow_seen;
   logic all_once;
   int first_miss;
+  logic [MAX_GENS-1:0] changed_now;
 
   always_comb begin
     score_count_next = score_count;
@@ -163,16 +212,43 @@ module bol_lane_chk #(
       for (int g = 0; g < MAX_GENS; g++) begin
         score_count[g] <= 2'd0;
       end
+      overflow_seen <= 1'b0;
     end else begin
       score_count <= score_count_next;
+      if (collector_overflow) begin
+        overflow_seen <= 1'b1;
+      end
+    end
+    if (!rst_n || (round_start && idle)) begin
+      live_at_select <= '0;
+    end else if (sel_start) begin
+      live_at_select <= live;
     end
   end
+
+  assign changed_now = live ^ live_at_select;
 
   always_comb begin
     all_once   = 1'b1;
     first_miss = -1;
     for (int g = 0; g < MAX_GENS; g++) begin
-      if (score_count[g] != ((g < int'(num_gens)) ? 2'd1 : 2'd0)) begin
+      logic adjacent;
+      logic fits;
+      adjacent = 1'b0;
+      for (int k = 0; k < BOL_MAX_ADJ; k++) begin
+        if (k < int'(adj_count[g]) && int'(adj_check[g][k]) < MAX_GENS &&
+            int'(adj_check[g][k]) < int'(num_checks) && changed_now[adj_check[g][k]]) begin
+          adjacent = 1'b1;
+        end
+      end
+      if (g >= int'(num_gens)) begin
+        fits = score_count[g] == 2'd0;
+      end else if (adjacent || overflow_seen) begin
+        fits = score_count[g] == 2'd1;
+      end else begin
+        fits = score_count[g] <= 2'd1;
+      end
+      if (!fits) begin
         all_once = 1'b0;
         if (first_miss < 0) begin
           first_miss = g;
@@ -191,17 +267,77 @@ module bol_lane_chk #(
         score_count[first_miss]
     );
 
-  // Round starts only on a clean lane
-  logic [InFlightW-1:0] in_flight;
+  // A selection starts only once every engine result and selector update of
+  // the epoch has landed, since the rank counts trail the valid bits by a
+  // stage, and no engine starts before the selection ends
+  logic selecting;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      in_flight <= '0;
-    end else begin
-      in_flight <= in_flight + InFlightW'($countones(engine_in_valid)) -
-          InFlightW'($countones(result_valid));
+      selecting <= 1'b0;
+    end else if (sel_start) begin
+      selecting <= 1'b1;
+    end else if (sel_done) begin
+      selecting <= 1'b0;
     end
   end
+
+  a_select_drained :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      sel_start |-> in_flight == '0 && upd_valid == '0 && engine_in_valid == '0)
+  else $error("lane %0d: selection started with %0d engine results in flight", LANE, in_flight);
+
+  a_no_score_in_selection :
+  assert property (@(posedge clk) disable iff (!rst_n) selecting |-> engine_in_valid == '0)
+  else $error("lane %0d: engine started during a selection", LANE);
+
+  // Engines never score on a live bit that a commit is about to toggle
+  // Live is stale from the commit start until the tracker applies the
+  // toggle, in the cycle after tog_valid.
+  logic live_stale;
+  logic toggle_applying;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      live_stale <= 1'b0;
+      toggle_applying <= 1'b0;
+    end else begin
+      toggle_applying <= tog_valid;
+      if (commit_start) begin
+        live_stale <= 1'b1;
+      end else if (tog_valid) begin
+        live_stale <= 1'b0;
+      end
+    end
+  end
+
+  a_engine_live_fresh :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      engine_in_valid != '0 |-> !live_stale && !commit_start && !tog_valid && !toggle_applying)
+  else $error("lane %0d: engine started before the commit's toggle reached live", LANE);
+
+  // The commit and the collector never read one adjacency bank together
+  function automatic logic [2:0] bank_of(input logic [9:0] gen);
+    return gen[2:0] ^ gen[5:3] ^ gen[8:6] ^ {2'b00, gen[9]};
+  endfunction
+
+  always_ff @(posedge clk) begin
+    if (rst_n && commit_adj_rd_en) begin
+      for (int e = 0; e < NUM_ENGINES; e++) begin
+        if (sweep_adj_rd_en[e]) begin
+          a_readers_apart :
+          assert (bank_of(sweep_adj_rd_index[e*GenW+:GenW]) != bank_of(commit_adj_rd_index))
+          else $error("lane %0d: commit and collector port %0d read bank %0d together", LANE, e,
+                      bank_of(commit_adj_rd_index));
+        end
+      end
+      a_commit_reads_alone :
+      assert (sweep_adj_rd_en == '0)
+      else $error("lane %0d: collector read in the commit's adjacency cycle", LANE);
+    end
+  end
+
+  // Round starts only on a clean lane
 
   a_start_when_idle :
   assert property (@(posedge clk) disable iff (!rst_n) round_start |-> idle)
@@ -221,6 +357,7 @@ module bol_lane_chk #(
 endmodule
 
 bind bol_lane bol_lane_chk #(
+    .ENTRY_W(BOL_ENTRY_W),
     .MAX_GENS(MAX_GENS),
     .NUM_ENGINES(NUM_ENGINES),
     .LANE(LANE)
@@ -228,6 +365,12 @@ bind bol_lane bol_lane_chk #(
     .clk(clk),
     .rst_n(rst_n),
     .num_gens(num_gens),
+    .num_checks(num_checks),
+    .tbl_wr_valid(tbl_wr_valid),
+    .tbl_wr_table(tbl_wr_table),
+    .tbl_wr_index(tbl_wr_index),
+    .tbl_wr_data(tbl_wr_data),
+    .tbl_clear(tbl_clear),
     .frame_clear(frame_clear),
     .round_start(round_start),
     .idle(idle),
@@ -249,6 +392,12 @@ bind bol_lane bol_lane_chk #(
     .sel_found(sel_found),
     .sel_rank(sel_rank),
     .sweep_busy(sweep_busy),
+    .epoch_start(epoch_start),
+    .collector_overflow(collector_overflow),
+    .sweep_adj_rd_en(sweep_adj_rd_en),
+    .sweep_adj_rd_index(sweep_adj_rd_index),
+    .commit_adj_rd_en(commit_adj_rd_en),
+    .commit_adj_rd_index(commit_adj_rd_index),
     .commit_start(commit_start),
     .commit_busy(commit_busy),
     .cor_push(cor_push),
