@@ -61,11 +61,14 @@ module bol_collector (
   output wire set_empty;
 
   // Probe lanes and slot groups of a check-to-generator entry
-  localparam integer PROBES = 8;
-  localparam integer PROBE_W = 3;
+  // Builds of fewer than 64 generators probe four at a time, which keeps the
+  // formal model small.
+  localparam integer PROBES = (MAX_GENS < 64) ? 4 : 8;
+  localparam integer PROBE_W = (MAX_GENS < 64) ? 2 : 3;
   localparam integer SLOTS = BOL_MAX_CHECK_GENS;
   localparam integer GROUPS = SLOTS / PROBES;
   localparam integer BUCKET_W = 6;
+  localparam integer SET_INDEX_W = (MAX_GENS > 1) ? $clog2(MAX_GENS) : 1;
 
   // Live syndrome words for the first walk
   localparam integer WORD_W = (MAX_GENS < 32) ? MAX_GENS : 32;
@@ -74,12 +77,14 @@ module bol_collector (
   localparam integer WORD_INDEX_W = (WORDS > 1) ? $clog2(WORDS) : 1;
 
   // Dispatch queue of probe vectors
-  localparam integer QUEUE_DEPTH = 8;
-  localparam integer QUEUE_PTR_W = 3;
-  localparam integer QUEUE_COUNT_W = 4;
+  localparam integer QUEUE_DEPTH = (MAX_GENS < 64) ? 4 : 8;
+  localparam integer QUEUE_PTR_W = (MAX_GENS < 64) ? 2 : 3;
+  localparam integer QUEUE_COUNT_W = QUEUE_PTR_W + 1;
   localparam integer WINDOW = 2 * PROBES;
   localparam integer RANK_W = 5;
   localparam [QUEUE_COUNT_W-1:0] QUEUE_FULL = QUEUE_DEPTH[QUEUE_COUNT_W-1:0];
+  localparam [QUEUE_COUNT_W-1:0] COUNT_ONE = 1;
+  localparam [QUEUE_PTR_W-1:0] PTR_TWO = 2;
   localparam [RANK_W-1:0] ENGINES = NUM_ENGINES[RANK_W-1:0];
 
   // Generator limit of the lane, no larger than the build
@@ -543,7 +548,7 @@ module bol_collector (
     end
   end
 
-  wire second_used = queue_count_reg > 4'd1;
+  wire second_used = queue_count_reg > COUNT_ONE;
   wire [WINDOW-1:0] window_valid = {second_valid & {PROBES{second_used}}, head_valid};
   wire [WINDOW*BOL_GEN_W-1:0] window_gen = {second_gen, head_gen};
   wire [WINDOW*BOL_ADJ_BANK_W-1:0] window_bank = {second_bank, head_bank};
@@ -606,7 +611,7 @@ module bol_collector (
   end
 
   // Retire empty vectors at the head
-  wire head_empty = queue_count_reg != 4'd0 && head_valid == {PROBES{1'b0}};
+  wire head_empty = queue_count_reg != {QUEUE_COUNT_W{1'b0}} && head_valid == {PROBES{1'b0}};
   wire second_empty = second_used && second_valid == {PROBES{1'b0}};
   wire [1:0] queue_pops = head_empty ? (second_empty ? 2'd2 : 2'd1) : 2'd0;
 
@@ -619,8 +624,9 @@ module bol_collector (
       if (push_accept) begin
         tail_reg <= tail_reg + 1'b1;
       end
-      head_reg <= head_reg + {1'b0, queue_pops};
-      queue_count_reg <= queue_count_reg + {3'd0, push_accept} - {2'd0, queue_pops};
+      head_reg <= head_reg + (queue_pops[1] ? PTR_TWO : {{(QUEUE_PTR_W - 1) {1'b0}}, queue_pops[0]});
+      queue_count_reg <= queue_count_reg + {{(QUEUE_COUNT_W - 1) {1'b0}}, push_accept} -
+          {{(QUEUE_COUNT_W - 2) {1'b0}}, queue_pops};
     end
   end
 
@@ -687,7 +693,8 @@ module bol_collector (
 
   // Hash set
   bol_hash_set #(
-      .PROBES(PROBES)
+      .PROBES (PROBES),
+      .INDEX_W(SET_INDEX_W)
   ) u_hash_set (
       .clk         (clk),
       .rst_n       (rst_n),

@@ -17,6 +17,8 @@ module bol_hash_set (
 );
 
   parameter integer PROBES = 8;
+  // Stored index bits, enough for the build's generators
+  parameter integer INDEX_W = 10;
 
   /* verilator lint_off UNUSEDPARAM */
   `include "bol_defs.vh"
@@ -43,7 +45,7 @@ module bol_hash_set (
   output wire empty;
 
   // Entry store, one row of ways per bucket
-  localparam integer ROW_W = WAYS * BOL_GEN_W;
+  localparam integer ROW_W = WAYS * INDEX_W;
 
   wire [BUCKETS*WAYS-1:0] valid_rows;
   wire [BUCKETS*ROW_W-1:0] gen_rows;
@@ -103,10 +105,10 @@ module bol_hash_set (
       end
       stored[p] = 1'b0;
       for (w = 0; w < WAYS; w = w + 1) begin
-        if (first_valid[w] && first_gens[w*BOL_GEN_W+:BOL_GEN_W] == gen) begin
+        if (first_valid[w] && first_gens[w*INDEX_W+:INDEX_W] == gen[INDEX_W-1:0]) begin
           stored[p] = 1'b1;
         end
-        if (second_valid[w] && second_gens[w*BOL_GEN_W+:BOL_GEN_W] == gen) begin
+        if (second_valid[w] && second_gens[w*INDEX_W+:INDEX_W] == gen[INDEX_W-1:0]) begin
           stored[p] = 1'b1;
         end
       end
@@ -149,16 +151,16 @@ module bol_hash_set (
       reg [WAYS-1:0] valid_reg;
       reg [ROW_W-1:0] gen_reg;
       reg [WAYS-1:0] write_way;
-      reg [BOL_GEN_W-1:0] write_gen;
+      reg [INDEX_W-1:0] write_gen;
 
       always @(*) begin : p_write
         integer p;
         write_way = {WAYS{1'b0}};
-        write_gen = {BOL_GEN_W{1'b0}};
+        write_gen = {INDEX_W{1'b0}};
         for (p = 0; p < PROBES; p = p + 1) begin
           if (added[p] && target[p*BUCKET_W+:BUCKET_W] == bucket) begin
             write_way = write_way | target_way[p*WAYS+:WAYS];
-            write_gen = write_gen | probe_gen[p*BOL_GEN_W+:BOL_GEN_W];
+            write_gen = write_gen | probe_gen[p*BOL_GEN_W+:INDEX_W];
           end
         end
       end
@@ -175,7 +177,7 @@ module bol_hash_set (
         integer w;
         for (w = 0; w < WAYS; w = w + 1) begin
           if (write_way[w]) begin
-            gen_reg[w*BOL_GEN_W+:BOL_GEN_W] <= write_gen;
+            gen_reg[w*INDEX_W+:INDEX_W] <= write_gen;
           end
         end
       end
