@@ -38,6 +38,7 @@ module bol_lane_chk #(
     input logic sweep_busy,
     input logic epoch_start,
     input logic collector_overflow,
+    input logic set_empty,
     input logic [NUM_ENGINES-1:0] sweep_adj_rd_en,
     input logic [NUM_ENGINES*10-1:0] sweep_adj_rd_index,
     input logic commit_adj_rd_en,
@@ -346,7 +347,7 @@ module bol_lane_chk #(
   a_start_clean :
   assert property (@(posedge clk) disable iff (!rst_n)
       round_start && idle |->
-      sel_empty && !sweep_busy && in_flight == '0 && !track_busy && !commit_busy)
+      sel_empty && set_empty && !sweep_busy && in_flight == '0 && !track_busy && !commit_busy)
   else $error("lane %0d: round started with state left from the last round", LANE);
 
   // Output room
@@ -394,6 +395,7 @@ bind bol_lane bol_lane_chk #(
     .sweep_busy(sweep_busy),
     .epoch_start(epoch_start),
     .collector_overflow(collector_overflow),
+    .set_empty(set_empty),
     .sweep_adj_rd_en(sweep_adj_rd_en),
     .sweep_adj_rd_index(sweep_adj_rd_index),
     .commit_adj_rd_en(commit_adj_rd_en),
