@@ -23,6 +23,7 @@ SUITES = [
     # A short set of the top-level tests on the team simulator (tools/)
     ("top_sim", ["make", "-s", "-C", str(ROOT), "tool-sim-top", "BUILD={build}"]),
     ("lane", [PYTHON, str(DV_DIR / "unit" / "lane" / "run.py"), "engines2", "tracker"]),
+    ("collector", [PYTHON, str(DV_DIR / "unit" / "collector" / "run.py")]),
     ("selector", [PYTHON, str(DV_DIR / "unit" / "selector" / "run_selector.py"),
                   "--config", "64x1", "--config", "64x2", "--config", "64x4",
                   "--config", "1024x4"]),
