@@ -42,7 +42,6 @@ class Epoch:
     start: int
     walk_set: set = field(default_factory=set)
     dispatched: dict = field(default_factory=dict)
-    last_dispatch: int = None
     overflow: int = None
     done: int = None
     aborted: int = None
@@ -51,10 +50,6 @@ class Epoch:
     def running(self):
         return self.done is None and self.aborted is None
 
-    @property
-    def in_range_count(self):
-        return len(self.expected)
-
 
 class Bench:
     """One cycle per step: drive after the rising edge, check at the falling edge."""
@@ -62,8 +57,11 @@ class Bench:
     def __init__(self, dut, seed):
         self.dut = dut
         self.log = dut._log
-        self.max_gens = int(os.environ.get("COLLECTOR_MAX_GENS", "1024"))
-        self.engines = int(os.environ.get("COLLECTOR_ENGINES", "4"))
+        try:
+            self.max_gens = int(os.environ["COLLECTOR_MAX_GENS"])
+            self.engines = int(os.environ["COLLECTOR_ENGINES"])
+        except KeyError as missing:
+            raise AssertionError(f"{missing} not set, run the tests through dv/unit/collector/run.py") from None
         self.rng = new_rng(seed)
         self.table = CheckTable(self.rng)
         self.num_gens = self.max_gens
@@ -80,7 +78,6 @@ class Bench:
         self.prev_abort = False
         self.prev_overflow = False
         self.c2g_pending = None
-        self.after_reset = True
         self.problems = []
         self.written = {}
         self.busy = 0
@@ -167,8 +164,10 @@ class Bench:
 
         # Drive this cycle's inputs
         self.drive("rst_n", 0 if reset else 1)
-        self.drive("num_gens", self.num_gens)
-        self.drive("num_checks", self.num_checks)
+        # Geometry changes only while the collector is idle
+        if epoch_start or not self.busy:
+            self.drive("num_gens", self.num_gens)
+            self.drive("num_checks", self.num_checks)
         self.drive("live", self.live)
         self.drive("epoch_start", int(epoch_start))
         self.drive("epoch_first", int(epoch_first) if epoch_start else rng.getrandbits(1))
@@ -204,7 +203,6 @@ class Bench:
         self.prev_abort = False
         self.prev_overflow = False
         self.c2g_pending = None
-        self.after_reset = True
 
     def check_cycle(self, epoch_start, epoch_first, abort, changed, hold):
         port = self.port
@@ -271,12 +269,15 @@ class Bench:
                     self.problem(f"port {engine} read generator {gen} outside an epoch")
         self.prev_reads = reads
 
-        # Check-to-generator reads name walked checks only
+        # Check-to-generator reads name walked checks only. A read or an
+        # overflow in the cycle after an abort may still come from the
+        # aborted walk, and is not counted against the next epoch.
         self.c2g_pending = None
         if c2g_en:
             self.c2g_pending = c2g_index
             if epoch is None or not epoch.running:
-                self.problem(f"check {c2g_index} read outside an epoch")
+                if not self.prev_abort:
+                    self.problem(f"check {c2g_index} read outside an epoch")
             elif c2g_index not in epoch.walk_set:
                 if c2g_index >= epoch.num_checks:
                     self.problem(f"check {c2g_index} read, at or above num_checks {epoch.num_checks}")
@@ -288,7 +289,8 @@ class Bench:
             if self.prev_overflow:
                 self.problem("overflow high for more than one cycle")
             elif epoch is None or not epoch.running:
-                self.problem("overflow outside an epoch")
+                if not self.prev_abort:
+                    self.problem("overflow outside an epoch")
             elif epoch.overflow is not None:
                 self.problem(f"second overflow in epoch {epoch.number}")
             else:
@@ -315,7 +317,6 @@ class Bench:
         if abort and epoch is not None and epoch.running:
             epoch.aborted = self.cycle
         self.prev_abort = bool(abort)
-        self.after_reset = False
 
     def open_epoch(self, first):
         if self.epoch is not None and self.epoch.running:
@@ -356,7 +357,6 @@ class Bench:
         if gen in epoch.dispatched:
             self.problem(f"generator {gen} dispatched twice in epoch {epoch.number}")
         epoch.dispatched[gen] = self.cycle
-        epoch.last_dispatch = self.cycle
 
     def close_epoch(self, epoch):
         got = set(epoch.dispatched)
@@ -381,7 +381,7 @@ class Bench:
     # Epoch sequences
 
     def epoch_limit(self, walk_length):
-        sweep = 4 * (self.num_gens // self.engines + 1) + 64
+        sweep = 4 * self.num_gens / self.engines + 64
         hold = max(0.05, 1.0 - self.hold_probability)
         return int(300 + 24 * walk_length + sweep / hold)
 
