@@ -127,8 +127,8 @@ def main():
                 },
                 results_xml=str(results_xml),
             )
-        except SystemExit as stop:
-            print(f"collector [{name}]: simulator exited with {stop.code}", flush=True)
+        except (SystemExit, RuntimeError) as stop:
+            print(f"collector [{name}]: simulator stopped: {stop}", flush=True)
         if not results_xml.exists():
             print(f"collector [{name}]: no results file, counted as failed", flush=True)
             failures.append(f"{name}: no results")

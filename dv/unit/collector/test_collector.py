@@ -85,6 +85,11 @@ class Bench:
     # Bring-up
 
     async def start(self):
+        # Hold reset and the pulses low before the first edge, so that a
+        # test that failed before this one leaves no pulse standing
+        for name in ("rst_n", "epoch_start", "abort", "changed_valid", "adj_hold"):
+            if hasattr(self.dut, name):
+                getattr(self.dut, name).value = 0
         cocotb.start_soon(Clock(self.dut.clk, 2, unit="ns").start())
         handles = {}
         missing = []
