@@ -33,6 +33,8 @@ SUITES = {
 }
 DEFAULT_TEST_BUILD = "test"
 
+LANE_PROBES = ["commit_start", "epoch_start", "collector_overflow"]
+
 COVERAGE_FLAGS = ["--coverage-line", "--coverage-user"]
 
 VERILATOR_FLAGS = [
@@ -192,8 +194,11 @@ def build(build_name, build_root, use_checkers, waves, coverage):
 
     import cocotb_tools.config as cocotb_config
 
+    # Ports of the top, and the lane pulses that the collector figures read
     control_file = build_dir / "ports.vlt"
-    control_file.write_text('`verilator_config\npublic_flat_rw -module "bol_top" -var "*"\n')
+    control_lines = ["`verilator_config", 'public_flat_rw -module "bol_top" -var "*"']
+    control_lines += [f'public_flat_rw -module "bol_lane" -var "{name}"' for name in LANE_PROBES]
+    control_file.write_text("\n".join(control_lines) + "\n")
     parameters = [f"-G{name}={value}" for name, value in BUILDS[build_name].items()]
 
     # Model threads spin while they wait, so they pay off only on idle cores
@@ -229,6 +234,7 @@ def build(build_name, build_root, use_checkers, waves, coverage):
 
     # Rebuild only when a source or the command changed
     digest = hashlib.sha256(json.dumps(command).encode())
+    digest.update(control_file.read_bytes())
     for path in sorted(set(sources)) + sorted(
         item for folder in includes for item in Path(folder).glob("*.vh")
     ):

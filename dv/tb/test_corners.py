@@ -10,6 +10,7 @@ from cocotb.triggers import Event
 
 from bfm import FrameRecord
 from env import Testbench, code_table_writes
+from lane_probes import LANE_NAMES, LanePulses, collector_figures, log_collector_figures, round_windows
 from model import block, codes, ssf, tables
 from scoreboard import (
     STOP_CONVERGED,
@@ -23,6 +24,8 @@ from scoreboard import (
 )
 
 NO_DEADLINE = 0xFFFF
+HASH_SET_ENTRIES = 256
+BURST_MIN_GENERATORS = 320
 ROUND_TIMEOUT = 20000
 LOAD_TIMEOUT = 200000
 ZERO_ANSWER_LIMIT = 40
@@ -1350,6 +1353,7 @@ async def test_hash_set_burst(dut):
     tb = Testbench(dut)
     await tb.start()
     tb.require_build(max_qubits=2048, max_gens=1024)
+    pulses = LanePulses(tb)
     tb.attach_scoreboard()
     name = "hgp32"
     tb.code = codes.named_code(name)
@@ -1357,15 +1361,23 @@ async def test_hash_set_burst(dut):
     rng = np.random.default_rng(1100 + tb.seed)
     problems = []
     await tb.driver.set_parameters(deadline=NO_DEADLINE)
+    pulses.start()
 
-    # Dense errors touch more generators than the hash set holds
-    for rate in (0.02, 0.05, 0.1):
-        qubits = [np.flatnonzero(rng.random(tb.code.n) < rate) for _ in (0, 1)]
-        live = live_pattern(tb.code, *qubits)
-        touched = []
-        for lane in (0, 1):
-            table = tb.model.tables[lane]
-            touched.append(len({g for c in np.flatnonzero(live[lane]) for g in table.check_gens[c]}))
+    # Dense errors touch far more generators than the set holds. The sparsest
+    # rate may land on either side of it, and the overflow rule follows the count.
+    rounds = []
+    for rate in (0.01, 0.02, 0.05, 0.1):
+        for _ in range(20):
+            qubits = [np.flatnonzero(rng.random(tb.code.n) < rate) for _ in (0, 1)]
+            live = live_pattern(tb.code, *qubits)
+            touched = []
+            for lane in (0, 1):
+                table = tb.model.tables[lane]
+                touched.append(len({g for c in np.flatnonzero(live[lane]) for g in table.check_gens[c]}))
+            if rate < 0.02 or min(touched) >= BURST_MIN_GENERATORS:
+                break
+        else:
+            problems.append(f"no draw at {rate:.0%} errors touched {BURST_MIN_GENERATORS} generators on both lanes")
         result = await decode(tb, live, f"{name} at {rate:.0%} errors", timeout=200000)
         tb.log.info(
             "%s at %.0f%%: %d and %d generators touched, %s",
@@ -1375,6 +1387,29 @@ async def test_hash_set_burst(dut):
             touched[1],
             describe(result),
         )
-        if max(touched) <= 256:
-            problems.append(f"{rate:.0%} errors touched only {max(touched)} generators")
+        rounds.append((result, touched))
+    pulses.stop()
+
+    # One overflow pulse in the first epoch of every lane past the set size
+    for (result, touched), (first, last) in zip(rounds, round_windows([item[0] for item in rounds])):
+        for lane in (0, 1):
+            epochs, early = pulses.round_epochs(lane, first, last)
+            label = f"{result.frame.label}, {LANE_NAMES[lane]} lane"
+            if not epochs:
+                problems.append(f"{label}: no epoch_start pulse seen")
+                continue
+            seen = len(epochs[0]["overflows"])
+            later = sum(len(epoch["overflows"]) for epoch in epochs[1:])
+            tb.log.info(
+                "%s: %d generators, %d epochs, %d overflow pulses in the first epoch, %d in later epochs",
+                label, touched[lane], len(epochs), seen, later,
+            )
+            if early:
+                problems.append(f"{label}: overflow pulse before the first epoch_start")
+            if seen > 1:
+                problems.append(f"{label}: {seen} overflow pulses in the first epoch")
+            elif touched[lane] > HASH_SET_ENTRIES and not seen:
+                problems.append(f"{label}: first epoch touched {touched[lane]} generators but the set did not fill")
+    problems += pulses.problems
+    log_collector_figures(tb.log, "hash set burst", collector_figures(pulses, [item[0] for item in rounds]))
     finish(tb, problems, "hash set burst")
