@@ -6,6 +6,7 @@ import cocotb
 import numpy as np
 
 from env import Testbench
+from lane_probes import LanePulses, collector_figures, log_collector_figures
 from model import codes, errors
 from scoreboard import stop_name
 
@@ -123,6 +124,7 @@ async def test_case1_latency(dut):
     await tb.start()
     tb.require_build(max_qubits=2048, max_gens=1024, engines=4)
     check_lean_build(tb)
+    pulses = LanePulses(tb)
 
     # Code and model
     code = codes.named_code("hgp32")
@@ -133,7 +135,9 @@ async def test_case1_latency(dut):
 
     # Seeded rounds
     state = DataState(code, np.random.default_rng(1000 + tb.seed))
+    pulses.start()
     results = await run_paced_rounds(tb, state, CASE1_ROUNDS, CASE1_ERROR_RATE, "case 1")
+    pulses.stop()
 
     # Latency figures
     latencies = [result.latency for result in results]
@@ -166,6 +170,9 @@ async def test_case1_latency(dut):
         len(late),
         CASE1_DEADLINE,
     )
+    # Epoch lengths and sweeps after a commit, reported only
+    log_collector_figures(tb.log, "case 1", collector_figures(pulses, results))
+
     # Counters, scoreboard and the deadline first, so that a latency miss alone
     # gives the one failure message below
     overruns, problems = await check_counters(tb, CASE1_ROUNDS, sum(tb.scoreboard.deadline_stops))
