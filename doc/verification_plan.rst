@@ -78,6 +78,11 @@ known failure and does not fail the run. You run one suite alone with
    * - score_engine
      - ``make -C dv/unit/score_engine``
      - Rank table tests, then the engine at ``MAX_GENS`` 1024
+   * - collector
+     - ``dv/unit/collector/run.py``
+     - ``MAX_GENS`` x engines 64x1, 64x4, 300x2, 1024x2 and 1024x4 (64x2
+       and 1024x1 run only when named). The tests that fill the set run
+       only where ``MAX_GENS`` is above 256.
    * - selector
      - ``dv/unit/selector/run_selector.py``
      - 64 and 1,024 generators with 1, 2 or 4 engines (64x1, 64x2, 64x4,
@@ -157,6 +162,7 @@ Outside CI you run the configurations that ``make test`` leaves out:
 .. code-block:: sh
 
    python3 dv/unit/selector/run_selector.py
+   python3 dv/unit/collector/run.py 64x1 64x2 64x4 300x2 1024x1 1024x2 1024x4
    python3 dv/unit/loader/run.py
    python3 dv/unit/lane/run.py
    python3 dv/tb/run.py --suite ci --coverage
@@ -292,9 +298,13 @@ Corner cases (``test_corners``)
        numbers.
    * - ``test_hash_set_burst``
      - full
-     - Dense errors on the 1,600-qubit code that touch more than 256
-       generators, checked against the model. The hash collector is not
-       built, so this build sweeps them.
+     - Rounds at 1, 2, 5 and 10% errors on the 1,600-qubit code. From 2% on,
+       the unsatisfied checks of each lane touch at least 320 generators.
+       Every beat must match the model, so each generator is scored once.
+       The probe ``collector_overflow`` of each lane (``u_x_lane``,
+       ``u_z_lane``) must pulse exactly once, for one cycle, in the first
+       epoch of every lane that touches more than 256 generators, and never
+       before it. The test fails when a probe is missing.
 
 Ports (``test_ports``)
 ~~~~~~~~~~~~~~~~~~~~~~
@@ -437,7 +447,13 @@ Use cases (``test_usecases``)
        model and no round may pass 1,000 cycles. Then fewer than 99% of the
        rounds within 800 cycles fails the test with the message
        "case 1 latency target missed", which is a known failure of this
-       build (``dv/known_failures.txt``).
+       build (``dv/known_failures.txt``). The test also logs, per lane, a
+       histogram of the cycles from one commit start to the next, the
+       cycles from the first epoch start to the first commit start, and how
+       many epochs after a commit fell back to a sweep. These come from the
+       lane probes ``commit_start``, ``epoch_start`` and
+       ``collector_overflow``. The figures are reported only, but a missing
+       probe fails the test.
    * - ``test_case2_streaming``
      - test
      - 200 rounds of the 400-qubit code at a 533-cycle period, with 0.1% data
@@ -505,6 +521,15 @@ rules of the interface document.
    * - Correction output
      - ``cor_output_tests``: ``random_traffic``, ``reset_in_traffic``,
        ``full_throughput``, ``status_waits_for_other_lane``.
+   * - Collector
+     - ``test_collector``: ``test_walk_lengths``, ``test_first_epochs``,
+       ``test_duplicates_across_checks``, ``test_out_of_range_entries``,
+       ``test_hash_set_burst``, ``test_sweep_fallback_exactly_once``,
+       ``test_abort_mid_walk``, ``test_abort_mid_sweep``,
+       ``test_reset_mid_epoch``, ``test_random_epochs``, against a
+       check-to-generator table and an epoch model of the testbench's own
+       (``collector_model.py``), with ``bol_collector_chk`` bound. See
+       "Collector testbench" below.
    * - Lane
      - ``test_lane``: ``test_single_error``, ``test_framing_and_no_code``,
        ``test_random_rounds``, ``test_flip_cap_then_fresh_error``,
@@ -513,6 +538,63 @@ rules of the interface document.
        ``bol_lane_chk``, ``bol_collector_chk``, ``bol_selector_chk`` and
        ``bol_code_tables_chk`` bound. ``test_tracker``:
        ``test_tracker_random``, ``test_tracker_clear_in_flight``.
+
+Collector testbench
+~~~~~~~~~~~~~~~~~~~
+
+The collector testbench drives ``bol_collector`` alone, one cycle per step,
+and checks it against a model of the epoch that knows nothing of the hash
+functions. It answers every check-to-generator read in the next cycle from a
+random table of its own, and drives random values on ``c2g_rd_data``,
+``changed_checks`` and ``changed_mask`` in every other cycle. The list of a
+changed epoch is the one given with the last ``changed_valid`` since the
+previous ``epoch_start``, in the same cycle as ``epoch_start``, some idle
+cycles before it or while the previous epoch runs. ``live``, ``num_gens``
+and ``num_checks`` change only between epochs, and ``adj_hold`` is random,
+in single cycles or in bursts. Table entries may name a generator twice, a
+generator at or above ``num_gens``, or any 10-bit index, and changed lists
+and ``live`` may name checks at or above ``num_checks``.
+
+The model's epoch holds the generators below ``num_gens`` that the walked
+checks name, where the walk is the set bits of ``live`` below
+``num_checks`` in a first epoch, or the changed list's checks below
+``num_checks``. The testbench checks these rules:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 78
+
+   * - Where
+     - Rule
+   * - Every cycle
+     - No adjacency read while ``adj_hold`` is high or in an abort cycle.
+       Enabled ports name distinct banks. ``disp_valid`` and ``disp_gen``
+       of each port equal its read of the cycle before. A check-to-generator
+       read names a walked check of the running epoch. ``overflow`` is high
+       for one cycle at most. A check-to-generator read or an ``overflow``
+       pulse in the cycle after an abort is ignored, because it can still
+       come from the aborted walk.
+   * - Each dispatch
+     - Inside a running epoch, below ``num_gens``, and not yet dispatched in
+       the epoch. Nothing is dispatched from the cycle after ``abort`` or
+       ``done`` until the next ``epoch_start``.
+   * - ``overflow``
+     - At most once per epoch, never in an epoch that names fewer than five
+       distinct generators.
+   * - ``done``
+     - Once per epoch that was not aborted, in a cycle after the last
+       dispatch. The generators dispatched equal the model's epoch, or every
+       generator below ``num_gens`` when ``overflow`` pulsed. An epoch of
+       more than 256 generators without ``overflow`` fails.
+   * - Time
+     - ``done`` within ``300 + 24 w + (4 g / e + 64) / (1 - h)`` cycles of
+       ``epoch_start``, for ``w`` walked checks, ``g`` generators, ``e``
+       engines and a hold share ``h`` (taken as 0.95 at most). ``busy``
+       falls within 200 cycles of ``done`` or ``abort``.
+
+Each test also requires that its stimulus did what it was meant to, for
+example that enough epochs named more than 256 generators or were still
+running at their abort, and fails otherwise.
 
 Model tests
 ~~~~~~~~~~~
@@ -716,9 +798,14 @@ properties are ``checker.property``.
        ``bol_collector_chk.a_dispatch_once``,
        ``bol_collector_chk.a_dispatch_all``, model
        ``test_ssf::test_incremental_matches_full_rescore``, and
-       ``scored_once`` in ``make formal``
-     - ``test_corners::test_hash_set_burst`` drives the densest case. The
-       proof is bounded to 30 cycles.
+       ``scored_once`` in ``make formal``, ``test_corners::test_hash_set_burst``
+       (the set fills on both lanes, every beat equal to the model),
+       collector ``test_collector`` (every test: each generator of the walked
+       checks dispatched exactly once per epoch, or every generator once
+       after the set fills)
+     - The proof is bounded to 30 cycles. The share of epochs after a
+       commit that fall back to a sweep is reported by
+       ``test_usecases::test_case1_latency`` and not checked.
    * - SPEC-RND-1
      - ``test_corners::test_framing_error_under_stall``,
        ``test_corners::test_no_code_rounds``,
@@ -761,8 +848,10 @@ properties are ``checker.property``.
        ``test_corners::test_r1_after_reload``, ``bol_lane_chk.a_start_clean``,
        ``bol_selector_chk.a_clear_empties``, lane
        ``test_lane::test_flip_cap_then_fresh_error``, selector
-       ``test_selector::clear_behaviour``
-     - The hash state belongs to the hash collector, which is not built.
+       ``test_selector::clear_behaviour``, collector
+       ``test_collector::test_abort_mid_walk``, ``test_abort_mid_sweep``
+       (nothing dispatched after the abort, the next epoch exact)
+     -
    * - SPEC-RND-8
      - ``test_corners::test_frame_clear_in_flight``,
        ``test_corners::test_ingest_flow_rules``,
@@ -823,7 +912,8 @@ properties are ``checker.property``.
        ``bol_top_chk.axil_quiet_in_reset``,
        ``bol_table_loader_chk.closed_in_reset``, ingest
        ``test_syn_ingest::test_reset_mid_frame``, correction output
-       ``cor_output_tests::reset_in_traffic``
+       ``cor_output_tests::reset_in_traffic``, collector
+       ``test_collector::test_reset_mid_epoch``
      -
    * - SPEC-RST-2
      - ``test_reset::test_reset_alone``, the four
@@ -842,7 +932,9 @@ properties are ``checker.property``.
        ``test_syn_ingest::test_first_cycle_after_reset``, loader
        ``test_loader::test_reset_mid_burst``, host registers
        ``test_host_regs::test_reset_mid_transaction``, commit
-       ``test_commit::reset_mid_commit``
+       ``test_commit::reset_mid_commit``, collector
+       ``test_collector::test_reset_mid_epoch`` (an epoch started in the
+       first cycle after reset)
      -
    * - SPEC-PLAN-1
      - None. The BP pre-decoder is not built.
@@ -867,8 +959,12 @@ within 40 cycles by ``test_zero_syndrome_latency``, deadline expiry between
 selection and commit by ``test_deadline_sweep`` (the cut falls in every
 cycle of the round, and each cut must be a prefix of the plan), and a round
 arriving while the output is stalled by ``test_round_during_output_stall``.
-A burst that fills the hash set cannot occur in this build, which has no
-hash set. ``test_hash_set_burst`` sends the burst to the sweeping collector.
+A burst that fills the hash set is covered by ``test_hash_set_burst`` at the
+top level, where the overflow probe must pulse in each lane's first epoch,
+and by the collector tests ``test_hash_set_burst`` (epochs of 257 to 1,024
+generators) and ``test_sweep_fallback_exactly_once`` (the set fills while
+``adj_hold`` keeps the queue full, and queued and swept generators together
+are dispatched exactly once).
 The findings of the design review and their tests are listed in the design
 review document.
 
