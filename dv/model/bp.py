@@ -69,6 +69,10 @@ class BpTables:
     placement: list
     words: np.ndarray
 
+    def __post_init__(self):
+        # Keep L a Python integer, so register writes and packing take it
+        self.beats = int(self.beats)
+
     @property
     def slots(self):
         return len(self.placement)

@@ -263,7 +263,7 @@ class HostDriver:
         await self.write("X_GENERATORS", x_generators)
         await self.write("Z_GENERATORS", z_generators)
         if bp_beats is not None:
-            response = await self.lite.write(BP_BEATS_ADDRESS, bp_beats[0] | bp_beats[1] << 16, 0xF)
+            response = await self.lite.write(BP_BEATS_ADDRESS, int(bp_beats[0]) | int(bp_beats[1]) << 16, 0xF)
             if response != RESP_OKAY:
                 raise DriverError(f"write BP_BEATS answered {response}")
 

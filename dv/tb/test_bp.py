@@ -314,12 +314,11 @@ async def test_case1_with_bp(dut):
 
 def lane_probe(dut, lane_name, signal):
     try:
-        lane = getattr(dut, lane_name)
-        return getattr(lane.u_bp, signal)
+        return getattr(getattr(dut, lane_name), signal)
     except AttributeError as problem:
-        raise AssertionError(f"probe bol_top.{lane_name}.u_bp.{signal} is not reachable ({problem});"
-                             " the BP unit must be instantiated as u_bp in each lane and its"
-                             " iteration_start made visible to the testbench")
+        raise AssertionError(f"probe bol_top.{lane_name}.{signal} is not reachable ({problem});"
+                             " each lane must carry its BP unit's iteration start as"
+                             f" {signal}, visible to the testbench")
 
 
 async def watch_pulses(tb, handle, cycles):
@@ -335,7 +334,7 @@ async def test_iteration_length_hgp32(dut):
     problems = []
     starts = [[], []]
     for lane, name in enumerate(("u_x_lane", "u_z_lane")):
-        cocotb.start_soon(watch_pulses(tb, lane_probe(dut, name, "iteration_start"), starts[lane]))
+        cocotb.start_soon(watch_pulses(tb, lane_probe(dut, name, "bp_iteration_start"), starts[lane]))
 
     # Dense syndromes keep BP from converging, so it runs every iteration
     await tb.driver.set_parameters(deadline=NO_DEADLINE, bp_iterations=8)

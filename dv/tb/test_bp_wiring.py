@@ -4,26 +4,12 @@ import cocotb
 import numpy as np
 from cocotb.triggers import RisingEdge
 
-import env
 from env import Testbench
 from model import codes, errors
 from test_corners import decode, describe, finish
 
 TEST_BUILDS = {"test_bp_rounds_on_and_off": "bp"}
 NO_DEADLINE = 0xFFFF
-SCHEDULES = env.bp_tables_of
-
-
-def schedules_with_int_beats(code, max_qubits):
-    # The schedule compiler returns L as a NumPy integer, which the register
-    # port does not take
-    tables = SCHEDULES(code, max_qubits)
-    for lane_tables in tables:
-        lane_tables.beats = int(lane_tables.beats)
-    return tables
-
-
-env.bp_tables_of = schedules_with_int_beats
 
 
 def error_pattern(code, rng, rate):
