@@ -342,17 +342,24 @@ async def test_iteration_length_hgp32(dut):
     for index in range(3):
         live = [(rng.random(tb.code.mz) < 0.3).astype(np.uint8), (rng.random(tb.code.mx) < 0.3).astype(np.uint8)]
         await decode(tb, live, f"dense round {index}")
+    # Check the exact length first, then the target, reported once for both
+    # lanes so that a missed target is a single problem
+    longest = []
     for lane in (0, 1):
         period = iteration_cycles(tb.bp_tables[lane].beats)
         gaps = sorted({b - a for a, b in zip(starts[lane], starts[lane][1:]) if b - a < 4 * period})
-        tb.log.info("%s lane: L = %d, %d iteration starts, iteration lengths %s (target %d)", LANES[lane],
-                    tb.bp_tables[lane].beats, len(starts[lane]), gaps, ITERATION_TARGET)
+        tb.log.info("%s lane: L = %d, %d iteration starts, iteration lengths %s (L+D+overhead %d, target %d)",
+                    LANES[lane], tb.bp_tables[lane].beats, len(starts[lane]), gaps, period, ITERATION_TARGET)
         if not gaps:
             problems.append(f"{LANES[lane]} lane: no two iterations in a row seen")
-        elif max(gaps) > ITERATION_TARGET:
-            problems.append(f"{LANES[lane]} lane: BP iteration takes {max(gaps)} cycles, target {ITERATION_TARGET}")
-        if gaps and gaps != [period]:
+            continue
+        if gaps != [period]:
             problems.append(f"{LANES[lane]} lane: iteration lengths {gaps}, expected L+D+overhead = {period}")
+        longest.append((LANES[lane], tb.bp_tables[lane].beats, max(gaps)))
+    missed = [item for item in longest if item[2] > ITERATION_TARGET]
+    if missed:
+        lengths = ", ".join(f"{name} lane {cycles} cycles at L = {beats}" for name, beats, cycles in missed)
+        problems.append(f"BP iteration length target missed: {lengths}, target {ITERATION_TARGET}")
     finish(tb, problems, "iteration length on hgp32")
 
 
