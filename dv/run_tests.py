@@ -18,6 +18,8 @@ PRINT_LOCK = threading.Lock()
 
 # Suites, longest first: name and command; {build} is the suite's result folder
 SUITES = [
+    # The BP tests on the small BP build; the full-size BP tests run outside CI
+    ("top_bp", [PYTHON, str(DV_DIR / "tb" / "run.py"), "--suite", "ci", "--only-build", "bp"]),
     ("top_full", [PYTHON, str(DV_DIR / "tb" / "run.py"), "--suite", "ci", "--only-build", "full"]),
     ("top", [PYTHON, str(DV_DIR / "tb" / "run.py"), "--suite", "ci", "--only-build", "test"]),
     # A short set of the top-level tests on the team simulator (tools/)
