@@ -21,7 +21,7 @@ SYNTH_BUILD := full
 
 include tools/flow.mk
 
-.PHONY: all lint test elab coverage mutants formal synth synth-units rank-table model-figures clean
+.PHONY: all lint test test-bp-full test-case4-full elab coverage mutants formal synth synth-units rank-table model-figures clean
 
 all: lint test elab
 
@@ -48,6 +48,15 @@ lint:
 # Unit, model and top-level tests
 test:
 	$(PYTHON) dv/run_tests.py --build $(abspath $(BUILD))/test
+
+# BP tests on the full-size BP build, and use case 4 at all 2,000 patterns
+# (outside CI)
+test-bp-full:
+	BUILD_DIR=$(abspath $(BUILD))/tb $(PYTHON) dv/tb/run.py --module test_bp --only-build full_bp
+
+test-case4-full:
+	BUILD_DIR=$(abspath $(BUILD))/tb BOL_CASE4_PATTERNS=2000 $(PYTHON) dv/tb/run.py --module test_bp \
+	  --testcase test_case4_bp_matches_model
 
 # Line and branch coverage of the top-level tests on the test-size build
 coverage:
