@@ -108,6 +108,11 @@ known failure and does not fail the run. You run one suite alone with
      - small (``MAX_QUBITS`` 512, ``MAX_GENS`` 256, four rows per bank),
        about ten minutes; rows2 (256 and 256, two rows per bank) and full
        run only when named
+   * - top_bp
+     - ``dv/tb/run.py --suite ci --only-build bp``
+     - Every top-level test that its module puts on the ``bp`` build: the
+       BP wiring smoke and nine of the eleven ``test_bp`` tests, use case 4
+       at 100 patterns among them
    * - top
      - ``dv/tb/run.py --suite ci --only-build test``
      - Every top-level test that its module puts on the test-size build
@@ -155,8 +160,11 @@ CI and full set
 ~~~~~~~~~~~~~~~
 
 ``make test`` is the CI set and runs every suite above. The suites run side
-by side, half as many at once as the machine has cores, and the longest
-(``top_full``, which builds the full-size design) takes about five minutes.
+by side, half as many at once as the machine has cores. The longest is
+``top_bp``, about fifteen minutes: in runs of ``dv/tb/run.py`` on a shared
+machine the ``bp`` build took 202 s, ``test_bp`` 614 s and
+``test_bp_wiring`` 51 s. ``top_full``, which builds the full-size design,
+takes about five minutes.
 Outside CI you run the configurations that ``make test`` leaves out:
 
 .. code-block:: sh
@@ -165,9 +173,20 @@ Outside CI you run the configurations that ``make test`` leaves out:
    python3 dv/unit/loader/run.py
    python3 dv/unit/lane/run.py
    python3 dv/unit/bp/run.py rows2 full
-   BOL_CASE4_PATTERNS=2000 python3 dv/tb/run.py --module test_bp --testcase test_case4_bp_matches_model
+   make test-bp-full
+   make test-case4-full
    python3 dv/tb/run.py --suite ci --coverage
    python3 scripts/run_mutants.py
+
+``make test-bp-full`` runs the two ``test_bp`` tests of the ``full_bp``
+build, use case 1 with BP and the iteration length on the 1,600-qubit
+code. They stay out of CI because the build alone took 400 s and each test
+first loads the 1,600-qubit code (70,000 cycles, 130 s of simulation):
+``test_iteration_length_hgp32`` took 180 s and ``test_case1_with_bp``
+259 s, so the suite would take about 14 minutes. ``make test-case4-full``
+runs use case 4 at all 2,000 patterns on the ``bp`` build, about an hour
+at the 168 s that 100 patterns take. Both targets run ``dv/tb/run.py``
+directly, so a known failure is reported there as a failure.
 
 What is not run
 ~~~~~~~~~~~~~~~
@@ -179,8 +198,9 @@ What is not run
 - Gate-level simulation of the synthesized netlist, including the start
   from X.
 - Use case 3, which needs the readout decoder.
-- The top-level BP tests (``test_bp``) until the lane instantiates the BP
-  pre-decoder and the runner has the ``bp`` and ``full_bp`` builds.
+- Use case 1 with BP, the BP iteration length on the 1,600-qubit code and
+  use case 4 at 2,000 patterns in CI. They run by ``make test-bp-full`` and
+  ``make test-case4-full``.
 
 Tests
 -----
@@ -470,16 +490,22 @@ BP pre-decoder (``test_bp``)
 These tests run on two BP builds: ``bp`` (``MAX_QUBITS`` 512,
 ``MAX_GENS`` 256, two engines, BP) and ``full_bp`` (the full size with BP).
 Each test loads the code with BP_BEATS and the placement and schedule of
-both lanes, from the model's schedule compiler unless stated. The
-scoreboard of this module adds the BP fields to every status check. It runs
-the model's BP on the live syndrome, seeds in slot order, and runs SSF on
-the syndrome after the seed. A lane that reports fewer BP iterations than
-the model is replayed from the reported count, and the cut is accepted only
-if one more iteration (``L + D`` plus the header's overhead) could not have
-started within ``DEADLINE - BP_RESERVE`` less 64 cycles. A lane that ran
-more iterations than ``DEADLINE - BP_RESERVE`` allows fails. A DEADLINE
-stop inside the seed must report the model's first seeded qubits, in slot
-order, and no SSF flip.
+both lanes, from the model's schedule compiler unless stated. The shared
+scoreboard checks the BP fields of every status beat. The block model runs
+BP on the live syndrome, seeds in slot order, and runs SSF on the syndrome
+after the seed. A lane that reports ``k`` BP iterations where the model runs
+more is replayed with BP capped at ``k``. The cut is accepted only if ``k``
+iterations fit within ``DEADLINE - BP_RESERVE`` and ``k + 1`` would not,
+with the first iteration starting at most ``G`` cycles after the last
+syndrome beat on an idle block (or at most ``DEADLINE`` cycles after it
+when the round waited behind another). A DEADLINE stop inside the seed must
+report the model's first seeded qubits, in slot order, and no SSF flip.
+
+At seed 1 all nine ``bp`` tests (``make test``, suite ``top_bp``) and
+``test_case1_with_bp`` (``make test-bp-full``) pass. Use case 1 with BP had
+all 300 rounds within 800 cycles (99th percentile 280 cycles, longest 461)
+and matched the model on every beat. ``test_iteration_length_hgp32`` fails
+and is listed as a known failure.
 
 .. list-table::
    :header-rows: 1
@@ -492,7 +518,8 @@ order, and no SSF flip.
      - bp
      - Code-capacity patterns at 2% on the 400-qubit code with no deadline,
        every beat against the model. CI runs 100 patterns, and
-       ``BOL_CASE4_PATTERNS=2000`` runs all 2,000.
+       ``make test-case4-full`` (``BOL_CASE4_PATTERNS=2000``) runs all
+       2,000.
    * - ``test_case1_with_bp``
      - full_bp
      - Use case 1 with BP at its reset settings: 300 rounds at 0.5% on the
@@ -500,10 +527,11 @@ order, and no SSF flip.
        none past 1,000.
    * - ``test_iteration_length_hgp32``
      - full_bp
-     - The gap between ``iteration_start`` pulses of
-       ``u_x_lane.u_bp`` and ``u_z_lane.u_bp`` on dense syndromes of the
-       1,600-qubit code. It must equal ``L + D`` plus the overhead and be at
-       most 60 cycles.
+     - The gap between pulses of ``u_x_lane.bp_iteration_start`` and
+       ``u_z_lane.bp_iteration_start`` on dense syndromes of the 1,600-qubit
+       code. It must equal ``L + D`` plus ``BOL_BP_ITER_OVERHEAD`` (read from
+       the header) and be at most 60 cycles. At L = 50 it is 61 cycles in
+       both lanes, so the target is missed.
    * - ``test_reserve_cuts_bp``
      - bp
      - BP_RESERVE set so that 0 to 3 iterations fit, around each boundary,
