@@ -572,7 +572,10 @@ and is listed as a known failure.
      - bp
      - A round latches a reserve that allows one iteration, and BP_RESERVE
        is written to 0 while it decodes. That round must run at most one
-       iteration, and the next round runs more (design review R17).
+       iteration, and the next round runs more (design review R17). The
+       same write then lands between the first and the last beat of frames
+       slowed by random gaps, and those rounds must also run at most one
+       iteration.
 
 Unit tests
 ~~~~~~~~~~

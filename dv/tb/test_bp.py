@@ -640,4 +640,42 @@ async def test_reserve_written_mid_round(dut):
         iterations = [status.bp_iterations for status in result.status]
         if all(lane.bp_iterations > 1 for lane in full) and max(iterations) <= 1:
             problems.append(f"round after the write of BP_RESERVE 0 still ran {iterations} iterations")
+
+    # Write BP_RESERVE 0 between the first and the last beat of a slowed frame
+    source = tb.source
+    saved_gaps = (source.gap_probability, source.gap_limit)
+    source.gap_probability, source.gap_limit = 0.9, 12
+    during = 0
+    try:
+        for index in range(4):
+            await tb.driver.set_parameters(deadline=deadline, bp_reserve=tight, bp_iterations=8)
+            live = [(rng.random(tb.code.mz) < 0.2).astype(np.uint8), (rng.random(tb.code.mx) < 0.2).astype(np.uint8)]
+            count = tb.scoreboard.rounds_checked + 1
+            label = f"reserve written in reception {index}"
+            sending = cocotb.start_soon(tb.send_round(frame_beats(tb, live), label=label))
+            await tb.clock.wait(1)
+            record = tb.scoreboard.pending[-1].record
+            while record.first_cycle is None:
+                await tb.clock.wait(1)
+            await tb.clock.wait(int(rng.integers(0, 4)))
+            await tb.driver.set_parameters(bp_reserve=0)
+            written = tb.clock.cycle()
+            inside = not record.done
+            await sending
+            await tb.scoreboard.wait_rounds(count, ROUND_TIMEOUT)
+            result = tb.scoreboard.results[-1]
+            tb.log.info("reception round %d: first beat %d, write done %d, last beat %d%s: %s", index,
+                        record.first_cycle, written, record.last_cycle, "" if inside else " (after the frame)",
+                        describe(result))
+            if not inside:
+                continue
+            during += 1
+            for lane in (0, 1):
+                if result.status[lane].bp_iterations > 1:
+                    problems.append(f"reception round {index} {LANES[lane]}: {result.status[lane].bp_iterations}"
+                                    " iterations, the write during reception took effect in the same round")
+    finally:
+        source.gap_probability, source.gap_limit = saved_gaps
+    if not during:
+        problems.append("no BP_RESERVE write landed between the first and the last beat of a frame")
     finish(tb, problems, "reserve written mid-round")
