@@ -184,9 +184,9 @@ code. They stay out of CI because the build alone took 400 s and each test
 first loads the 1,600-qubit code (70,000 cycles, 130 s of simulation):
 ``test_iteration_length_hgp32`` took 180 s and ``test_case1_with_bp``
 259 s, so the suite would take about 14 minutes. ``make test-case4-full``
-runs use case 4 at all 2,000 patterns on the ``bp`` build, about an hour
-at the 168 s that 100 patterns take. Both targets run ``dv/tb/run.py``
-directly, so a known failure is reported there as a failure.
+runs use case 4 at all 2,000 patterns on the ``bp`` build, which took
+1,445 s. Both targets run ``dv/tb/run.py`` directly, so a known failure is
+reported there as a failure.
 
 What is not run
 ~~~~~~~~~~~~~~~
@@ -504,8 +504,10 @@ report the model's first seeded qubits, in slot order, and no SSF flip.
 At seed 1 all nine ``bp`` tests (``make test``, suite ``top_bp``) and
 ``test_case1_with_bp`` (``make test-bp-full``) pass. Use case 1 with BP had
 all 300 rounds within 800 cycles (99th percentile 280 cycles, longest 461)
-and matched the model on every beat. ``test_iteration_length_hgp32`` fails
-and is listed as a known failure.
+and matched the model on every beat. Use case 4 at 2,000 patterns
+(``make test-case4-full``) matched the model on every beat. The nine ``bp``
+tests also pass at seed 2. ``test_iteration_length_hgp32`` fails and is
+listed as a known failure.
 
 .. list-table::
    :header-rows: 1
