@@ -314,12 +314,11 @@ async def test_case1_with_bp(dut):
 
 def lane_probe(dut, lane_name, signal):
     try:
-        lane = getattr(dut, lane_name)
-        return getattr(lane.u_bp, signal)
+        return getattr(getattr(dut, lane_name), signal)
     except AttributeError as problem:
-        raise AssertionError(f"probe bol_top.{lane_name}.u_bp.{signal} is not reachable ({problem});"
-                             " the BP unit must be instantiated as u_bp in each lane and its"
-                             " iteration_start made visible to the testbench")
+        raise AssertionError(f"probe bol_top.{lane_name}.{signal} is not reachable ({problem});"
+                             " each lane must carry its BP unit's iteration start as"
+                             f" {signal}, visible to the testbench")
 
 
 async def watch_pulses(tb, handle, cycles):
@@ -335,7 +334,7 @@ async def test_iteration_length_hgp32(dut):
     problems = []
     starts = [[], []]
     for lane, name in enumerate(("u_x_lane", "u_z_lane")):
-        cocotb.start_soon(watch_pulses(tb, lane_probe(dut, name, "iteration_start"), starts[lane]))
+        cocotb.start_soon(watch_pulses(tb, lane_probe(dut, name, "bp_iteration_start"), starts[lane]))
 
     # Dense syndromes keep BP from converging, so it runs every iteration
     await tb.driver.set_parameters(deadline=NO_DEADLINE, bp_iterations=8)
@@ -343,17 +342,24 @@ async def test_iteration_length_hgp32(dut):
     for index in range(3):
         live = [(rng.random(tb.code.mz) < 0.3).astype(np.uint8), (rng.random(tb.code.mx) < 0.3).astype(np.uint8)]
         await decode(tb, live, f"dense round {index}")
+    # Check the exact length first, then the target, reported once for both
+    # lanes so that a missed target is a single problem
+    longest = []
     for lane in (0, 1):
         period = iteration_cycles(tb.bp_tables[lane].beats)
         gaps = sorted({b - a for a, b in zip(starts[lane], starts[lane][1:]) if b - a < 4 * period})
-        tb.log.info("%s lane: L = %d, %d iteration starts, iteration lengths %s (target %d)", LANES[lane],
-                    tb.bp_tables[lane].beats, len(starts[lane]), gaps, ITERATION_TARGET)
+        tb.log.info("%s lane: L = %d, %d iteration starts, iteration lengths %s (L+D+overhead %d, target %d)",
+                    LANES[lane], tb.bp_tables[lane].beats, len(starts[lane]), gaps, period, ITERATION_TARGET)
         if not gaps:
             problems.append(f"{LANES[lane]} lane: no two iterations in a row seen")
-        elif max(gaps) > ITERATION_TARGET:
-            problems.append(f"{LANES[lane]} lane: BP iteration takes {max(gaps)} cycles, target {ITERATION_TARGET}")
-        if gaps and gaps != [period]:
+            continue
+        if gaps != [period]:
             problems.append(f"{LANES[lane]} lane: iteration lengths {gaps}, expected L+D+overhead = {period}")
+        longest.append((LANES[lane], tb.bp_tables[lane].beats, max(gaps)))
+    missed = [item for item in longest if item[2] > ITERATION_TARGET]
+    if missed:
+        lengths = ", ".join(f"{name} lane {cycles} cycles at L = {beats}" for name, beats, cycles in missed)
+        problems.append(f"BP iteration length target missed: {lengths}, target {ITERATION_TARGET}")
     finish(tb, problems, "iteration length on hgp32")
 
 
@@ -634,4 +640,42 @@ async def test_reserve_written_mid_round(dut):
         iterations = [status.bp_iterations for status in result.status]
         if all(lane.bp_iterations > 1 for lane in full) and max(iterations) <= 1:
             problems.append(f"round after the write of BP_RESERVE 0 still ran {iterations} iterations")
+
+    # Write BP_RESERVE 0 between the first and the last beat of a slowed frame
+    source = tb.source
+    saved_gaps = (source.gap_probability, source.gap_limit)
+    source.gap_probability, source.gap_limit = 0.9, 12
+    during = 0
+    try:
+        for index in range(4):
+            await tb.driver.set_parameters(deadline=deadline, bp_reserve=tight, bp_iterations=8)
+            live = [(rng.random(tb.code.mz) < 0.2).astype(np.uint8), (rng.random(tb.code.mx) < 0.2).astype(np.uint8)]
+            count = tb.scoreboard.rounds_checked + 1
+            label = f"reserve written in reception {index}"
+            sending = cocotb.start_soon(tb.send_round(frame_beats(tb, live), label=label))
+            await tb.clock.wait(1)
+            record = tb.scoreboard.pending[-1].record
+            while record.first_cycle is None:
+                await tb.clock.wait(1)
+            await tb.clock.wait(int(rng.integers(0, 4)))
+            await tb.driver.set_parameters(bp_reserve=0)
+            written = tb.clock.cycle()
+            inside = not record.done
+            await sending
+            await tb.scoreboard.wait_rounds(count, ROUND_TIMEOUT)
+            result = tb.scoreboard.results[-1]
+            tb.log.info("reception round %d: first beat %d, write done %d, last beat %d%s: %s", index,
+                        record.first_cycle, written, record.last_cycle, "" if inside else " (after the frame)",
+                        describe(result))
+            if not inside:
+                continue
+            during += 1
+            for lane in (0, 1):
+                if result.status[lane].bp_iterations > 1:
+                    problems.append(f"reception round {index} {LANES[lane]}: {result.status[lane].bp_iterations}"
+                                    " iterations, the write during reception took effect in the same round")
+    finally:
+        source.gap_probability, source.gap_limit = saved_gaps
+    if not during:
+        problems.append("no BP_RESERVE write landed between the first and the last beat of a frame")
     finish(tb, problems, "reserve written mid-round")
