@@ -167,6 +167,17 @@ module bol_collector (
     end
   end
 
+  // Copy the list of the starting epoch
+  // The next epoch's list can arrive while this walk runs, so the walk
+  // reads its own copy rather than the list register.
+  reg [BOL_MAX_ADJ*BOL_CHECK_W-1:0] walk_checks_reg;
+
+  always @(posedge clk) begin
+    if (epoch_start) begin
+      walk_checks_reg <= changed_valid ? changed_checks : changed_checks_reg;
+    end
+  end
+
   // Live syndrome words, cut at num_checks
   wire [31:0] checks_word = {
     {(32 - BOL_NG_W + WORD_BIT_W) {1'b0}}, num_checks[BOL_NG_W-1:WORD_BIT_W]
@@ -245,7 +256,7 @@ module bol_collector (
     end
     for (i = 0; i < BOL_MAX_ADJ; i = i + 1) begin
       if (list_low[i]) begin
-        list_check = list_check | changed_checks_reg[i*BOL_CHECK_W+:BOL_CHECK_W];
+        list_check = list_check | walk_checks_reg[i*BOL_CHECK_W+:BOL_CHECK_W];
       end
     end
   end
