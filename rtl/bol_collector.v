@@ -73,7 +73,8 @@ module bol_collector (
   // Live syndrome words for the first walk
   localparam integer WORD_W = (MAX_GENS < 32) ? MAX_GENS : 32;
   localparam integer WORD_BIT_W = (WORD_W > 1) ? $clog2(WORD_W) : 1;
-  localparam integer WORDS = MAX_GENS / WORD_W;
+  localparam integer WORDS = (MAX_GENS + WORD_W - 1) / WORD_W;
+  localparam integer LIVE_W = WORDS * WORD_W;
   localparam integer WORD_INDEX_W = (WORDS > 1) ? $clog2(WORDS) : 1;
 
   // Dispatch queue of probe vectors
@@ -184,15 +185,27 @@ module bol_collector (
   };
   wire [WORD_BIT_W-1:0] checks_bit = num_checks[WORD_BIT_W-1:0];
   wire [WORD_W-1:0] partial_word = ~({WORD_W{1'b1}} << checks_bit);
-  reg [MAX_GENS-1:0] live_kept;
+  reg [LIVE_W-1:0] live_kept;
+  wire [LIVE_W-1:0] live_words;
+
+  // Pad the live syndrome to whole words
+  // A build whose MAX_GENS is not a multiple of the word leaves the last
+  // word partly filled, and its upper bits must never be walked.
+  generate
+    if (LIVE_W > MAX_GENS) begin : g_live_pad
+      assign live_words = {{(LIVE_W - MAX_GENS) {1'b0}}, live};
+    end else begin : g_live_full
+      assign live_words = live;
+    end
+  endgenerate
 
   always @(*) begin : p_live_kept
     integer w;
     for (w = 0; w < WORDS; w = w + 1) begin
       if (w < checks_word) begin
-        live_kept[w*WORD_W+:WORD_W] = live[w*WORD_W+:WORD_W];
+        live_kept[w*WORD_W+:WORD_W] = live_words[w*WORD_W+:WORD_W];
       end else if (w == checks_word) begin
-        live_kept[w*WORD_W+:WORD_W] = live[w*WORD_W+:WORD_W] & partial_word;
+        live_kept[w*WORD_W+:WORD_W] = live_words[w*WORD_W+:WORD_W] & partial_word;
       end else begin
         live_kept[w*WORD_W+:WORD_W] = {WORD_W{1'b0}};
       end
@@ -200,7 +213,7 @@ module bol_collector (
   end
 
   // Set bits of the first epoch, a word at a time
-  reg [MAX_GENS-1:0] live_pending_reg;
+  reg [LIVE_W-1:0] live_pending_reg;
   reg [WORD_W-1:0] word_reg;
   // A one-word build walks the bit index alone
   /* verilator lint_off UNUSEDSIGNAL */
@@ -229,7 +242,7 @@ module bol_collector (
   end
 
   // Spread the picked word over the pending bits
-  reg [MAX_GENS-1:0] word_pick_bits;
+  reg [LIVE_W-1:0] word_pick_bits;
 
   always @(*) begin : p_word_pick_bits
     integer w;
@@ -293,18 +306,18 @@ module bol_collector (
   always @(posedge clk) begin
     if (!rst_n || abort) begin
       list_pending_reg <= {BOL_MAX_ADJ{1'b0}};
-      live_pending_reg <= {MAX_GENS{1'b0}};
+      live_pending_reg <= {LIVE_W{1'b0}};
       word_reg <= {WORD_W{1'b0}};
       word_index_reg <= {WORD_INDEX_W{1'b0}};
     end else if (epoch_start) begin
       list_pending_reg <= epoch_first ? {BOL_MAX_ADJ{1'b0}} : changed_valid ? changed_keep :
           changed_seen_reg ? changed_keep_reg : {BOL_MAX_ADJ{1'b0}};
-      live_pending_reg <= epoch_first ? live_kept : {MAX_GENS{1'b0}};
+      live_pending_reg <= epoch_first ? live_kept : {LIVE_W{1'b0}};
       word_reg <= {WORD_W{1'b0}};
       word_index_reg <= {WORD_INDEX_W{1'b0}};
     end else if (!walking || set_full) begin
       list_pending_reg <= {BOL_MAX_ADJ{1'b0}};
-      live_pending_reg <= {MAX_GENS{1'b0}};
+      live_pending_reg <= {LIVE_W{1'b0}};
       word_reg <= {WORD_W{1'b0}};
     end else begin
       if (fetch && !first_reg) begin
