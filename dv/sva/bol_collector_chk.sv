@@ -110,7 +110,10 @@ module bol_collector_chk #(
   // else the checks of the last changed_valid. Every fetched entry's
   // generators below num_gens must be dispatched exactly once, and nothing
   // else, unless the set overflowed, when every generator is.
+  // A changed list may name a check in several slots, so a check may be
+  // read as often as the list names it, and at least once.
   localparam int Checks = MAX_GENS;
+  localparam int CountW = 5;
   logic epoch_active;
   logic epoch_overflow;
   logic [10:0] epoch_gens;
@@ -119,13 +122,15 @@ module bol_collector_chk #(
   logic [Checks-1:0] walk_list;
   logic [Checks-1:0] fetched;
   logic [Checks-1:0] changed_list;
+  logic [Checks-1:0][CountW-1:0] walk_count;
+  logic [Checks-1:0][CountW-1:0] fetch_count;
+  logic [Checks-1:0][CountW-1:0] changed_count;
   logic changed_seen;
   logic fetch_pending;
   logic [9:0] fetch_check;
 
   function automatic logic [Checks-1:0] list_of(input logic [16*10-1:0] checks,
-                                                input logic [15:0] mask,
-                                                input logic [10:0] limit);
+                                                input logic [15:0] mask, input logic [10:0] limit);
     logic [Checks-1:0] list;
     list = '0;
     for (int k = 0; k < 16; k++) begin
@@ -136,6 +141,18 @@ module bol_collector_chk #(
     return list;
   endfunction
 
+  function automatic logic [Checks-1:0][CountW-1:0] count_of(
+      input logic [16*10-1:0] checks, input logic [15:0] mask, input logic [10:0] limit);
+    logic [Checks-1:0][CountW-1:0] count;
+    count = '0;
+    for (int k = 0; k < 16; k++) begin
+      if (mask[k] && int'(checks[k*10+:10]) < int'(limit) && int'(checks[k*10+:10]) < Checks) begin
+        count[checks[k*10+:10]] = count[checks[k*10+:10]] + 1'b1;
+      end
+    end
+    return count;
+  endfunction
+
   always @(posedge clk) begin
     if (!rst_n) begin
       epoch_active <= 1'b0;
@@ -144,7 +161,9 @@ module bol_collector_chk #(
       seen <= '0;
       expected <= '0;
       fetched <= '0;
+      fetch_count <= '0;
       walk_list <= '0;
+      walk_count <= '0;
       changed_seen <= 1'b0;
       fetch_pending <= 1'b0;
     end else begin
@@ -170,16 +189,21 @@ module bol_collector_chk #(
 
       // Follow the walk through the check-to-generator reads
       fetch_pending <= c2g_rd_en;
-      fetch_check <= c2g_rd_index;
+      fetch_check   <= c2g_rd_index;
       if (c2g_rd_en) begin
         a_fetch_in_epoch :
         assert (epoch_active)
         else $error("check-to-generator read outside an epoch");
+        a_fetch_range :
+        assert (int'(c2g_rd_index) < Checks)
+        else $error("check %0d read, past the build's checks", c2g_rd_index);
         if (int'(c2g_rd_index) < Checks) begin
           a_fetch_listed :
-          assert (walk_list[c2g_rd_index] && !fetched[c2g_rd_index])
-          else $error("check %0d read but not listed, or read twice", c2g_rd_index);
+          assert (walk_list[c2g_rd_index] && fetch_count[c2g_rd_index] < walk_count[c2g_rd_index])
+          else
+            $error("check %0d read but not listed, or read more often than listed", c2g_rd_index);
           fetched[c2g_rd_index] <= 1'b1;
+          fetch_count[c2g_rd_index] <= fetch_count[c2g_rd_index] + 1'b1;
         end
       end
       if (fetch_pending && epoch_active && !overflow && !epoch_overflow) begin
@@ -223,8 +247,9 @@ module bol_collector_chk #(
       end
 
       if (changed_valid) begin
-        changed_list <= list_of(changed_checks, changed_mask, num_checks);
-        changed_seen <= 1'b1;
+        changed_list  <= list_of(changed_checks, changed_mask, num_checks);
+        changed_count <= count_of(changed_checks, changed_mask, num_checks);
+        changed_seen  <= 1'b1;
       end
 
       if (epoch_start) begin
@@ -234,17 +259,22 @@ module bol_collector_chk #(
         seen <= '0;
         expected <= '0;
         fetched <= '0;
+        fetch_count <= '0;
         changed_seen <= 1'b0;
         if (epoch_first) begin
           for (int c = 0; c < Checks; c++) begin
-            walk_list[c] <= live[c] && c < int'(num_checks);
+            walk_list[c]  <= live[c] && c < int'(num_checks);
+            walk_count[c] <= {{(CountW - 1) {1'b0}}, live[c] && c < int'(num_checks)};
           end
         end else if (changed_valid) begin
-          walk_list <= list_of(changed_checks, changed_mask, num_checks);
+          walk_list  <= list_of(changed_checks, changed_mask, num_checks);
+          walk_count <= count_of(changed_checks, changed_mask, num_checks);
         end else if (changed_seen) begin
-          walk_list <= changed_list;
+          walk_list  <= changed_list;
+          walk_count <= changed_count;
         end else begin
-          walk_list <= '0;
+          walk_list  <= '0;
+          walk_count <= '0;
         end
       end
 
