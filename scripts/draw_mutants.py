@@ -51,6 +51,8 @@ TESTS = {
         (r"", "test_corners::test_deadline_sweep"),
     ],
     "bol_top.v": [(r"", "test_ports::test_random_handshakes")],
+    "bol_collector.v": [(r"", "test_corners::test_hash_set_burst")],
+    "bol_hash_set.v": [(r"", "test_corners::test_hash_set_burst")],
 }
 DEFAULT_TEST = "test_corners::test_exact_ties"
 
@@ -342,6 +344,7 @@ def main():
     parser.add_argument("--table", type=Path, default=TABLE)
     parser.add_argument("--add", action="store_true", help="add rows to an existing table")
     parser.add_argument("--control", type=int, default=None, help="control lines among them, default half")
+    parser.add_argument("--files", default=None, help="comma-separated RTL files to draw from, default all")
     parser.add_argument("--dry-run", action="store_true")
     args = parser.parse_args()
 
@@ -355,6 +358,9 @@ def main():
     candidates = {"control": [], "other": []}
     mutations = {}
     units = sorted(RTL_DIR.glob("*.v"))
+    if args.files:
+        wanted = set(args.files.split(","))
+        units = [path for path in units if path.name in wanted]
     if not units:
         say(f"no RTL units in {RTL_DIR}")
         return 1
