@@ -125,6 +125,77 @@ These are checked by bound assertions in every simulation, and by a bounded
 proof of the lane to a depth of 30 cycles on every code of up to 16 qubits
 and 8 generators of weight 4 or less (``make formal``).
 
+Epochs and the candidate collector
+----------------------------------
+
+A lane decodes in epochs. An epoch rescores the generators whose score may
+have changed, and the selector then names the next flip. The first epoch of
+a round walks every set bit of the live syndrome. Each later epoch walks the
+checks that the last commit changed, and starts in the cycle in which the
+commit names them, while the tracker is still applying the flip. The
+engines read no adjacency entry until the cycle after the tracker has
+toggled live, so they never score a stale live bit. The next selection
+starts only once the last engine result of the epoch has reached the
+selector.
+
+The collector reads each walked check's entry of the check-to-generator
+table and probes its generators, eight per cycle (four in builds of fewer
+than 64 generators), in a hash set of 64 buckets of 4 ways. A generator ``g`` (bits ``g[9:0]``) has two candidate
+buckets:
+
+.. code-block:: text
+
+   h1(g) = g[5:0] XOR {g[8:6], g[9:7]}
+   h2(g) = g[9:4] XOR {g[1:0], g[3:0]}
+
+A probe finds the generator in either bucket, or adds it to the bucket with
+fewer entries (``h1`` on a tie) and queues it for dispatch. Two probes that
+would add to one bucket in the same cycle are taken one cycle apart, and a
+generator that appears twice in one cycle is probed once. A dispatcher takes
+up to one queued generator per scoring engine each cycle, from distinct
+adjacency banks, while the walk goes on.
+
+The set fills when a probe finds both candidate buckets full. The walk then
+stops, and a sweep visits every generator of the lane in index order, as
+many per cycle as the walk probes, and queues each one that is not in the
+set. The queue still
+dispatches the generators that were in it, so every generator is scored
+exactly once in that epoch.
+
+**SPEC-COL-1.** In an epoch without a full set, every generator listed in
+the check-to-generator entry of a walked check is scored exactly once, and
+no other generator is scored. In an epoch in which the set fills, every
+generator of the lane is scored exactly once.
+
+**SPEC-COL-2.** The walked checks are the set bits of the live syndrome
+below the check count at the first epoch of a round, and the checks that
+the last commit toggled at every other epoch. A slot of a
+check-to-generator entry past its count, or naming a generator at or above
+the generator count, is ignored. A count above 16 reads all 16 slots.
+
+**SPEC-COL-3.** The hash set is cleared at the start of every epoch and at
+every stop, and it is empty whenever a round starts.
+
+**SPEC-COL-4.** The commit's adjacency read has priority over the
+dispatcher's, and no two readers address one adjacency bank in one cycle.
+
+The collector trusts the check-to-generator table to be the transpose of
+the adjacency table, which the loader does not verify. If it is not, a
+generator that is adjacent to a changed check but missing from that check's
+entry keeps a stale score and may be flipped, so the decode result and the
+second invariant no longer hold. A generator listed but not adjacent is
+only rescored. An epoch still ends, every index read stays below the
+geometry, and the round still stops at the flip cap, the deadline or when
+no positive gain is left, so the lane never hangs and the other lane is not
+affected.
+
+On the 1,600-qubit code of use case 1 (``hgp32``), a commit changes three or
+four checks with about 40 generator slots between them (about 29 distinct
+generators). An epoch after a commit then takes about 30 cycles from one
+commit start to the next. The first epoch fills the set in about half the
+rounds, at about 185 entries, and then takes about 250 cycles, dominated by
+the sweep at four generators per cycle.
+
 Rounds and timing
 -----------------
 
