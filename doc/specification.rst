@@ -191,10 +191,10 @@ affected.
 
 On the 1,600-qubit code of use case 1 (``hgp32``), a commit changes three or
 four checks with about 40 generator slots between them (about 29 distinct
-generators). An epoch after a commit then takes about 30 cycles from one
-commit start to the next. The first epoch fills the set in about half the
-rounds, at about 185 entries, and then takes about 250 cycles, dominated by
-the sweep at four generators per cycle.
+generators), so the walk of an epoch after a commit takes four to eight
+probe cycles and the set does not fill. The first epoch walks about 30
+checks and fills the set in most rounds, and its length is then set by the
+sweep at four generators per cycle.
 
 Rounds and timing
 -----------------
