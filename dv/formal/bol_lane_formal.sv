@@ -27,7 +27,7 @@ module bol_lane_formal #(
 
   localparam integer QubitW = $clog2(MAX_QUBITS);
   localparam integer StepW = $clog2(MAX_GENS + 2) + 1;
-  localparam integer LoadSteps = MAX_GENS + 2;
+  localparam integer LoadSteps = 2 * MAX_GENS + 2;
 
   // Code under proof
   // The code is taken from free inputs in the reset cycle and held, so the
@@ -113,10 +113,37 @@ module bol_lane_formal #(
     end
   end
 
+  // Check-to-generator entries, the transpose of the adjacency
+  logic [BOL_ENTRY_W-1:0] check_entry[MAX_GENS];
+
+  always_comb begin
+    for (int check = 0; check < MAX_GENS; check++) begin
+      logic [BOL_CHECK_GENS_W-1:0] count;
+      check_entry[check] = '0;
+      count = '0;
+      if (check < int'(num_checks)) begin
+        for (int gen = 0; gen < MAX_GENS; gen++) begin
+          logic covered;
+          covered = 1'b0;
+          for (int slot = 0; slot < CODE_WEIGHT; slot++) begin
+            if (slot < int'(gen_weight(gen)) && check_row[check][support_qubit(gen, slot)]) begin
+              covered = 1'b1;
+            end
+          end
+          if (covered && gen < int'(num_gens)) begin
+            check_entry[check][BOL_C2G_GEN_LSB+int'(count)*BOL_GEN_W+:BOL_GEN_W] = BOL_GEN_W'(gen);
+            count = count + 1'b1;
+          end
+        end
+      end
+      check_entry[check][0+:BOL_CHECK_GENS_W] = count;
+    end
+  end
+
   // Sequence reset and the code load
   // Reset lasts the first cycle. Every generator entry is written once, one a
-  // cycle from the second, and the frame is cleared as a code load does,
-  // before any round.
+  // cycle from the second, then every check entry, and the frame is cleared
+  // as a code load does, before any round.
   logic [StepW-1:0] step = '0;
   logic rst_n;
   logic loading;
@@ -141,17 +168,22 @@ module bol_lane_formal #(
   end
 
   assign rst_n = step != '0;
-  assign loading = step >= StepW'(1) && step <= StepW'(MAX_GENS);
+  assign loading = step >= StepW'(1) && step <= StepW'(2 * MAX_GENS);
   assign load_done = step == StepW'(LoadSteps);
 
   logic tbl_wr_valid;
+  logic [1:0] tbl_wr_table;
+  logic loading_checks;
   logic [BOL_QUBIT_W-1:0] tbl_wr_index;
   logic [BOL_ENTRY_W-1:0] tbl_wr_data;
   logic frame_clear;
 
   assign tbl_wr_valid = loading;
-  assign tbl_wr_index = BOL_QUBIT_W'(step - 1'b1);
-  assign tbl_wr_data = loading ? gen_entry[tbl_wr_index[$clog2(MAX_GENS)-1:0]] : '0;
+  assign loading_checks = step > StepW'(MAX_GENS);
+  assign tbl_wr_table = loading_checks ? BOL_TABLE_CHECK : BOL_TABLE_GEN;
+  assign tbl_wr_index = BOL_QUBIT_W'(loading_checks ? step - 1'b1 - StepW'(MAX_GENS) : step - 1'b1);
+  assign tbl_wr_data = !loading ? '0 : loading_checks ?
+      check_entry[tbl_wr_index[$clog2(MAX_GENS)-1:0]] : gen_entry[tbl_wr_index[$clog2(MAX_GENS)-1:0]];
   assign frame_clear = (step == StepW'(1)) || (load_done && frame_clear_request);
 
   // Lane under proof
@@ -173,7 +205,7 @@ module bol_lane_formal #(
       .num_gens        (num_gens),
       .num_checks      (num_checks),
       .tbl_wr_valid    (tbl_wr_valid),
-      .tbl_wr_table    (BOL_TABLE_GEN),
+      .tbl_wr_table    (tbl_wr_table),
       .tbl_wr_index    (tbl_wr_index),
       .tbl_wr_data     (tbl_wr_data),
       .tbl_clear       (1'b0),
@@ -229,8 +261,10 @@ module bol_lane_formal #(
   // after it.
   logic commit_seen = 1'b0;
 
+  // The reset cycle is skipped, since the commit's state is free until the
+  // reset takes effect.
   always_ff @(posedge clk) begin
-    if (u_lane.commit_done) begin
+    if (rst_n && u_lane.commit_done) begin
       commit_seen <= 1'b1;
     end
   end

@@ -1,12 +1,20 @@
 // Lane invariants for formal proof
 
 module bol_lane_props #(
+    parameter integer ENTRY_W = 389,
     parameter integer MAX_GENS = 1024,
     parameter integer NUM_ENGINES = 4
 ) (
     input logic clk,
     input logic rst_n,
     input logic [10:0] num_gens,
+    input logic [10:0] num_checks,
+    input logic tbl_wr_valid,
+    input logic [1:0] tbl_wr_table,
+    input logic [10:0] tbl_wr_index,
+    input logic [ENTRY_W-1:0] tbl_wr_data,
+    input logic tbl_clear,
+    input logic collector_overflow,
     input logic frame_clear,
     input logic round_start,
     input logic idle,
@@ -102,10 +110,39 @@ module bol_lane_props #(
     end
   end
 
+  // Adjacency shadow, one bit per generator and check
+  reg [MAX_GENS-1:0] adjacent_checks[MAX_GENS];
+
+  always @(posedge clk) begin : adjacency_store
+    integer g;
+    integer k;
+    reg [BOL_CHECK_W-1:0] check;
+    if (tbl_clear) begin
+      for (g = 0; g < MAX_GENS; g = g + 1) begin
+        adjacent_checks[g] <= {MAX_GENS{1'b0}};
+      end
+    end else if (tbl_wr_valid && tbl_wr_table == BOL_TABLE_GEN) begin
+      for (g = 0; g < MAX_GENS; g = g + 1) begin
+        if (tbl_wr_index == g) begin
+          adjacent_checks[g] <= {MAX_GENS{1'b0}};
+          for (k = 0; k < BOL_MAX_ADJ; k = k + 1) begin
+            check = tbl_wr_data[BOL_ADJ_SLOT_LSB+k*BOL_ADJ_SLOT_W+:BOL_CHECK_W];
+            if (k < tbl_wr_data[BOL_ADJ_COUNT_LSB+:BOL_ADJ_COUNT_W] && check < MAX_GENS) begin
+              adjacent_checks[g][check] <= 1'b1;
+            end
+          end
+        end
+      end
+    end
+  end
+
   // Score counts since the last selection
   reg [1:0] score_count[MAX_GENS];
   reg [1:0] score_count_next[MAX_GENS];
+  reg [MAX_GENS-1:0] live_at_select;
+  reg overflow_seen;
   reg all_once;
+  reg [MAX_GENS-1:0] check_below;
 
   always @(*) begin : count_next
     integer g;
@@ -129,19 +166,46 @@ module bol_lane_props #(
         score_count[g] <= score_count_next[g];
       end
     end
+    if (!rst_n || sel_start || (round_start && idle)) begin
+      overflow_seen <= 1'b0;
+    end else if (collector_overflow) begin
+      overflow_seen <= 1'b1;
+    end
+    if (!rst_n || (round_start && idle)) begin
+      live_at_select <= {MAX_GENS{1'b0}};
+    end else if (sel_start) begin
+      live_at_select <= live;
+    end
   end
 
+  // A generator next to a changed check must be scored once, any other at
+  // most once, and every one once after a set overflow
   always @(*) begin : count_check
     integer g;
+    integer c;
+    reg adjacent;
+    for (c = 0; c < MAX_GENS; c = c + 1) begin
+      check_below[c] = c < num_checks;
+    end
     all_once = 1'b1;
     for (g = 0; g < MAX_GENS; g = g + 1) begin
-      if (score_count[g] != ((g < num_gens) ? 2'd1 : 2'd0)) begin
+      adjacent = |(adjacent_checks[g] & check_below & (live ^ live_at_select));
+      if (g >= num_gens) begin
+        if (score_count[g] != 2'd0) begin
+          all_once = 1'b0;
+        end
+      end else if (adjacent || overflow_seen) begin
+        if (score_count[g] != 2'd1) begin
+          all_once = 1'b0;
+        end
+      end else if (score_count[g] > 2'd1) begin
         all_once = 1'b0;
       end
     end
   end
 
-  // Invariant 3: every generator scored exactly once between selections
+  // Invariant 3: every generator next to a changed check scored exactly once
+  // between selections
   always @(posedge clk) begin
     if (rst_n && sel_start) begin
       scored_once : assert (all_once);
@@ -151,12 +215,20 @@ module bol_lane_props #(
 endmodule
 
 bind bol_lane bol_lane_props #(
+    .ENTRY_W(BOL_ENTRY_W),
     .MAX_GENS(MAX_GENS),
     .NUM_ENGINES(NUM_ENGINES)
 ) u_lane_props (
     .clk(clk),
     .rst_n(rst_n),
     .num_gens(num_gens),
+    .num_checks(num_checks),
+    .tbl_wr_valid(tbl_wr_valid),
+    .tbl_wr_table(tbl_wr_table),
+    .tbl_wr_index(tbl_wr_index),
+    .tbl_wr_data(tbl_wr_data),
+    .tbl_clear(tbl_clear),
+    .collector_overflow(collector_overflow),
     .frame_clear(frame_clear),
     .round_start(round_start),
     .idle(idle),
