@@ -64,6 +64,11 @@ UNIT_BENCHES = {
     "cor_output": ([PYTHON, "dv/unit/cor_output/run.py"], ()),
     "lane": ([PYTHON, "dv/unit/lane/run.py", "{config}"],
              ("engines2", "engines4", "engines1", "tracker", "tracker_full", "full")),
+    "collector": ([PYTHON, "dv/unit/collector/run.py", "{config}"],
+                  ("64x1", "64x2", "64x4", "300x2", "1024x1", "1024x2", "1024x4")),
+    "bp": ([PYTHON, "dv/unit/bp/run.py", "{config}"], ("small", "rows2", "full")),
+    "bp_smoke": ([PYTHON, "dv/unit/bp_smoke/run.py"], ()),
+    "bp_check": ([PYTHON, "dv/unit/bp_check/run.py", "{config}"], ("small", "mid", "full")),
 }
 
 # Benches that hold each RTL file, cheapest first; --search runs the first
@@ -79,7 +84,14 @@ SEARCH = {
     "bol_fifo.v": ["unit/cor_output"],
     "bol_tracker.v": ["unit/lane/tracker"],
     "bol_term_ctrl.v": ["unit/lane/engines2"],
-    "bol_collector.v": ["unit/lane/engines2"],
+    "bol_collector.v": ["unit/collector/300x2", "unit/lane/engines2"],
+    "bol_hash_set.v": ["unit/collector/300x2", "unit/lane/engines2"],
+    "bol_bp.v": ["unit/bp/small", "unit/bp_smoke"],
+    "bol_bp_proc.v": ["unit/bp/small", "unit/bp_smoke"],
+    "bol_bp_seed.v": ["unit/bp/small", "unit/bp_smoke"],
+    "bol_bp_store.v": ["unit/bp/small", "unit/bp_smoke"],
+    "bol_bp_tables.v": ["unit/bp/small", "unit/bp_smoke"],
+    "bol_bp_check.v": ["unit/bp_check/small", "unit/bp_smoke"],
     "bol_lane.v": ["unit/lane/engines2"],
 }
 
