@@ -84,8 +84,8 @@ SEARCH = {
     "bol_fifo.v": ["unit/cor_output"],
     "bol_tracker.v": ["unit/lane/tracker"],
     "bol_term_ctrl.v": ["unit/lane/engines2"],
-    "bol_collector.v": ["unit/collector/300x2", "unit/lane/engines2"],
-    "bol_hash_set.v": ["unit/collector/300x2", "unit/lane/engines2"],
+    "bol_collector.v": ["unit/collector/64x4", "unit/lane/engines2"],
+    "bol_hash_set.v": ["unit/collector/64x4", "unit/lane/engines2"],
     "bol_bp.v": ["unit/bp/small", "unit/bp_smoke"],
     "bol_bp_proc.v": ["unit/bp/small", "unit/bp_smoke"],
     "bol_bp_seed.v": ["unit/bp/small", "unit/bp_smoke"],
@@ -237,8 +237,8 @@ def make_tree(folder, row=None, number=None, current=None):
     return tree
 
 
-def file_list(rtl):
-    sources, includes, options = tb_run.read_file_list(rtl / "bol_lean.f")
+def file_list(rtl, listing="bol_lean.f"):
+    sources, includes, options = tb_run.read_file_list(rtl / listing)
     models = rtl / "bol_sim.f"
     if models.exists():
         model_sources, model_includes, model_options = tb_run.read_file_list(models)
@@ -259,11 +259,15 @@ def elaborates(folder, rtl, parameters, timeout):
         return execute(command, timeout, stdout=log, stderr=subprocess.STDOUT) == 0
 
 
-def build_top(folder, rtl, parameters, jobs, timeout):
-    obj = folder / "obj"
+def build_top(folder, rtl, build_name, jobs, timeout):
+    # The build's own file and checker lists, taken from the copied tree
+    obj = folder / ("obj" if build_name == tb_run.DEFAULT_TEST_BUILD else f"obj_{build_name}")
     obj.mkdir(parents=True, exist_ok=True)
-    sources, includes, options = file_list(rtl)
-    checker_sources, checker_includes, checker_options = tb_run.read_file_list(tb_run.CHECKER_LIST)
+    parameters = tb_run.BUILDS[build_name]
+    rtl_list, checker_list = tb_run.FILE_LISTS.get(build_name, (tb_run.RTL_LIST, tb_run.CHECKER_LIST))
+    sources, includes, options = file_list(rtl, rtl_list.name)
+    checker_path = rtl.parent / checker_list.relative_to(tb_run.ROOT)
+    checker_sources, checker_includes, checker_options = tb_run.read_file_list(checker_path)
     sources += checker_sources
     includes += checker_includes
     options += checker_options
@@ -284,7 +288,8 @@ def build_top(folder, rtl, parameters, jobs, timeout):
         + [str(path) for path in sources]
     )
     start = time.time()
-    with open(folder / "build.log", "w") as log:
+    log_name = "build.log" if build_name == tb_run.DEFAULT_TEST_BUILD else f"build_{build_name}.log"
+    with open(folder / log_name, "w") as log:
         code = execute(command, timeout, stdout=log, stderr=subprocess.STDOUT)
         if code == 0:
             code = execute(["make", "-j", str(jobs), "-C", str(obj), "-f", "Vtop.mk"] + MAKE_OPTIONS,
@@ -384,11 +389,25 @@ class Top:
         self.lock = threading.Lock()
         self.obj = {}
 
-    def get(self, folder, tree, timeout):
+    def get(self, folder, tree, build_name, timeout):
         with self.lock:
-            if folder not in self.obj:
-                self.obj[folder] = build_top(folder, tree / "rtl", self.parameters, self.args.make_jobs, timeout)
-            return self.obj[folder]
+            if (folder, build_name) not in self.obj:
+                self.obj[(folder, build_name)] = build_top(folder, tree / "rtl", build_name, self.args.make_jobs,
+                                                           timeout)
+            return self.obj[(folder, build_name)]
+
+
+def top_build_of(parsed, default):
+    # A top-level module may name a build per test (TEST_BUILDS); tests of one
+    # spec must share it
+    planned = {name: build for build, _, name in tb_run.module_tests(parsed["module"])}
+    names = list(planned) if parsed["tests"] == ["*"] else parsed["tests"]
+    builds = {planned.get(name, tb_run.DEFAULT_TEST_BUILD) for name in names}
+    if builds == {tb_run.DEFAULT_TEST_BUILD}:
+        return default
+    if len(builds) > 1:
+        raise ValueError(f"tests of {parsed['module']} need builds {', '.join(sorted(builds))}; name them apart")
+    return builds.pop()
 
 
 def run_spec(folder, tree, spec, args, top, timeout):
@@ -400,11 +419,12 @@ def run_spec(folder, tree, spec, args, top, timeout):
         results = run_unit(folder, tree, parsed, timeout, args.optimize)
         note = ""
     else:
-        obj, build_time = top.get(folder, tree, timeout)
-        note = f"top-level build {build_time:.0f} s"
+        build_name = top_build_of(parsed, args.build)
+        obj, build_time = top.get(folder, tree, build_name, timeout)
+        note = f"top-level {build_name} build {build_time:.0f} s"
         if obj is None:
             return {name: "no-build" for name in parsed["tests"]}, {}, time.time() - start, note
-        results = run_top(folder, obj, parsed, args.build, args.seed, max(1, timeout - (time.time() - start)))
+        results = run_top(folder, obj, parsed, build_name, args.seed, max(1, timeout - (time.time() - start)))
     seconds = time.time() - start
     if results is None:
         return {name: "timeout" for name in parsed["tests"]}, {}, seconds, note
@@ -787,7 +807,9 @@ def main():
     try:
         for row in rows:
             for spec in run.specs_of(row):
-                parse_test(spec)
+                parsed = parse_test(spec)
+                if parsed["kind"] == "top":
+                    top_build_of(parsed, args.build)
     except ValueError as error:
         say(f"bad test name: {error}")
         return 1
