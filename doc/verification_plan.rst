@@ -1239,7 +1239,13 @@ name), and picks each line's fault from a fixed list of operators: ``==`` and
 off by one, an inverted condition, swapped ternary arms, a stuck reset value,
 ``<`` to ``<=``, ``>=`` to ``>`` and a dropped negation. The table is
 committed before any run. A row leaves it only when it does not build or its
-line is gone, and later draws only add rows.
+line is gone, and later draws only add rows. The table holds 40 rows: M01 to
+M32 from the first draw, less M15 and M22, whose lines are gone, and M33 to
+M42 from a second draw of ten (``--add --count 10``, default seed), made
+after the BP pre-decoder and the collector landed. The second draw spans
+every unit, as the first did, and hit the termination control, syndrome
+ingest, host registers (two rows), correction output, BP processor, BP seed
+stage, BP table check and collector (two rows).
 
 .. list-table::
    :header-rows: 1
@@ -1271,7 +1277,13 @@ runner on the named configuration, for example
 ``unit/host_regs/small::test_register_access`` or
 ``unit/score_engine/64::exact_ties``, where the configuration of the score
 engine is its ``MAX_GENS``. The commit and correction output benches take no
-configuration (``unit/commit::beat_packing``). A unit bench builds in well
+configuration (``unit/commit::beat_packing``), and neither does the BP
+smoke bench (``unit/bp_smoke``). The BP bench takes ``small``, ``rows2`` or
+``full``, the BP table check bench ``small``, ``mid`` or ``full``, and the
+collector bench a size such as ``64x4`` (``MAX_GENS`` by engines). A
+top-level test runs on the build that its module names for it in
+``TEST_BUILDS`` (the BP build for the BP tests), else on the test-size
+build. A unit bench builds in well
 under a minute, against about 100 seconds for the top level, so every row
 names the cheapest test found to kill it: a test of the bench of its own
 unit where one kills it, else a top-level test.
@@ -1363,7 +1375,9 @@ in its test column, and record a full run of those rows:
    python3 scripts/run_mutants.py --ids M33,M34 --record
 
 ``--search`` runs every test of the first unit bench that holds the row's
-file (the lane bench for the termination control, collector and lane) and
+file (the lane bench for the termination control and lane, the collector
+bench at 64x4 for the collector and hash set, the BP bench at ``small`` for
+the BP files and the table check bench for the table check) and
 lists the tests that fail, fastest first. ``--tests`` runs other tests
 instead of each row's own, for example a top-level module.
 
