@@ -71,10 +71,12 @@ Architecture review
        the deadline, and without a room check a large seed overflows the
        output FIFO.
      - Serious
-     - Not built. Each seeded qubit is to be atomic and checked against the
-       deadline and the output room like a commit, with the seeded count in
-       the status beat and the model cut there.
-     - No test yet. The BP pre-decoder is not built.
+     - Each seeded qubit is atomic and checked against the deadline and the
+       output room like a commit, the seeded count is in the status beat,
+       and the model cuts the seed there (SPEC-BP-7).
+     - ``test_bp::test_deadline_inside_seed`` with and without output
+       stalls, and ``bol_bp_chk`` seed assertions in every BP test. The BP
+       unit testbench also runs ``test_deadline_inside_seed``.
    * - R5
      - A real final readout has about 800 set bits on the 1,600-qubit code,
        so the walk alone uses most of a 1,000-cycle deadline and the
@@ -91,29 +93,26 @@ Architecture review
        about 135 cycles for SSF. Sixteen iterations pass the deadline, and
        dropping BP there corrects nothing.
      - Serious
-     - Not built. BP targets 60 cycles per iteration (four ports per
-       processor, 128 banks), stops early when the next iteration would eat
-       into the reserve for the seed and SSF (BP_RESERVE), and reports the
-       iterations run in the status beat.
-     - The model's ``test_flip_statistics::test_flips_per_round_hgp32``
-       measures the SSF flip counts on the case 1 code and prints them
-       against the 16-flip budget, without failing on a miss. The BP
-       non-convergence rate and a test where the reserve cuts BP short do
-       not exist yet.
+     - BP takes ``L + 11`` cycles per iteration with four ports per
+       processor and 128 banks, stops when the next iteration would eat
+       into BP_RESERVE, and reports the iterations run (SPEC-BP-5).
+     - ``make model-figures`` measures the convergence rate and the
+       projected latency of use case 1 with BP. ``test_bp::test_reserve_cuts_bp``
+       cuts BP short, and ``test_bp::test_case1_with_bp`` (``make
+       test-bp-full``) runs use case 1 with BP at full size.
    * - R7
      - With 4-way buckets indexed by low generator bits, the 36 generators
        of one commit on the product code fill a bucket every time, and the
        12-cycle walk becomes a 192-cycle sweep. Even a uniform hash
        overflows in 1.5 to 20 percent of commits.
      - Serious
-     - Not built. The hash collector is to use two-choice hashing with
-       mixing hashes, full only when both candidate buckets of an insert are
-       full. This build has no hash set and sweeps every generator in every
-       epoch.
-     - ``test_corners::test_hash_set_burst`` (full-size build) drives dense
-       errors that touch more than 256 generators, with every beat checked
-       against the model and ``bol_lane_chk.a_scored_once``. The count of
-       commit-epoch sweeps has no report yet.
+     - Two-choice hashing with two mixing hashes. An insert overflows only
+       when both candidate buckets are full (SPEC-COL-1 to SPEC-COL-3).
+     - ``test_usecases::test_case1_latency`` reports the count of epochs
+       after a commit that fell back to a sweep.
+       ``test_corners::test_hash_set_burst`` fills the set, and the
+       collector testbench's ``test_sweep_fallback_exactly_once`` checks
+       that each generator is dispatched exactly once.
    * - R8
      - Banking the adjacency table by generator index modulo 4 puts 18 to
        27 of a commit's 36 generators on one engine on the product code, so
@@ -122,11 +121,9 @@ Architecture review
      - Eight adjacency banks selected by an XOR fold of the generator index,
        and a dispatcher that issues up to four generators per cycle from
        distinct banks.
-     - ``bol_collector_chk.a_distinct_banks`` and
-       ``bol_code_tables_chk.distinct_banks`` in every test.
-       ``test_usecases::test_case1_latency`` measures the 800-cycle figure
-       and logs it, but does not fail on a miss. The histogram of epoch
-       lengths has no report yet.
+     - ``bol_collector_chk`` and ``bol_code_tables_chk.distinct_banks`` in
+       every test. ``test_usecases::test_case1_latency`` reports the
+       histogram of epoch lengths and fails on the 800-cycle figure.
    * - R9
      - The 255-way compare tree cannot take four binary levels in one
        stage. A level takes about 0.7 ns, so four take 2.6 to 3.2 ns
@@ -170,34 +167,21 @@ Architecture review
      - The first epoch walked the checks that were unsatisfied at round
        start, missing those that the BP seed made unsatisfied.
      - Moderate
-     - Not built. The first epoch is to walk the live syndrome after the
-       seed.
-     - No test yet. The BP pre-decoder is not built.
-
-Second review
--------------
-
-.. list-table::
-   :header-rows: 1
-   :widths: 5 33 8 30 24
-
-   * - ID
-     - Failing case
-     - Severity
-     - Fix or reason for none
-     - Test or run
+     - The first epoch walks the live syndrome after the seed (SPEC-BP-8).
+     - ``test_bp::test_case4_bp_matches_model`` and
+       ``test_bp::test_case1_with_bp`` against the model, whose SSF starts
+       from the syndrome after the seed.
    * - S1
      - The qubits of the 1,600-qubit product code are numbered row by row.
        The four qubits of a check then fall in the banks of one processor
        port, so a BP iteration takes 96 beats instead of 48, against a
        budget of 60 cycles.
      - Serious
-     - Not built. The host must number the qubits and build the BP schedule
-       so that no check has more than two qubits in the banks of one port,
-       and schedules of 60 cycles or less must be shown for both lanes
-       before the BP RTL is written (SPEC-PLAN-1).
-     - No test yet. A check of the numbering and schedule of the
-       1,600-qubit code is planned.
+     - The host loads the placement of every qubit with the schedule, so
+       the numbering does not fix the banks (SPEC-CODE-7, SPEC-CODE-8).
+     - ``test_bp_schedule::test_hgp32`` compiles both lanes to 49 beats, and
+       ``test_bp::test_iteration_length_hgp32`` (``make test-bp-full``)
+       measures the iteration length on the RTL.
    * - S2
      - 128-bit logical masks cannot hold every logical operator of a code
        within the limits. The hypergraph product of a (3,5)-regular code of
@@ -239,3 +223,69 @@ Second review
        requires both accepted rounds answered with the old code before
        LOAD_MODE, and a frame offered after the request not accepted before
        LOAD_MODE.
+
+Review of the remaining units
+-----------------------------
+
+A third review read the requirements and the plan for the hash collector,
+the pipelined epoch, BP with a loaded placement and the readout decoder.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 33 8 30 24
+
+   * - ID
+     - Failing case
+     - Severity
+     - Fix or reason for none
+     - Test or run
+   * - R14
+     - The host places qubit 900 in an earlier slot than qubit 12. If the
+       seed's beats were packed in qubit order while its toggles follow the
+       slot scan, a deadline cut after one seeded qubit would flip a
+       different qubit than the beats report.
+     - Serious
+     - Slot order is the order of the toggles, of the packing and of the
+       cut, and the model maps slots through the loaded placement
+       (SPEC-BP-7, SPEC-BP-8).
+     - ``test_bp::test_deadline_inside_seed_non_monotonic`` with and
+       without stalls, frames compared, and the unit test
+       ``test_non_monotonic_placement``.
+   * - R15
+     - Two processors' ports read one bank in one beat, so one write-back
+       is lost with no fault. A check whose last read falls after its first
+       write-back works on a partial minimum.
+     - Serious
+     - The commit refuses a beat in which two ports name one bank and a
+       check whose reads span more than three beats. The pending bit stays
+       as a run-time check (SPEC-CODE-8, SPEC-BP-6).
+     - ``test_bp::test_loader_refuses_bad_schedules``, the BP check unit
+       tests ``test_schedule_rules`` and ``test_walk_order``, and
+       ``test_bp::test_schedule_fault``, whose schedule passes the commit
+       and still reads a pending posterior.
+   * - R16
+     - A qubit-to-check entry naming check 700 is accepted under a
+       768-check geometry, then the geometry is rewritten to 192 checks and
+       the commit succeeds. A toggle of frame syndrome bit 700 is then never
+       cleared.
+     - Serious
+     - The geometry registers, BP_BEATS among them, take writes only in
+       load mode before the first table word of the load.
+     - ``test_ports::test_register_access`` and the register unit test
+       ``test_slverr``, which write the geometry after a table word and
+       require SLVERR with the value unchanged.
+   * - R17
+     - A BP_RESERVE or READOUT_LIMIT write during a round changes that
+       round's BP or readout.
+     - Moderate
+     - Both are latched with the round at its first beat (SPEC-RND-3).
+     - ``test_bp::test_reserve_written_mid_round`` writes BP_RESERVE during
+       reception and during decoding. The readout limit has no test, since
+       the readout decoder is not built.
+   * - R18
+     - A readout walk of one set bit per cycle takes about 1,000 cycles on
+       the 1,600-qubit code, so the rounds of the next shot overrun.
+     - Serious
+     - Not built. The readout walk is to read eight qubits per cycle from
+       eight banks of the qubit-to-check and logical-mask tables.
+     - No test yet. The readout decoder is not built.

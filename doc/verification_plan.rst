@@ -1207,11 +1207,52 @@ properties are ``checker.property``.
        ``test_collector::test_reset_mid_epoch`` (an epoch started in the
        first cycle after reset)
      -
-   * - SPEC-PLAN-1
-     - ``test_bp_schedule::test_hgp32``
-     - Compiles both lanes of the 1,600-qubit code and checks them with the
-       loader's rules and the pending rule. Both lanes take 49 beats, 60
-       cycles per iteration, which meets the 60-cycle target.
+   * - SPEC-CODE-6
+     - loader ``test_loader::test_adjacency_order``
+     - ADJ_ORDER is reported with its table and entry, and the entry is not
+       written.
+   * - SPEC-CODE-7
+     - BP check ``test_bp_check::test_placement_rules`` and
+       ``test_walk_order``, loader ``test_extended_arrival_checks`` and
+       ``test_commit_lane_checks``, ``test_bp::test_loader_refuses_bad_schedules``
+     - Duplicate and missing qubits, and qubits at or above the geometry.
+   * - SPEC-CODE-8
+     - BP check ``test_bp_check::test_schedule_rules`` and
+       ``test_random_faults``, ``test_bp::test_loader_refuses_bad_schedules``
+     - Every schedule detail, including a beat in which two ports name one
+       bank and a check whose reads span more than three beats.
+   * - SPEC-COL-1 to SPEC-COL-4
+     - collector ``test_collector`` (every test),
+       ``test_corners::test_hash_set_burst``,
+       ``test_usecases::test_case1_latency``, ``bol_collector_chk`` and
+       ``bol_lane_chk`` in every test
+     - The collector testbench checks the dispatched generators of every
+       epoch against its own table model, exactly once, with and without a
+       full set, under abort, reset and adjacency holds.
+   * - SPEC-BP-1 to SPEC-BP-4
+     - BP unit ``test_bp_unit`` (random codes, scale sweep, saturation,
+       first-iteration convergence), BP smoke tests,
+       ``test_bp::test_case4_bp_matches_model``, model ``test_bp``
+     - Every posterior, message and convergence decision is compared with
+       the bit-accurate model, which also agrees with a one-check-at-a-time
+       reference.
+   * - SPEC-BP-5
+     - ``test_bp::test_reserve_cuts_bp``, ``test_reserve_written_mid_round``,
+       ``test_bp_off_by_register``, BP unit ``test_reserve_cut`` and
+       ``test_iteration_length``, ``test_bp::test_iteration_length_hgp32``
+       (``make test-bp-full``)
+     - The iteration length on the 1,600-qubit code is measured only by the
+       full-size run outside CI.
+   * - SPEC-BP-6
+     - ``test_bp::test_schedule_fault``, BP unit ``test_schedule_fault``
+     - The faulty schedule passes the commit checks and reads a pending
+       posterior. ERRORS bit 6 and the interrupt are checked.
+   * - SPEC-BP-7 and SPEC-BP-8
+     - ``test_bp::test_deadline_inside_seed`` and
+       ``test_deadline_inside_seed_non_monotonic`` (with and without
+       stalls), BP unit ``test_non_monotonic_placement``,
+       ``test_bp::test_case1_with_bp`` (``make test-bp-full``)
+     -
    * - SPEC-PLAN-2
      - None. The readout decoder is not built.
      - Planned with the readout decoder: a final readout on the product of

@@ -2,10 +2,11 @@
 
 Bollard-SSF is a real-time syndrome decoder for quantum LDPC memories. It
 takes one round of syndromes from the measurement unit, decodes the X and Z
-halves in two independent lanes with a small-set-flip (SSF) decoder under a
-per-round deadline, keeps the Pauli frame, and returns the flipped qubits and
-a status beat per lane. The RTL is Verilog-2005 for ASAP7 at 533 MHz, with
-SystemVerilog only in bound assertion checkers.
+halves in two independent lanes, keeps the Pauli frame, and returns the
+flipped qubits and a status beat per lane. Each lane runs an optional
+min-sum belief-propagation (BP) pre-decoder and then a small-set-flip (SSF)
+decoder under a per-round deadline. The RTL is Verilog-2005 for ASAP7 at
+533 MHz, with SystemVerilog only in bound assertion checkers.
 
 ```
                     +--------------------------------------------------+
@@ -17,7 +18,8 @@ SystemVerilog only in bound assertion checkers.
                     |  | X lane           |     | Z lane           |    |
                     |  |  code tables     |     |  code tables     |    |
                     |  |  frame tracker   |     |  frame tracker   |    |
-                    |  |  collector sweep |     |  collector sweep |    |
+                    |  |  BP and seed     |     |  BP and seed     |    |
+                    |  |  hash collector  |     |  hash collector  |    |
                     |  |  scoring engines |     |  scoring engines |    |
                     |  |  selector        |     |  selector        |    |
                     |  |  commit, control |     |  commit, control |    |
@@ -35,6 +37,16 @@ SystemVerilog only in bound assertion checkers.
   generator's support is a candidate, the largest gain per flipped qubit is
   flipped first, and ties go to larger gain, fewer qubits, lower generator
   index, then lower subset mask.
+- A candidate collector that walks the unsatisfied or changed checks into a
+  256-entry two-choice hash set, so each generator is scored once per
+  change, falls back to a full sweep when the set fills, and dispatches up
+  to four generators per cycle from distinct adjacency banks.
+- A layered normalized min-sum BP pre-decoder with 6-bit messages, 8-bit
+  posteriors and 32 check processors of four ports each. The host loads the
+  posterior placement and the beat schedule, the loader checks them at
+  commit, and a pending bit per posterior catches a faulty schedule at run
+  time. Its hard decision seeds the frame qubit by qubit under the deadline
+  and the output room, and SSF continues from the syndrome after the seed.
 - Scoring engines (1, 2 or 4 per lane) that score all 255 subsets of one
   generator per cycle in a six-stage pipeline.
 - A bucketed best-candidate selector with one count per rank and a pipelined
@@ -46,10 +58,17 @@ SystemVerilog only in bound assertion checkers.
 - Code loads that wait for the rounds in flight and clear every table and
   the frame before the new code is written.
 
-The shipped build is the lean build (no BP pre-decoder, no readout decoder),
-at full size or at the 400-qubit test size. The full and layout builds of
-the requirements need the BP pre-decoder and the readout decoder, which are
-not built yet, so they are not offered.
+Three builds are offered, each with its own file list:
+
+| Build | Size | Engines per lane | BP | Readout | File list |
+|---|---|---|---|---|---|
+| full | 2,048 qubits, 1,024 generators | 4 | yes | not built | `rtl/bol_full.f` |
+| lean | 2,048 qubits, 1,024 generators | 4 | no | no | `rtl/bol_lean.f` |
+| small (tests) | 512 qubits, 256 generators | 2 | either | no | either list |
+
+The readout decoder is not built, so the full build carries BP only, and
+the layout build of the requirements (every feature, 400-qubit tables, two
+engines) is not offered yet.
 
 ## Documents
 
@@ -63,24 +82,27 @@ not built yet, so they are not offered.
 ## Running
 
 ```
-make lint          # Verilator -Wall, slang, Verible formatting, rank table, register header
-make test          # model, unit and top-level tests, all suites side by side
-make elab          # elaboration check: no latch, loop, undriven or multiply driven net
-make synth         # full-size synthesis at the slow corner (not in CI)
-make synth-units   # scoring engine and selector alone (not in CI)
-make coverage      # line and branch coverage of the top-level tests (not in CI)
-make mutants       # the mutant table on copies of the RTL (not in CI)
-make formal        # bounded proof of the lane invariants (not in CI)
-make tool-sim-top  # a set of top-level tests on the team simulator (also run by make test)
+make lint             # Verilator -Wall, slang, Verible formatting, rank table, register header (three builds)
+make test             # model, unit and top-level tests, all suites side by side
+make elab             # elaboration check of the three builds: no latch, loop, undriven or multiply driven net
+make mutants-ci       # the mutant table on copies of the RTL, unit testbenches where they kill
+make synth            # full build synthesized at the slow corner (not in CI)
+make synth-units      # scoring engine, selector and BP alone (not in CI)
+make test-bp-full     # use case 1 with BP and the BP iteration length at full size (not in CI)
+make test-case4-full  # use case 4 on all 2,000 patterns (not in CI)
+make model-figures    # the model's BP figures (not in CI)
+make coverage         # line and branch coverage of the top-level tests (not in CI)
+make mutants-prove    # equivalence proofs of the mutant rows that have one (not in CI)
+make formal           # bounded proof of the lane invariants (not in CI)
 ```
 
-The test command is `make lint test elab`, which `.ci/run` calls after
-installing cocotb 2.1, pytest and NumPy. `make test` runs the cocotb tests
-on Verilator with the bound assertion checkers, and a short top-level set on
-the team simulator. It ends with `tests: N passed, M failed`, and counts the
-known failures below apart. `doc/verification_plan.rst` says how to run
-single tests, coverage and the mutant table. The commands of the team's
-synthesis, simulation and equivalence tools are in `tools/`, and
+The test command is `make lint test elab mutants-ci`, which `.ci/run` calls
+after installing cocotb 2.1, pytest and NumPy. `make test` runs the cocotb
+tests on Verilator with the bound assertion checkers, and a short top-level
+set on the team simulator. It ends with `tests: N passed, M failed`, and
+counts the known failures below apart. `doc/verification_plan.rst` says how
+to run single tests, coverage and the mutant table. The commands of the
+team's synthesis, simulation and equivalence tools are in `tools/`, and
 `tools/README.rst` says which tool runs each step.
 
 ## Measured results
