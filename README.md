@@ -109,20 +109,25 @@ team's synthesis, simulation and equivalence tools are in `tools/`, and
 
 | Figure | Target | Measured | Make target |
 |---|---|---|---|
-| Use case 1 (1,600-qubit code, 0.5%, 300 rounds): rounds within 800 cycles | 99% | 0% (every round cut by the deadline at 983 cycles) | `make test` (`test_case1_latency`) |
-| Use case 1: rounds past 1,000 cycles | none | none (max 983) | `make test` |
-| Use case 1: output equal to the model | bit for bit | 300 of 300 rounds | `make test` |
-| Use case 2 (400-qubit code, 533-cycle period, output stalls) | no overrun, frame equal | no overrun, frame equal | `make test` (`test_case2_streaming`) |
-| Zero syndrome, last syndrome beat to Z status beat | 40 cycles | 8 cycles | `make test` (`test_zero_syndrome_latency`) |
-| Scoring engine alone, slow corner, 1.876 ns | no negative slack | +122 ps (estimate), 40,770 cells | `make synth-units` |
-| Selector alone (1,024 generators, 4 engines) | no negative slack | +100 ps (estimate), 135,942 cells | `make synth-units` |
-| Full-size lean build | no negative slack | +28 ps (estimate), 753,465 cells, 104 macros | `make synth` |
-| Mutant table (32 one-line faults, deliberate test bugs on copies of the RTL) | every row killed, or proved equivalent | 30 killed, 2 proved equivalent, none waived | `make mutants` (`dv/mutants/results.tsv`) |
-| Lane invariants, bounded proof (codes of up to 16 qubits and 8 generators of weight 4 or less) | proved, depth stated | no assertion fails within 30 cycles (bounded) | `make formal` |
-| Line and branch coverage of the RTL, top-level tests on the test-size build | 90% (not yet gated) | 76.2% of 1,877 points; 97.2% without the rank table (a constant evaluated at elaboration) and the RAM wrapper's branches for other sizes | `make coverage` |
+| Use case 1, lean build (1,600-qubit code, 0.5%, 300 rounds): rounds within 800 cycles | 99% | UC1_LEAN | `make test` (`test_case1_latency`) |
+| Use case 1, lean build: rounds past 1,000 cycles, output equal to the model | none, bit for bit | UC1_LEAN_B | `make test` |
+| Use case 1, lean build: epoch after a commit, commit start to commit start | about 30 cycles | UC1_EPOCH | `make test` (`test_case1_latency` log) |
+| Use case 1 with BP, full build: rounds within 800 cycles, past 1,000, output | 99%, none, bit for bit | UC1_BP | `make test-bp-full` (`test_case1_with_bp`) |
+| BP iteration, 1,600-qubit code, both lanes | 60 cycles | BP_ITER | `make test-bp-full` (`test_iteration_length_hgp32`) |
+| Use case 2 (400-qubit code, 533-cycle period, output stalls) | no overrun, frame equal | UC2 | `make test` (`test_case2_streaming`) |
+| Use case 4, RTL against the bit-accurate model (400-qubit code, 2%) | bit for bit | 2,000 of 2,000 patterns; 100 in CI | `make test-case4-full`, `make test` (`test_case4_bp_matches_model`) |
+| Use case 4, bit-accurate BP+SSF failures against floating-point BP+SSF | at most 1.1 times | X lane 237 against 221 (1.07), Z lane 231 against 219 (1.05) | `make model-figures` |
+| Use case 5, smaller code after a larger one (lean build) | no stale entry or frame bit | UC5 | `make test` (`test_case5_reload`) |
+| BP convergence within 8 iterations, use case 1 noise (model) | none stated | 599 of 600 lane rounds; projected 99th percentile of use case 1 with BP 220 cycles | `make model-figures` |
+| Zero syndrome, last syndrome beat to Z status beat | 40 cycles | ZERO_LAT | `make test` (`test_zero_syndrome_latency`) |
+| Full build (BP, four engines), slow corner, 1.876 ns | no negative slack | -135 ps (estimate), 1,963,641 cells | `make synth` |
+| BP pre-decoder alone (2,048 qubits), slow corner | no negative slack | +24 ps (estimate), 458,043 cells | `make synth-units` |
+| Mutant table (one-line faults, deliberate test bugs on copies of the RTL) | every row killed, or proved equivalent, at most two waived | MUTANTS | `make mutants-ci` |
+| Lane invariants, bounded proof (codes of up to 16 qubits and 8 generators of weight 4 or less) | proved, depth stated | no assertion fails within 30 cycles (bounded); at this depth no commit is reached | `make formal` |
 
 Synthesis figures are the synthesis tool's own estimate of the layout. No
-layout has been made.
+layout has been made. Line and branch coverage was not measured for this
+release.
 
 ## Known issues
 
@@ -132,14 +137,15 @@ each must fail with, so that `make test` counts them apart from new failures.
 
 | Item | Reason |
 |---|---|
-| `test_usecases::test_case1_latency` fails: 0% of rounds end within 800 cycles against 99% (every round stops at the deadline at 983 cycles, none pass 1,000, all 300 match the model) | Every epoch sweeps every generator because the hash-set collector is not built, so a round of the 1,600-qubit code reaches only about four flips per lane before the deadline |
-| Hash-set collector not built | The collector runs its full sweep every epoch. `test_hash_set_burst` therefore checks dense error bursts on the sweep, not a filling hash set |
-| BP pre-decoder not built | No BP build is offered. Use case 4 is not run, and the BP fields of the status beat are always zero |
-| Readout decoder not built | A final-readout frame is answered as a framing error, as the interface document states for this build. Use case 3 is not run, and the logical-mask width rule of the specification (SPEC-PLAN-2) is not yet applied |
-| Full and layout builds not offered | Both need the BP pre-decoder and the readout decoder |
-| Check-to-generator and qubit-to-check tables are loaded and checked but not read | Their readers (the hash walk, BP and readout) are not built, so synthesis removes their macros from the lean build |
+| The full build misses 533 MHz at the slow corner by 135 ps (synthesis estimate, `make synth`) | The collector's dispatch path from the queue head pointer through the window mux, the bank compares and the engine pick to `request_valid_reg` is too long. The dispatch window must be held in registers. BP alone meets the clock, and the full build met it by 4 ps before the collector landed |
+| Readout decoder not built | A final-readout frame is answered as a framing error. Use case 3 is not run, and SPEC-PLAN-2 and SPEC-PLAN-3 are not applied |
+| Layout build not offered; layout (make pnr), netlist equivalence and gate-level simulation not run | The layout build needs the readout decoder. Synthesis figures above are estimates before layout |
+| The proof of the three invariants is bounded to 30 cycles and not in CI | The harness now loads the check-to-generator table as well, so 30 cycles no longer reach a commit and the rescoring after it, and invariants 2 and 3 are not exercised by the proof. A depth of about 60 is needed; a run at 70 gave no answer in 30 minutes |
+| Line and branch coverage not measured for this release, not gated | The last figure, 76.2% before the collector and BP, is out of date. No exclusions or functional cover points are written |
+| Full-size BP tests outside CI | Use case 1 with BP, the BP iteration length and use case 4 on all 2,000 patterns need the full BP build or take over 20 minutes, so they run by `make test-bp-full` and `make test-case4-full` |
+| Files past the split guideline | `bol_table_loader.v` (1,028 lines), `bol_host_regs.v`, `bol_bp_proc.v` and `bol_collector.v` pass about 600 lines of logic and should be split |
+| BP size | BP takes about 458,000 cells per lane, so the full build is about 1.96 million cells against the plan's 0.9 million; 31% of BP is the check processors' state arrays |
+| BP_PRIOR reset of 16 | It was chosen on the same seeded patterns that give the use case 1 and 4 figures, so those figures do not confirm it independently. At 32, both BP targets are missed in the model |
+| Schedules of codes that are not hypergraph products | The schedule compiler stops its search for them on a time limit, so their schedule length can depend on machine load |
 | Selector masks held in flops, not in a RAM | Up to four engine results write them in one cycle. This costs about 8 kbit of flops per lane at full size |
-| The proof of the three invariants is bounded (30 cycles, codes of up to 16 qubits and 8 generators) and not in CI | An unbounded proof was not tried. The bounded run takes about seven minutes. It assumes that adjacent checks are written in ascending order, which the loader does not require |
-| Line and branch coverage is 76.2%, under the 90% target, and not gated | No exclusions are written yet. The constant rank table and the RAM wrapper's branches for other sizes count as missed. Without them the figure is 97.2%. No functional cover points are defined |
-| Mutant runs are not part of `make test` | A build per mutant takes over a minute, so the table does not fit the ten-minute CI. `make mutants` runs it outside CI. The draw has two rows in the termination control and none in the tracker, collector, lane or code tables |
-| Layout (make pnr), equivalence of netlists and gate-level simulation not run | Not built yet. Synthesis figures above are estimates before layout |
+| Host register testbench has no cycle watchdog | Two mutants hang its tests instead of failing them |
