@@ -112,8 +112,8 @@ team's synthesis, simulation and equivalence tools are in `tools/`, and
 | Use case 1, lean build (1,600-qubit code, 0.5%, 300 rounds): rounds within 800 cycles | 99% | UC1_LEAN | `make test` (`test_case1_latency`) |
 | Use case 1, lean build: rounds past 1,000 cycles, output equal to the model | none, bit for bit | UC1_LEAN_B | `make test` |
 | Use case 1, lean build: epoch after a commit, commit start to commit start | about 30 cycles | UC1_EPOCH | `make test` (`test_case1_latency` log) |
-| Use case 1 with BP, full build: rounds within 800 cycles, past 1,000, output | 99%, none, bit for bit | UC1_BP | `make test-bp-full` (`test_case1_with_bp`) |
-| BP iteration, 1,600-qubit code, both lanes | 60 cycles | BP_ITER | `make test-bp-full` (`test_iteration_length_hgp32`) |
+| Use case 1 with BP, full build: rounds within 800 cycles, past 1,000, output | 99%, none, bit for bit | 300 of 300 within 800 (99th percentile 334, maximum 456), none past 1,000, 300 of 300 equal | `make test-bp-full` (`test_case1_with_bp`) |
+| BP iteration, 1,600-qubit code, both lanes | 60 cycles | 60 cycles in both lanes (49 beats, 8 of drain, 3 of overhead) | `make test-bp-full` (`test_iteration_length_hgp32`) |
 | Use case 2 (400-qubit code, 533-cycle period, output stalls) | no overrun, frame equal | UC2 | `make test` (`test_case2_streaming`) |
 | Use case 4, RTL against the bit-accurate model (400-qubit code, 2%) | bit for bit | 2,000 of 2,000 patterns; 100 in CI | `make test-case4-full`, `make test` (`test_case4_bp_matches_model`) |
 | Use case 4, bit-accurate BP+SSF failures against floating-point BP+SSF | at most 1.1 times | X lane 237 against 221 (1.07), Z lane 231 against 219 (1.05) | `make model-figures` |
