@@ -475,8 +475,7 @@ Use cases (``test_usecases``)
        previous Z status beat, with DEADLINE 1000. Every beat must match the
        model and no round may pass 1,000 cycles. Then fewer than 99% of the
        rounds within 800 cycles fails the test with the message
-       "case 1 latency target missed", which is a known failure of this
-       build (``dv/known_failures.txt``). The test also logs, per lane, a
+       "case 1 latency target missed". The test also logs, per lane, a
        histogram of the cycles from one commit start to the next, the
        cycles from the first epoch start to the first commit start, and how
        many epochs after a commit fell back to a sweep. These come from the
@@ -517,13 +516,14 @@ syndrome beat on an idle block (or at most ``DEADLINE`` cycles after it
 when the round waited behind another). A DEADLINE stop inside the seed must
 report the model's first seeded qubits, in slot order, and no SSF flip.
 
-At seed 1 all nine ``bp`` tests (``make test``, suite ``top_bp``) and
-``test_case1_with_bp`` (``make test-bp-full``) pass. Use case 1 with BP had
-all 300 rounds within 800 cycles (99th percentile 280 cycles, longest 461)
-and matched the model on every beat. Use case 4 at 2,000 patterns
-(``make test-case4-full``) matched the model on every beat. The nine ``bp``
-tests also pass at seed 2. ``test_iteration_length_hgp32`` fails and is
-listed as a known failure.
+At seed 1 all nine ``bp`` tests (``make test``, suite ``top_bp``) and both
+``full_bp`` tests (``make test-bp-full``) pass. With the 49-beat schedules,
+use case 1 with BP had all 300 rounds within 800 cycles (99th percentile 334
+cycles, longest 456) and matched the model on every beat, and an iteration
+took 60 cycles in both lanes. Use case 4 at 2,000 patterns
+(``make test-case4-full``) matched the model on every beat, on the 50-beat
+schedules of the compiler before its last change. The nine ``bp`` tests
+also pass at seed 2.
 
 .. list-table::
    :header-rows: 1
@@ -548,8 +548,8 @@ listed as a known failure.
      - The gap between pulses of ``u_x_lane.bp_iteration_start`` and
        ``u_z_lane.bp_iteration_start`` on dense syndromes of the 1,600-qubit
        code. It must equal ``L + D`` plus ``BOL_BP_ITER_OVERHEAD`` (read from
-       the header) and be at most 60 cycles. At L = 50 it is 61 cycles in
-       both lanes, so the target is missed.
+       the header) and be at most 60 cycles. At L = 49 it is 60 cycles in
+       both lanes.
    * - ``test_reserve_cuts_bp``
      - bp
      - BP_RESERVE set so that 0 to 3 iterations fit, around each boundary,
