@@ -109,17 +109,17 @@ team's synthesis, simulation and equivalence tools are in `tools/`, and
 
 | Figure | Target | Measured | Make target |
 |---|---|---|---|
-| Use case 1, lean build (1,600-qubit code, 0.5%, 300 rounds): rounds within 800 cycles | 99% | UC1_LEAN | `make test` (`test_case1_latency`) |
-| Use case 1, lean build: rounds past 1,000 cycles, output equal to the model | none, bit for bit | UC1_LEAN_B | `make test` |
-| Use case 1, lean build: epoch after a commit, commit start to commit start | about 30 cycles | UC1_EPOCH | `make test` (`test_case1_latency` log) |
+| Use case 1, lean build (1,600-qubit code, 0.5%, 300 rounds): rounds within 800 cycles | 99% | 300 of 300 (100%), 99th percentile 725 cycles, mean 524 | `make test` (`test_case1_latency`) |
+| Use case 1, lean build: rounds past 1,000 cycles, output equal to the model | none, bit for bit | none past 1,000 (maximum 759), 300 of 300 equal | `make test` |
+| Use case 1, lean build: epoch after a commit, commit start to commit start | about 30 cycles | mean 29.0 (X) and 30.7 (Z), maximum 45; no epoch after a commit fell back to a sweep; first epoch mean 218 to 230, maximum 256 | `make test` (`test_case1_latency` log) |
 | Use case 1 with BP, full build: rounds within 800 cycles, past 1,000, output | 99%, none, bit for bit | 300 of 300 within 800 (99th percentile 334, maximum 456), none past 1,000, 300 of 300 equal | `make test-bp-full` (`test_case1_with_bp`) |
 | BP iteration, 1,600-qubit code, both lanes | 60 cycles | 60 cycles in both lanes (49 beats, 8 of drain, 3 of overhead) | `make test-bp-full` (`test_iteration_length_hgp32`) |
-| Use case 2 (400-qubit code, 533-cycle period, output stalls) | no overrun, frame equal | UC2 | `make test` (`test_case2_streaming`) |
+| Use case 2 (400-qubit code, 533-cycle period, output stalls) | no overrun, frame equal | 200 rounds at 533 cycles, no overrun, frame equal to the model | `make test` (`test_case2_streaming`) |
 | Use case 4, RTL against the bit-accurate model (400-qubit code, 2%) | bit for bit | 2,000 of 2,000 patterns; 100 in CI | `make test-case4-full`, `make test` (`test_case4_bp_matches_model`) |
 | Use case 4, bit-accurate BP+SSF failures against floating-point BP+SSF | at most 1.1 times | X lane 237 against 221 (1.07), Z lane 231 against 219 (1.05) | `make model-figures` |
-| Use case 5, smaller code after a larger one (lean build) | no stale entry or frame bit | UC5 | `make test` (`test_case5_reload`) |
+| Use case 5, smaller code after a larger one (lean build) | no stale entry or frame bit | 50 rounds of the 400-qubit code after the 1,600-qubit code equal to a fresh model, zero round answered in 8 cycles | `make test` (`test_case5_reload`) |
 | BP convergence within 8 iterations, use case 1 noise (model) | none stated | 599 of 600 lane rounds; projected 99th percentile of use case 1 with BP 220 cycles | `make model-figures` |
-| Zero syndrome, last syndrome beat to Z status beat | 40 cycles | ZERO_LAT | `make test` (`test_zero_syndrome_latency`) |
+| Zero syndrome, last syndrome beat to Z status beat | 40 cycles | 8 cycles | `make test` (`test_zero_syndrome_latency`) |
 | Full build (BP, four engines), slow corner, 1.876 ns | no negative slack | -135 ps (estimate), 1,963,641 cells | `make synth` |
 | BP pre-decoder alone (2,048 qubits), slow corner | no negative slack | +24 ps (estimate), 458,043 cells | `make synth-units` |
 | Mutant table (one-line faults, deliberate test bugs on copies of the RTL) | every row killed, or proved equivalent, at most two waived | MUTANTS | `make mutants-ci` |
