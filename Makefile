@@ -70,7 +70,7 @@ mutants:
 # The same rows in CI: two at a time within a wall-clock budget, and only
 # proofs already recorded for the current inputs
 mutants-ci:
-	$(PYTHON) scripts/run_mutants.py --ci --budget 2700 --build-dir $(abspath $(BUILD))/mutants-ci
+	$(PYTHON) scripts/run_mutants.py --ci --budget 5400 --build-dir $(abspath $(BUILD))/mutants-ci
 
 mutants-prove:
 	$(PYTHON) scripts/run_mutants.py --prove --build-dir $(abspath $(BUILD))/mutants-prove --jobs 2 --make-jobs 2

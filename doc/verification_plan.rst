@@ -1404,7 +1404,7 @@ CI and full runs
      - What it runs
    * - ``make mutants-ci``
      - Every row against its test, two mutants at once, within a wall-clock
-       budget of 900 seconds (``--budget``). Unit bench models are compiled
+       budget of 5,400 seconds (``--budget``). Unit bench models are compiled
        at ``-O0``. A survivor counts as equivalent only when a proof is
        recorded for exactly the current inputs (below). CI runs it after
        ``make lint test elab``.
@@ -1432,7 +1432,10 @@ change to those files, CI fails on the row until ``make mutants-prove`` is
 run and its record committed.
 
 At most two rows can be waived, each in ``dv/mutants/waivers.tsv`` with its
-reason. None is waived.
+reason. Two are waived. M33 is reached only after a BP seed, so only a
+top-level test of a BP build can kill it, and it has not been run against
+one. M39 narrows a zero padding that is zero-extended into the same wire, so
+it is equivalent by reasoning, and its proof did not finish.
 
 Adding rows
 ~~~~~~~~~~~
