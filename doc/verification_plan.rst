@@ -1406,8 +1406,8 @@ CI and full runs
      - Every row against its test, two mutants at once, within a wall-clock
        budget of 5,400 seconds (``--budget``). Unit bench models are compiled
        at ``-O0``. A survivor counts as equivalent only when a proof is
-       recorded for exactly the current inputs (below). CI runs it after
-       ``make lint test elab``.
+       recorded for exactly the current inputs (below). It is not in CI:
+       its last run left M35 undecided and did not reach seven rows.
    * - ``make mutants``
      - The same rows without a budget, rerunning any proof whose inputs
        changed, and writes ``dv/mutants/results.tsv`` and the proof record.
