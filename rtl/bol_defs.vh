@@ -100,6 +100,7 @@ localparam [3:0] BOL_VIOL_WORD_ORDER = 4'd11;
 localparam [3:0] BOL_VIOL_ADJ_ORDER = 4'd12;
 localparam [3:0] BOL_VIOL_PLACEMENT = 4'd13;
 localparam [3:0] BOL_VIOL_SCHEDULE = 4'd14;
+localparam [3:0] BOL_VIOL_LOGICAL = 4'd15;
 
 // VIOLATION register fields
 localparam integer BOL_VREG_VALID_BIT = 31;
@@ -162,6 +163,8 @@ localparam integer BOL_COR_USER_W = 3;
 localparam [1:0] BOL_BEAT_CORRECTION = 2'd0;
 localparam [1:0] BOL_BEAT_STATUS = 2'd1;
 localparam [1:0] BOL_BEAT_READOUT = 2'd2;
+// Inside the lane FIFOs only: a status beat that parity beats follow
+localparam [1:0] BOL_BEAT_STATUS_READOUT = 2'd3;
 localparam integer BOL_SLOT_W = 16;
 localparam integer BOL_SLOT_VALID_BIT = 15;
 
@@ -188,6 +191,7 @@ localparam [7:0] BOL_REG_BP_SCALE = 8'h2C;
 localparam [7:0] BOL_REG_BP_PRIOR = 8'h30;
 localparam [7:0] BOL_REG_BP_RESERVE = 8'h34;
 localparam [7:0] BOL_REG_READOUT_LIMIT = 8'h38;
+localparam [7:0] BOL_REG_NUM_LOGICALS = 8'h3C;
 localparam [7:0] BOL_REG_NUM_QUBITS = 8'h40;
 localparam [7:0] BOL_REG_X_GENS = 8'h44;
 localparam [7:0] BOL_REG_Z_GENS = 8'h48;
@@ -197,6 +201,8 @@ localparam [7:0] BOL_REG_OVERRUNS = 8'h54;
 localparam [7:0] BOL_REG_DEADLINE_STOPS = 8'h58;
 localparam [7:0] BOL_REG_FRAMING_ERRORS = 8'h5C;
 localparam [7:0] BOL_REG_NO_CODE_ROUNDS = 8'h60;
+localparam [7:0] BOL_REG_READOUTS = 8'h64;
+localparam [7:0] BOL_REG_READOUT_LIMIT_STOPS = 8'h68;
 localparam [7:0] BOL_REG_ERRORS = 8'h70;
 localparam [7:0] BOL_REG_IRQ_ENABLE = 8'h74;
 
@@ -239,7 +245,19 @@ localparam integer BOL_ERR_DEADLINE = 4;
 localparam integer BOL_ERR_NO_CODE = 5;
 localparam integer BOL_ERR_BP_FAULT = 6;
 localparam integer BOL_ERR_READOUT_DONE = 7;
-localparam integer BOL_ERR_W = 8;
+localparam integer BOL_ERR_READOUT_LIMIT = 8;
+localparam integer BOL_ERR_W = 9;
+
+// Readout decoder
+// A mask row of the logical table is four 64-bit words at entry
+// qubit * 4 + word, whatever the build's operator limit.
+localparam integer BOL_LOGICAL_LIMIT = 256;
+localparam integer BOL_LOGICALS_W = 9;
+localparam integer BOL_LOGICAL_WORD_W = 64;
+localparam integer BOL_LOGICAL_WORDS = 4;
+localparam integer BOL_LOGICAL_WORD_SEL_W = 2;
+localparam integer BOL_READOUT_BANKS = 8;
+localparam integer BOL_READOUT_BANK_W = 3;
 
 // BP pre-decoder
 localparam integer BOL_BP_BANKS = 128;

@@ -626,6 +626,7 @@ module bol_host_regs (
   // Sticky errors
   assign errors_events = {
     1'b0,
+    1'b0,
     ev_bp_fault,
     ev_no_code,
     ev_deadline_x | ev_deadline_z,
