@@ -20,7 +20,10 @@ module bol_code_tables (
     c2g_rd_data,
     q2c_rd_en,
     q2c_rd_index,
-    q2c_rd_data
+    q2c_rd_data,
+    walk_rd_en,
+    walk_rd_row,
+    walk_rd_data
 );
 
   parameter integer MAX_QUBITS = 2048;
@@ -61,10 +64,17 @@ module bol_code_tables (
   input wire [BOL_QUBIT_W-1:0] q2c_rd_index;
   /* verilator lint_on UNUSEDSIGNAL */
   output wire [BOL_Q2C_W-1:0] q2c_rd_data;
+  input wire walk_rd_en;
+  // Builds below the largest use only the low row bits
+  /* verilator lint_off UNUSEDSIGNAL */
+  input wire [BOL_QUBIT_W-BOL_READOUT_BANK_W-1:0] walk_rd_row;
+  /* verilator lint_on UNUSEDSIGNAL */
+  output wire [BOL_READOUT_BANKS*BOL_Q2C_W-1:0] walk_rd_data;
 
   // Table depths and address widths
   localparam integer GEN_ADDR_W = (MAX_GENS > 1) ? $clog2(MAX_GENS) : 1;
-  localparam integer QUBIT_ADDR_W = (MAX_QUBITS > 1) ? $clog2(MAX_QUBITS) : 1;
+  localparam integer Q2C_DEPTH = (MAX_QUBITS + BOL_READOUT_BANKS - 1) / BOL_READOUT_BANKS;
+  localparam integer Q2C_ADDR_W = (Q2C_DEPTH > 1) ? $clog2(Q2C_DEPTH) : 1;
   localparam integer ADJ_DEPTH = (MAX_GENS + BOL_ADJ_BANKS - 1) / BOL_ADJ_BANKS;
   localparam integer ADJ_ADDR_W = (ADJ_DEPTH > 1) ? $clog2(ADJ_DEPTH) : 1;
   localparam integer CLEAR_ROWS = (MAX_QUBITS > MAX_GENS) ? MAX_QUBITS : MAX_GENS;
@@ -73,7 +83,7 @@ module bol_code_tables (
   localparam integer CLEAR_LAST_ROW = CLEAR_ROWS - 1;
   localparam [CLEAR_W-1:0] CLEAR_LAST = CLEAR_LAST_ROW[CLEAR_W-1:0];
   localparam [CLEAR_W:0] GEN_ROWS = MAX_GENS[CLEAR_W:0];
-  localparam [CLEAR_W:0] QUBIT_ROWS = MAX_QUBITS[CLEAR_W:0];
+  localparam [CLEAR_W:0] Q2C_ROWS = Q2C_DEPTH[CLEAR_W:0];
   localparam [CLEAR_W:0] ADJ_ROWS = ADJ_DEPTH[CLEAR_W:0];
 
   // Adjacency bank and row of a generator
@@ -177,25 +187,53 @@ module bol_code_tables (
       .rdata(c2g_rd_data)
   );
 
-  // Qubit-to-check table
-  wire q2c_clear_en = clear_busy_reg && ({1'b0, clear_row_reg} < QUBIT_ROWS);
-  wire q2c_en = clear_busy_reg ? q2c_clear_en : (wr_qubit_hit || q2c_rd_en);
-  wire q2c_we = clear_busy_reg || wr_qubit_hit;
-  wire [QUBIT_ADDR_W-1:0] q2c_addr = clear_busy_reg ? clear_row_reg[QUBIT_ADDR_W-1:0] :
-      wr_qubit_hit ? wr_index[QUBIT_ADDR_W-1:0] : q2c_rd_index[QUBIT_ADDR_W-1:0];
+  // Qubit-to-check banks, bank = qubit mod 8
+  // The seed reads one qubit through its bank, and the readout walk reads
+  // one row of every bank. The two never run in the same round.
+  reg [BOL_READOUT_BANK_W-1:0] q2c_bank_reg;
+  wire [BOL_READOUT_BANK_W-1:0] q2c_rd_bank = q2c_rd_index[BOL_READOUT_BANK_W-1:0];
+  wire [Q2C_ADDR_W-1:0] q2c_rd_row = q2c_rd_index[BOL_READOUT_BANK_W+:Q2C_ADDR_W];
+  wire [BOL_READOUT_BANK_W-1:0] q2c_wr_bank = wr_index[BOL_READOUT_BANK_W-1:0];
+  wire [Q2C_ADDR_W-1:0] q2c_wr_row = wr_index[BOL_READOUT_BANK_W+:Q2C_ADDR_W];
+  wire [Q2C_ADDR_W-1:0] walk_row = walk_rd_row[Q2C_ADDR_W-1:0];
+  wire q2c_clear_en = clear_busy_reg && ({1'b0, clear_row_reg} < Q2C_ROWS);
   wire [BOL_Q2C_W-1:0] q2c_wdata = clear_busy_reg ? {BOL_Q2C_W{1'b0}} : wr_entry[BOL_Q2C_W-1:0];
 
-  bol_ram_sp #(
-      .WIDTH(BOL_Q2C_W),
-      .DEPTH(MAX_QUBITS)
-  ) u_q2c_ram (
-      .clk  (clk),
-      .en   (q2c_en),
-      .we   (q2c_we),
-      .addr (q2c_addr),
-      .wdata(q2c_wdata),
-      .rdata(q2c_rd_data)
-  );
+  // Remember the bank of the seed's read
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      q2c_bank_reg <= {BOL_READOUT_BANK_W{1'b0}};
+    end else if (q2c_rd_en) begin
+      q2c_bank_reg <= q2c_rd_bank;
+    end
+  end
+
+  genvar q2c_bank;
+  generate
+    for (q2c_bank = 0; q2c_bank < BOL_READOUT_BANKS; q2c_bank = q2c_bank + 1) begin : g_q2c_bank
+      localparam [BOL_READOUT_BANK_W-1:0] BANK_ID = q2c_bank;
+      wire bank_wr_hit = wr_qubit_hit && (q2c_wr_bank == BANK_ID);
+      wire bank_seed_hit = q2c_rd_en && (q2c_rd_bank == BANK_ID);
+      wire bank_en = clear_busy_reg ? q2c_clear_en : (bank_wr_hit || walk_rd_en || bank_seed_hit);
+      wire bank_we = clear_busy_reg || bank_wr_hit;
+      wire [Q2C_ADDR_W-1:0] bank_addr = clear_busy_reg ? clear_row_reg[Q2C_ADDR_W-1:0] :
+          bank_wr_hit ? q2c_wr_row : walk_rd_en ? walk_row : q2c_rd_row;
+
+      bol_ram_sp #(
+          .WIDTH(BOL_Q2C_W),
+          .DEPTH(Q2C_DEPTH)
+      ) u_q2c_ram (
+          .clk  (clk),
+          .en   (bank_en),
+          .we   (bank_we),
+          .addr (bank_addr),
+          .wdata(q2c_wdata),
+          .rdata(walk_rd_data[BOL_Q2C_W*q2c_bank+:BOL_Q2C_W])
+      );
+    end
+  endgenerate
+
+  assign q2c_rd_data = walk_rd_data[BOL_Q2C_W*q2c_bank_reg+:BOL_Q2C_W];
 
   // Remember bank per adjacency port
   integer port;
