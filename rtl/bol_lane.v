@@ -36,13 +36,23 @@ module bol_lane (
     chk_violation_kind,
     chk_violation_detail,
     chk_violation_entry,
-    ev_bp_fault
+    ev_bp_fault,
+    walk_rd_en,
+    walk_rd_row,
+    walk_rd_data,
+    frame_bits,
+    frame_syndrome_bits,
+    tog_out_valid,
+    tog_out_qubits,
+    tog_out_qubit_mask,
+    ev_readout_limit
 );
 
   parameter integer MAX_QUBITS = 2048;
   parameter integer MAX_GENS = 1024;
   parameter integer NUM_ENGINES = 4;
   parameter integer HAS_BP = 0;
+  parameter integer HAS_READOUT = 0;
   // The lane index only labels the bound checker's messages
   /* verilator lint_off UNUSEDPARAM */
   parameter integer LANE = 0;
@@ -53,7 +63,7 @@ module bol_lane (
   input wire clk;
   input wire rst_n;
   // The qubit count and the BP fields of the round parameters serve the BP
-  // pre-decoder only, and the readout limit is not read in the lane.
+  // pre-decoder only.
   /* verilator lint_off UNUSEDSIGNAL */
   input wire [BOL_NQ_W-1:0] num_qubits;
   /* verilator lint_on UNUSEDSIGNAL */
@@ -95,6 +105,15 @@ module bol_lane (
   output wire [4-1:0] chk_violation_detail;
   output wire [BOL_VREG_ENTRY_W-1:0] chk_violation_entry;
   output wire ev_bp_fault;
+  input wire walk_rd_en;
+  input wire [BOL_QUBIT_W-BOL_READOUT_BANK_W-1:0] walk_rd_row;
+  output wire [BOL_READOUT_BANKS*BOL_Q2C_W-1:0] walk_rd_data;
+  output wire [MAX_QUBITS-1:0] frame_bits;
+  output wire [MAX_GENS-1:0] frame_syndrome_bits;
+  output wire tog_out_valid;
+  output wire [BOL_MAX_WEIGHT*BOL_QUBIT_W-1:0] tog_out_qubits;
+  output wire [BOL_MAX_WEIGHT-1:0] tog_out_qubit_mask;
+  output wire ev_readout_limit;
 
   // Code table ports
   wire g2q_rd_en;
@@ -106,27 +125,27 @@ module bol_lane (
   wire c2g_rd_en;
   wire [BOL_CHECK_W-1:0] c2g_rd_index;
   wire [BOL_C2G_W-1:0] c2g_rd_data;
-  // The qubit-to-check table is read by the BP seed only
+  // The qubit-to-check table is read by the BP seed and the readout walk
   wire q2c_rd_en;
   wire [BOL_QUBIT_W-1:0] q2c_rd_index;
   /* verilator lint_off UNUSEDSIGNAL */
   wire [BOL_Q2C_W-1:0] q2c_rd_data;
   /* verilator lint_on UNUSEDSIGNAL */
   wire tables_clear_busy;
+  wire walk_en;
 
   // Tracker
   wire track_load;
   wire [MAX_GENS-1:0] live;
   wire live_zero;
   wire track_busy;
-  // The weight, frame, frame syndrome and selected rank feed the bound
-  // checker only
+  // The weight and selected rank feed the bound checker only
   /* verilator lint_off UNUSEDSIGNAL */
   wire [BOL_NG_W-1:0] live_weight;
-  wire [MAX_QUBITS-1:0] frame;
-  wire [MAX_GENS-1:0] frame_syndrome;
   wire [BOL_RANK_W-1:0] sel_rank;
   /* verilator lint_on UNUSEDSIGNAL */
+  wire [MAX_QUBITS-1:0] frame;
+  wire [MAX_GENS-1:0] frame_syndrome;
 
   // Collector
   wire epoch_start;
@@ -193,6 +212,12 @@ module bol_lane (
   // Status
   wire status_push;
   wire [BOL_AXIS_W-1:0] status_beat;
+  wire round_readout;
+
+  // A readout runs under its own limit in place of the deadline
+  wire [BOL_CYCLES_W-1:0] round_limit = round_kind == BOL_ROUND_READOUT ?
+      round_params[BOL_PRM_READOUT_LIMIT_LSB+:BOL_CYCLES_W] :
+      round_params[BOL_PRM_DEADLINE_LSB+:BOL_CYCLES_W];
 
   // BP pre-decoder and its seed
   // The deadline counter and the start pulse go unread without BP, and the
@@ -242,8 +267,14 @@ module bol_lane (
       .c2g_rd_data (c2g_rd_data),
       .q2c_rd_en   (q2c_rd_en),
       .q2c_rd_index(q2c_rd_index),
-      .q2c_rd_data (q2c_rd_data)
+      .q2c_rd_data (q2c_rd_data),
+      .walk_rd_en  (walk_en),
+      .walk_rd_row (walk_rd_row),
+      .walk_rd_data(walk_rd_data)
   );
+
+  // Keep the walk port shut in a build without the readout decoder
+  assign walk_en  = HAS_READOUT != 0 && walk_rd_en;
 
   // Give the commit's adjacency read priority on port 0
   // The collector issues no read while adj_hold is high, which also covers
@@ -407,7 +438,7 @@ module bol_lane (
       .round_kind      (round_kind),
       .round_number    (round_number),
       .round_flip_cap  (round_params[BOL_PRM_FLIP_CAP_LSB+:BOL_FLIPS_W]),
-      .round_deadline  (round_params[BOL_PRM_DEADLINE_LSB+:BOL_CYCLES_W]),
+      .round_deadline  (round_limit),
       .round_elapsed   (round_elapsed),
       .idle            (idle),
       .track_load      (track_load),
@@ -441,6 +472,8 @@ module bol_lane (
       .status_push     (status_push),
       .status_beat     (status_beat),
       .ev_deadline_stop(ev_deadline_stop),
+      .ev_readout_limit(ev_readout_limit),
+      .round_readout   (round_readout),
       .round_bp_on     (round_bp_on),
       .elapsed         (elapsed),
       .expired         (expired),
@@ -460,7 +493,8 @@ module bol_lane (
 
   assign cor_push = commit_cor_push | status_push | bp_cor_push;
   assign cor_beat = status_push ? status_beat : correction_beat;
-  assign cor_kind = status_push ? BOL_BEAT_STATUS : BOL_BEAT_CORRECTION;
+  assign cor_kind = !status_push ? BOL_BEAT_CORRECTION :
+      round_readout ? BOL_BEAT_STATUS_READOUT : BOL_BEAT_STATUS;
 
   // Share the tracker toggle port between the seed and the commit
   // A seeded qubit takes support slot 0 and the first eight check slots.
@@ -475,6 +509,13 @@ module bol_lane (
   assign tog_checks = bp_tog_valid ? {{SEED_CHECK_PAD_W{1'b0}}, bp_tog_checks} : commit_tog_checks;
   assign tog_check_mask = bp_tog_valid ?
       {{SEED_MASK_PAD_W{1'b0}}, bp_tog_check_mask} : commit_tog_check_mask;
+
+  // Frame state and toggles for the readout decoder
+  assign frame_bits = frame;
+  assign frame_syndrome_bits = frame_syndrome;
+  assign tog_out_valid = tog_valid;
+  assign tog_out_qubits = tog_qubits;
+  assign tog_out_qubit_mask = tog_qubit_mask;
 
   // BP pre-decoder
   generate
@@ -495,7 +536,7 @@ module bol_lane (
           scale_reg <= round_params[BOL_PRM_BP_SCALE_LSB+:BOL_BP_SCALE_W];
           prior_reg <= round_params[BOL_PRM_BP_PRIOR_LSB+:BOL_BP_PRIOR_W];
           reserve_reg <= round_params[BOL_PRM_BP_RESERVE_LSB+:BOL_CYCLES_W];
-          deadline_reg <= round_params[BOL_PRM_DEADLINE_LSB+:BOL_CYCLES_W];
+          deadline_reg <= round_limit;
         end
       end
 

@@ -41,6 +41,8 @@ module bol_term_ctrl (
     status_push,
     status_beat,
     ev_deadline_stop,
+    ev_readout_limit,
+    round_readout,
     round_bp_on,
     elapsed,
     expired,
@@ -99,6 +101,8 @@ module bol_term_ctrl (
   output wire status_push;
   output wire [BOL_AXIS_W-1:0] status_beat;
   output wire ev_deadline_stop;
+  output wire ev_readout_limit;
+  output wire round_readout;
   input wire round_bp_on;
   output wire [BOL_CYCLES_W-1:0] elapsed;
   output wire expired;
@@ -141,6 +145,7 @@ module bol_term_ctrl (
   reg [3:0] stop_code_reg;
   reg [3:0] stop_code_next;
   reg [BOL_ROUND_W-1:0] round_number_reg;
+  reg readout_reg;
   reg [BOL_FLIPS_W-1:0] flip_cap_reg;
   reg [BOL_FLIPS_W-1:0] flips_reg;
   reg [BOL_FLIPS_W-1:0] flips_next;
@@ -177,7 +182,10 @@ module bol_term_ctrl (
   wire lane_clean = state_reg == STATE_IDLE && sel_empty && set_empty && !sweep_busy &&
       results_reg == {RESULTS_W{1'b0}} && !track_busy && !commit_busy && !bp_busy;
   wire round_accept = round_start && lane_clean;
-  wire round_decode = round_kind == BOL_ROUND_DECODE;
+  wire round_decode = round_kind == BOL_ROUND_DECODE || round_kind == BOL_ROUND_READOUT;
+
+  // A readout ends at its own limit with a stop code of its own
+  wire [3:0] limit_code = readout_reg ? BOL_STOP_READOUT_LIMIT : BOL_STOP_DEADLINE;
 
   // Track engine results in flight
   wire [NUM_ENGINES-1:0] dispatched = disp_valid & {NUM_ENGINES{dispatch_open_reg}};
@@ -253,7 +261,7 @@ module bol_term_ctrl (
             stop_code_next = BOL_STOP_FLIP_CAP;
           end else if (expired_reg) begin
             state_next = STATE_STATUS;
-            stop_code_next = BOL_STOP_DEADLINE;
+            stop_code_next = limit_code;
           end else begin
             state_next = STATE_EPOCH;
           end
@@ -266,7 +274,7 @@ module bol_term_ctrl (
             stop_code_next = BOL_STOP_BP_FAULT;
           end else if (bp_seed_cut) begin
             state_next = STATE_STATUS;
-            stop_code_next = BOL_STOP_DEADLINE;
+            stop_code_next = limit_code;
           end else begin
             state_next = STATE_SEEDED;
           end
@@ -282,7 +290,7 @@ module bol_term_ctrl (
             stop_code_next = BOL_STOP_FLIP_CAP;
           end else if (expired_reg) begin
             state_next = STATE_STATUS;
-            stop_code_next = BOL_STOP_DEADLINE;
+            stop_code_next = limit_code;
           end else begin
             state_next = STATE_EPOCH;
           end
@@ -294,7 +302,7 @@ module bol_term_ctrl (
       STATE_SCORE: begin
         if (expired_reg) begin
           state_next = STATE_STOP;
-          stop_code_next = BOL_STOP_DEADLINE;
+          stop_code_next = limit_code;
         end else if ((sweep_done_reg || sweep_done) && scoring_drained) begin
           state_next = STATE_SELECT;
         end
@@ -306,7 +314,7 @@ module bol_term_ctrl (
         if (sel_done) begin
           if (expired_reg) begin
             state_next = STATE_STOP;
-            stop_code_next = BOL_STOP_DEADLINE;
+            stop_code_next = limit_code;
           end else if (!sel_found) begin
             state_next = STATE_STOP;
             stop_code_next = BOL_STOP_CONVERGED;
@@ -320,7 +328,7 @@ module bol_term_ctrl (
       STATE_ROOM: begin
         if (expired_reg) begin
           state_next = STATE_STOP;
-          stop_code_next = BOL_STOP_DEADLINE;
+          stop_code_next = limit_code;
         end else if (cor_room >= room_needed_reg) begin
           state_next = STATE_COMMIT;
         end
@@ -339,7 +347,7 @@ module bol_term_ctrl (
             stop_code_next = BOL_STOP_FLIP_CAP;
           end else if (expired_reg) begin
             state_next = STATE_STOP;
-            stop_code_next = BOL_STOP_DEADLINE;
+            stop_code_next = limit_code;
           end else begin
             state_next = STATE_SCORE;
           end
@@ -411,6 +419,7 @@ module bol_term_ctrl (
   always @(posedge clk) begin
     if (!rst_n) begin
       round_number_reg <= {BOL_ROUND_W{1'b0}};
+      readout_reg <= 1'b0;
       flip_cap_reg <= {BOL_FLIPS_W{1'b0}};
       elapsed_reg <= {BOL_CYCLES_W{1'b0}};
       limit_minus_one_reg <= {BOL_CYCLES_W{1'b0}};
@@ -419,6 +428,7 @@ module bol_term_ctrl (
       cycles_reg <= {BOL_CYCLES_W{1'b0}};
     end else if (round_accept) begin
       round_number_reg <= round_number;
+      readout_reg <= round_kind == BOL_ROUND_READOUT;
       flip_cap_reg <= round_flip_cap;
       elapsed_reg <= round_elapsed_next;
       limit_minus_one_reg <= limit_minus_one_next[BOL_CYCLES_W-1:0];
@@ -495,7 +505,9 @@ module bol_term_ctrl (
   assign status_push = status_fire;
   assign status_beat = status_fields;
   assign ev_deadline_stop = status_fire && stop_code_reg == BOL_STOP_DEADLINE;
+  assign ev_readout_limit = status_fire && stop_code_reg == BOL_STOP_READOUT_LIMIT;
   assign ev_bp_fault = status_fire && stop_code_reg == BOL_STOP_BP_FAULT;
+  assign round_readout = readout_reg;
   assign elapsed = elapsed_reg;
   assign expired = expired_reg;
   assign bp_start = state_reg == STATE_LOAD && state_next == STATE_BP;
