@@ -1,0 +1,430 @@
+// Readout datapath of one lane
+
+module bol_readout_lane (
+    clk,
+    rst_n,
+    capture,
+    data,
+    frame,
+    frame_syndrome,
+    walk_en,
+    walk_row,
+    walk_rd_data,
+    residual,
+    tog_enable,
+    tog_valid,
+    tog_qubits,
+    tog_qubit_mask,
+    room,
+    parity,
+    busy,
+    wr_valid,
+    wr_index,
+    wr_data,
+    tbl_clear,
+    clear_busy
+);
+
+  parameter integer MAX_QUBITS = 2048;
+  parameter integer MAX_GENS = 1024;
+  parameter integer MAX_LOGICALS = 256;
+
+  /* verilator lint_off UNUSEDPARAM */
+  `include "bol_defs.vh"
+  /* verilator lint_on UNUSEDPARAM */
+
+  // Banks, rows and mask words
+  localparam integer BANKS = BOL_READOUT_BANKS;
+  localparam integer BANK_W = BOL_READOUT_BANK_W;
+  localparam integer ROWS = (MAX_QUBITS + BANKS - 1) / BANKS;
+  localparam integer ROW_W = (ROWS > 1) ? $clog2(ROWS) : 1;
+  localparam integer ROW_IN_W = BOL_QUBIT_W - BANK_W;
+  localparam integer DATA_W = ROWS * BANKS;
+  localparam integer WORD_W = BOL_LOGICAL_WORD_W;
+  localparam integer WORDS = MAX_LOGICALS / WORD_W;
+  localparam integer PARITY_W = WORDS * WORD_W;
+  localparam integer LAST_ROW_INDEX = ROWS - 1;
+  localparam [ROW_W-1:0] LAST_ROW = LAST_ROW_INDEX[ROW_W-1:0];
+
+  // Check slots of one walk row, split in two halves for the XOR trees
+  localparam integer CHECKS = BOL_MAX_QUBIT_CHECKS;
+  localparam integer SLOTS = BANKS * CHECKS;
+  localparam integer HALF_SLOTS = SLOTS / 2;
+
+  // Toggle queue
+  // A seed that opens a correction beat may be followed by three more
+  // seeded qubits without a room check, and two toggles can be in flight
+  // behind the room test, so room is shown only while at most one entry
+  // waits. That keeps every accepted toggle within the eight entries.
+  localparam integer QUEUE_DEPTH = 8;
+  localparam integer QUEUE_FREE_W = $clog2(QUEUE_DEPTH + 1);
+  localparam integer ROOM_FREE_VALUE = QUEUE_DEPTH - 1;
+  localparam [QUEUE_FREE_W-1:0] ROOM_FREE = ROOM_FREE_VALUE[QUEUE_FREE_W-1:0];
+  localparam integer QUBITS_W = BOL_MAX_WEIGHT * BOL_QUBIT_W;
+  localparam integer ENTRY_W = QUBITS_W + BOL_MAX_WEIGHT;
+
+  input wire clk;
+  input wire rst_n;
+  input wire capture;
+  input wire [MAX_QUBITS-1:0] data;
+  input wire [MAX_QUBITS-1:0] frame;
+  input wire [MAX_GENS-1:0] frame_syndrome;
+  input wire walk_en;
+  // Builds below the largest use only the low row bits
+  /* verilator lint_off UNUSEDSIGNAL */
+  input wire [ROW_IN_W-1:0] walk_row;
+  /* verilator lint_on UNUSEDSIGNAL */
+  input wire [BANKS*BOL_Q2C_W-1:0] walk_rd_data;
+  output wire [MAX_GENS-1:0] residual;
+  input wire tog_enable;
+  input wire tog_valid;
+  input wire [QUBITS_W-1:0] tog_qubits;
+  input wire [BOL_MAX_WEIGHT-1:0] tog_qubit_mask;
+  output wire room;
+  output wire [PARITY_W-1:0] parity;
+  output wire busy;
+  input wire wr_valid;
+  // The top index bits name qubits that only the largest build has
+  /* verilator lint_off UNUSEDSIGNAL */
+  input wire [BOL_TBL_EXT_INDEX_W-1:0] wr_index;
+  /* verilator lint_on UNUSEDSIGNAL */
+  input wire [WORD_W-1:0] wr_data;
+  input wire tbl_clear;
+  output wire clear_busy;
+
+  // Captured data and the walk's first stage
+  reg [DATA_W-1:0] bits_reg;
+  reg walk_valid_reg;
+  reg [BANKS-1:0] walk_bits_reg;
+
+  // Check slots of the row read last cycle
+  reg slots_valid_reg;
+  reg [SLOTS*BOL_CHECK_W-1:0] slot_check_reg;
+  reg [SLOTS-1:0] slot_en_reg;
+
+  // Toggles of the two halves and the syndrome they build
+  reg halves_valid_reg;
+  reg [MAX_GENS-1:0] half_low_reg;
+  reg [MAX_GENS-1:0] half_high_reg;
+  reg [MAX_GENS-1:0] residual_reg;
+
+  // Mask reads and the parity
+  reg [BANKS-1:0] read_sel_reg;
+  reg mask_sum_valid_reg;
+  reg [PARITY_W-1:0] mask_sum_reg;
+  reg [PARITY_W-1:0] parity_reg;
+
+  // Toggle entry being drained
+  reg current_valid_reg;
+  reg [QUBITS_W-1:0] current_qubits_reg;
+  reg [BOL_MAX_WEIGHT-1:0] current_pending_reg;
+
+  // Table clear
+  reg clear_busy_reg;
+  reg [ROW_W-1:0] clear_row_reg;
+
+  // Shift the captured bits one row per walk step
+  wire [BANKS-1:0] walk_bits = bits_reg[BANKS-1:0];
+  wire [DATA_W-1:0] data_padded = {{(DATA_W - MAX_QUBITS) {1'b0}}, data ^ frame};
+
+  always @(posedge clk) begin
+    if (capture) begin
+      bits_reg <= data_padded;
+    end else if (walk_en) begin
+      bits_reg <= bits_reg >> BANKS;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      walk_valid_reg <= 1'b0;
+    end else begin
+      walk_valid_reg <= walk_en;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (walk_en) begin
+      walk_bits_reg <= walk_bits;
+    end
+  end
+
+  // Enable the check slots of the set bits
+  reg [SLOTS*BOL_CHECK_W-1:0] slot_check_next;
+  reg [SLOTS-1:0] slot_en_next;
+
+  always @(*) begin : slot_fields
+    integer bank;
+    integer slot;
+    reg [BOL_QUBIT_CHECKS_W-1:0] count;
+    for (bank = 0; bank < BANKS; bank = bank + 1) begin
+      count = walk_rd_data[bank*BOL_Q2C_W+:BOL_QUBIT_CHECKS_W];
+      for (slot = 0; slot < CHECKS; slot = slot + 1) begin
+        slot_check_next[(bank*CHECKS+slot)*BOL_CHECK_W+:BOL_CHECK_W] =
+            walk_rd_data[bank*BOL_Q2C_W+BOL_Q2C_CHECK_LSB+slot*BOL_CHECK_W+:BOL_CHECK_W];
+        slot_en_next[bank*CHECKS+slot] = walk_bits_reg[bank] && slot < count;
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      slots_valid_reg <= 1'b0;
+    end else begin
+      slots_valid_reg <= walk_valid_reg;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (walk_valid_reg) begin
+      slot_check_reg <= slot_check_next;
+      slot_en_reg <= slot_en_next;
+    end
+  end
+
+  // Decode each half of the slots into check toggles
+  // A decode and a 32-input XOR tree fit one stage, and the two halves meet
+  // the syndrome in the next.
+  reg [MAX_GENS-1:0] half_low_next;
+  reg [MAX_GENS-1:0] half_high_next;
+
+  always @(*) begin : half_decode
+    integer slot;
+    reg [MAX_GENS-1:0] one;
+    one = {{(MAX_GENS - 1) {1'b0}}, 1'b1};
+    half_low_next = {MAX_GENS{1'b0}};
+    half_high_next = {MAX_GENS{1'b0}};
+    for (slot = 0; slot < HALF_SLOTS; slot = slot + 1) begin
+      if (slot_en_reg[slot]) begin
+        half_low_next = half_low_next ^ (one << slot_check_reg[slot*BOL_CHECK_W+:BOL_CHECK_W]);
+      end
+      if (slot_en_reg[HALF_SLOTS+slot]) begin
+        half_high_next = half_high_next ^
+            (one << slot_check_reg[(HALF_SLOTS+slot)*BOL_CHECK_W+:BOL_CHECK_W]);
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      halves_valid_reg <= 1'b0;
+    end else begin
+      halves_valid_reg <= slots_valid_reg;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (slots_valid_reg) begin
+      half_low_reg  <= half_low_next;
+      half_high_reg <= half_high_next;
+    end
+  end
+
+  // Build the residual syndrome on top of the frame syndrome
+  always @(posedge clk) begin
+    if (capture) begin
+      residual_reg <= frame_syndrome;
+    end else if (halves_valid_reg) begin
+      residual_reg <= residual_reg ^ half_low_reg ^ half_high_reg;
+    end
+  end
+
+  // Queue the frame toggles of the decode
+  // Qubits past the table are dropped, as the tracker drops them.
+  reg [BOL_MAX_WEIGHT-1:0] tog_mask_in;
+
+  always @(*) begin : toggle_range
+    integer slot;
+    for (slot = 0; slot < BOL_MAX_WEIGHT; slot = slot + 1) begin
+      tog_mask_in[slot] = tog_qubit_mask[slot] &&
+          {{(32 - BOL_QUBIT_W) {1'b0}}, tog_qubits[slot*BOL_QUBIT_W+:BOL_QUBIT_W]} < MAX_QUBITS;
+    end
+  end
+
+  wire queue_push = tog_enable && tog_valid && tog_mask_in != {BOL_MAX_WEIGHT{1'b0}};
+  // The room output keeps pushes off a full queue, and the bound checker
+  // watches the full flag.
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire queue_full;
+  /* verilator lint_on UNUSEDSIGNAL */
+  wire [QUEUE_FREE_W-1:0] queue_free;
+  wire queue_pop;
+  wire [ENTRY_W-1:0] queue_head;
+  wire queue_empty;
+
+  bol_fifo #(
+      .WIDTH(ENTRY_W),
+      .DEPTH(QUEUE_DEPTH)
+  ) u_queue (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .push     (queue_push),
+      .push_data({tog_mask_in, tog_qubits}),
+      .full     (queue_full),
+      .free     (queue_free),
+      .pop      (queue_pop),
+      .pop_data (queue_head),
+      .empty    (queue_empty)
+  );
+
+  // Pick the lowest pending slot of each bank
+  // A qubit listed twice in one toggle is taken in two cycles, so its mask
+  // row cancels as its frame bit does.
+  reg [BANKS-1:0] drain_sel;
+  reg [BANKS*ROW_W-1:0] drain_rows;
+  reg [BOL_MAX_WEIGHT-1:0] drain_taken;
+
+  always @(*) begin : drain_pick
+    integer slot;
+    integer lower;
+    // Queued qubits are below the build's size, so the top bits go unread
+    /* verilator lint_off UNUSEDSIGNAL */
+    reg [BOL_QUBIT_W-1:0] qubit;
+    /* verilator lint_on UNUSEDSIGNAL */
+    reg [BANK_W-1:0] other;
+    drain_sel   = {BANKS{1'b0}};
+    drain_rows  = {(BANKS * ROW_W) {1'b0}};
+    drain_taken = {BOL_MAX_WEIGHT{1'b0}};
+    for (slot = 0; slot < BOL_MAX_WEIGHT; slot = slot + 1) begin
+      qubit = current_qubits_reg[slot*BOL_QUBIT_W+:BOL_QUBIT_W];
+      drain_taken[slot] = current_valid_reg && current_pending_reg[slot];
+      for (lower = 0; lower < slot; lower = lower + 1) begin
+        other = current_qubits_reg[lower*BOL_QUBIT_W+:BANK_W];
+        if (current_pending_reg[lower] && other == qubit[BANK_W-1:0]) begin
+          drain_taken[slot] = 1'b0;
+        end
+      end
+      if (drain_taken[slot]) begin
+        drain_sel[qubit[BANK_W-1:0]] = 1'b1;
+        drain_rows[qubit[BANK_W-1:0]*ROW_W+:ROW_W] = qubit[BANK_W+:ROW_W];
+      end
+    end
+  end
+
+  // Take the next entry once the current one is done
+  wire [BOL_MAX_WEIGHT-1:0] pending_left = current_pending_reg & ~drain_taken;
+  wire current_done = !current_valid_reg || pending_left == {BOL_MAX_WEIGHT{1'b0}};
+  assign queue_pop = current_done && !queue_empty;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      current_valid_reg   <= 1'b0;
+      current_pending_reg <= {BOL_MAX_WEIGHT{1'b0}};
+    end else if (current_done) begin
+      current_valid_reg   <= !queue_empty;
+      current_pending_reg <= queue_head[QUBITS_W+:BOL_MAX_WEIGHT];
+    end else begin
+      current_pending_reg <= pending_left;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (queue_pop) begin
+      current_qubits_reg <= queue_head[QUBITS_W-1:0];
+    end
+  end
+
+  // Table clear rows
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      clear_busy_reg <= 1'b0;
+      clear_row_reg  <= {ROW_W{1'b0}};
+    end else if (tbl_clear) begin
+      clear_busy_reg <= 1'b1;
+      clear_row_reg  <= {ROW_W{1'b0}};
+    end else if (clear_busy_reg) begin
+      if (clear_row_reg == LAST_ROW) begin
+        clear_busy_reg <= 1'b0;
+      end
+      clear_row_reg <= clear_row_reg + 1'b1;
+    end
+  end
+
+  // Mask table writes, entry = qubit * 4 + word
+  wire [BOL_LOGICAL_WORD_SEL_W-1:0] wr_word = wr_index[BOL_LOGICAL_WORD_SEL_W-1:0];
+  wire [BANK_W-1:0] wr_bank = wr_index[BOL_LOGICAL_WORD_SEL_W+:BANK_W];
+  wire [ROW_W-1:0] wr_row = wr_index[BOL_LOGICAL_WORD_SEL_W+BANK_W+:ROW_W];
+
+  // Mask banks, one RAM per bank and word
+  // The walk reads the banks of the set bits of its row, and the drain the
+  // banks of its picked qubits. The two never meet, since toggles are taken
+  // only after the walk.
+  wire [BANKS-1:0] read_sel = walk_en ? walk_bits : drain_sel;
+  wire [BANKS*PARITY_W-1:0] mask_rdata;
+
+  genvar bank;
+  genvar word;
+  generate
+    for (bank = 0; bank < BANKS; bank = bank + 1) begin : g_bank
+      localparam [BANK_W-1:0] BANK_ID = bank;
+      wire [ROW_W-1:0] read_row = walk_en ? walk_row[ROW_W-1:0] : drain_rows[bank*ROW_W+:ROW_W];
+
+      for (word = 0; word < WORDS; word = word + 1) begin : g_word
+        localparam [BOL_LOGICAL_WORD_SEL_W-1:0] WORD_ID = word;
+        wire write_hit = wr_valid && wr_bank == BANK_ID && wr_word == WORD_ID;
+        wire ram_en = clear_busy_reg || write_hit || read_sel[bank];
+        wire ram_we = clear_busy_reg || write_hit;
+        wire [ROW_W-1:0] ram_addr = clear_busy_reg ? clear_row_reg : write_hit ? wr_row : read_row;
+        wire [WORD_W-1:0] ram_wdata = clear_busy_reg ? {WORD_W{1'b0}} : wr_data;
+
+        bol_ram_sp #(
+            .WIDTH(WORD_W),
+            .DEPTH(ROWS)
+        ) u_mask_ram (
+            .clk  (clk),
+            .en   (ram_en),
+            .we   (ram_we),
+            .addr (ram_addr),
+            .wdata(ram_wdata),
+            .rdata(mask_rdata[bank*PARITY_W+word*WORD_W+:WORD_W])
+        );
+      end
+    end
+  endgenerate
+
+  // Sum the mask rows read last cycle
+  reg [PARITY_W-1:0] mask_sum_next;
+
+  always @(*) begin : mask_sum
+    integer index;
+    mask_sum_next = {PARITY_W{1'b0}};
+    for (index = 0; index < BANKS; index = index + 1) begin
+      if (read_sel_reg[index]) begin
+        mask_sum_next = mask_sum_next ^ mask_rdata[index*PARITY_W+:PARITY_W];
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      read_sel_reg <= {BANKS{1'b0}};
+      mask_sum_valid_reg <= 1'b0;
+    end else begin
+      read_sel_reg <= read_sel;
+      mask_sum_valid_reg <= read_sel_reg != {BANKS{1'b0}};
+    end
+  end
+
+  always @(posedge clk) begin
+    if (read_sel_reg != {BANKS{1'b0}}) begin
+      mask_sum_reg <= mask_sum_next;
+    end
+  end
+
+  // Accumulate the parity
+  always @(posedge clk) begin
+    if (capture) begin
+      parity_reg <= {PARITY_W{1'b0}};
+    end else if (mask_sum_valid_reg) begin
+      parity_reg <= parity_reg ^ mask_sum_reg;
+    end
+  end
+
+  assign residual = residual_reg;
+  assign parity = parity_reg;
+  assign room = queue_free >= ROOM_FREE;
+  assign busy = walk_valid_reg || slots_valid_reg || halves_valid_reg || current_valid_reg ||
+      !queue_empty || read_sel_reg != {BANKS{1'b0}} || mask_sum_valid_reg;
+  assign clear_busy = clear_busy_reg;
+
+endmodule
