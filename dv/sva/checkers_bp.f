@@ -1,3 +1,4 @@
 -F checkers.f
 bol_bp_chk.sv
 bol_bp_check_chk.sv
+bol_readout_chk.sv
