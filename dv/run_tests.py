@@ -32,6 +32,7 @@ SUITES = [
     ("loader", [PYTHON, str(DV_DIR / "unit" / "loader" / "run.py"), "small4", "small2", "odd1", "bp"]),
     ("bp_check", [PYTHON, str(DV_DIR / "unit" / "bp_check" / "run.py"), "small"]),
     ("bp_smoke", [PYTHON, str(DV_DIR / "unit" / "bp_smoke" / "run.py")]),
+    ("readout", [PYTHON, str(DV_DIR / "unit" / "readout" / "run.py"), "small", "layout"]),
     ("score_engine", ["make", "-s", "-C", str(DV_DIR / "unit" / "score_engine"),
                       "BUILD_DIR={build}"]),
     ("ingest", [PYTHON, str(DV_DIR / "unit" / "ingest" / "run.py")]),
