@@ -54,6 +54,7 @@ module bol_top (
   parameter integer NUM_ENGINES = 4;
   parameter integer HAS_BP = 0;
   parameter integer HAS_READOUT = 0;
+  parameter integer MAX_LOGICALS = 256;
   parameter integer AXI_ID_W = 4;
 
   // The shared header holds the constants of every unit, so most of them
@@ -64,6 +65,10 @@ module bol_top (
 
   localparam integer LANE_X = 0;
   localparam integer LANE_Z = 1;
+  localparam integer WALK_ROW_W = BOL_QUBIT_W - BOL_READOUT_BANK_W;
+  localparam integer WALK_DATA_W = BOL_READOUT_BANKS * BOL_Q2C_W;
+  localparam integer TOG_QUBITS_W = BOL_MAX_WEIGHT * BOL_QUBIT_W;
+  localparam integer RO_BEATS_W = 3;
 
   input wire clk;
   input wire rst_n;
@@ -117,6 +122,7 @@ module bol_top (
   wire [BOL_NQ_W-1:0] num_qubits;
   wire [BOL_NG_W-1:0] x_gens;
   wire [BOL_NG_W-1:0] z_gens;
+  wire [BOL_LOGICALS_W-1:0] num_logicals;
   wire ingest_hold;
   wire clear_start;
   wire clear_busy;
@@ -166,6 +172,11 @@ module bol_top (
   wire [BOL_CYCLES_W-1:0] round_elapsed;
   wire [MAX_GENS-1:0] round_syn_x;
   wire [MAX_GENS-1:0] round_syn_z;
+  // Data of a final readout, unread without the readout decoder
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [MAX_QUBITS-1:0] round_data_x;
+  wire [MAX_QUBITS-1:0] round_data_z;
+  /* verilator lint_on UNUSEDSIGNAL */
   wire ev_round;
   wire ev_overrun;
   wire ev_framing;
@@ -188,14 +199,87 @@ module bol_top (
   wire z_deadline_stop;
   wire x_bp_fault;
   wire z_bp_fault;
+  wire x_readout_limit;
+  wire z_readout_limit;
+
+  // Lane round inputs, from the ingest or from the readout decoder
+  wire lane_start;
+  wire [2-1:0] lane_kind;
+  wire [BOL_ROUND_W-1:0] lane_number;
+  wire [BOL_PARAMS_W-1:0] lane_params;
+  wire [BOL_CYCLES_W-1:0] lane_elapsed;
+  wire [MAX_GENS-1:0] x_lane_syndrome;
+  wire [MAX_GENS-1:0] z_lane_syndrome;
+  wire [BOL_COR_ROOM_W-1:0] x_lane_room;
+  wire [BOL_COR_ROOM_W-1:0] z_lane_room;
+  wire lane_frame_clear;
+
+  // Readout decoder
+  wire ro_idle;
+  wire ro_take;
+  wire ro_clear_busy;
+  wire ro_lane_start;
+  wire [BOL_ROUND_W-1:0] ro_round_number;
+  wire [BOL_PARAMS_W-1:0] ro_round_params;
+  wire [BOL_CYCLES_W-1:0] ro_round_elapsed;
+  wire [MAX_GENS-1:0] x_ro_syndrome;
+  wire [MAX_GENS-1:0] z_ro_syndrome;
+  wire x_ro_room;
+  wire z_ro_room;
+  wire ro_frame_clear;
+  wire [RO_BEATS_W-1:0] ro_beats;
+  wire ro_valid;
+  wire [BOL_AXIS_W-1:0] ro_data;
+  wire ro_lane;
+  wire ev_readout_done;
+  wire x_walk_rd_en;
+  wire [WALK_ROW_W-1:0] x_walk_rd_row;
+  wire z_walk_rd_en;
+  wire [WALK_ROW_W-1:0] z_walk_rd_row;
+  // Lane state that only the readout decoder reads
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [WALK_DATA_W-1:0] x_walk_rd_data;
+  wire [WALK_DATA_W-1:0] z_walk_rd_data;
+  wire [MAX_QUBITS-1:0] x_frame_bits;
+  wire [MAX_QUBITS-1:0] z_frame_bits;
+  wire [MAX_GENS-1:0] x_frame_syndrome_bits;
+  wire [MAX_GENS-1:0] z_frame_syndrome_bits;
+  wire x_tog_out_valid;
+  wire z_tog_out_valid;
+  wire [TOG_QUBITS_W-1:0] x_tog_out_qubits;
+  wire [TOG_QUBITS_W-1:0] z_tog_out_qubits;
+  wire [BOL_MAX_WEIGHT-1:0] x_tog_out_qubit_mask;
+  wire [BOL_MAX_WEIGHT-1:0] z_tog_out_qubit_mask;
+  wire ro_ready;
+  /* verilator lint_on UNUSEDSIGNAL */
 
   reg quiet_reg;
   wire quiet_next;
 
   // Start rounds in lockstep
-  assign round_take = round_valid & x_idle & z_idle;
+  // A final readout goes to the readout decoder, which starts the lanes on
+  // the residual syndromes once its walk is done.
+  assign round_take = round_valid & x_idle & z_idle & ro_idle;
+  assign ro_take = round_take & (round_kind == BOL_ROUND_READOUT);
 
-  assign clear_busy = x_clear_busy | z_clear_busy;
+  assign lane_start = ro_lane_start | (round_take & ~ro_take);
+  assign lane_kind = ro_lane_start ? BOL_ROUND_READOUT : round_kind;
+  assign lane_number = ro_lane_start ? ro_round_number : round_number;
+  assign lane_params = ro_lane_start ? ro_round_params : round_params;
+  assign lane_elapsed = ro_lane_start ? ro_round_elapsed : round_elapsed;
+  assign x_lane_syndrome = ro_lane_start ? x_ro_syndrome : round_syn_x;
+  assign z_lane_syndrome = ro_lane_start ? z_ro_syndrome : round_syn_z;
+
+  // Hold seeds and commits while a toggle queue lacks room
+  assign x_lane_room = x_ro_room ? x_cor_room : {BOL_COR_ROOM_W{1'b0}};
+  assign z_lane_room = z_ro_room ? z_cor_room : {BOL_COR_ROOM_W{1'b0}};
+
+  assign lane_frame_clear = frame_clear | ro_frame_clear;
+  assign clear_busy = x_clear_busy | z_clear_busy | ro_clear_busy;
+
+  // Parity beats per lane
+  wire [BOL_LOGICALS_W-1:0] logicals_round_up = num_logicals + 9'd63;
+  assign ro_beats = HAS_READOUT != 0 ? logicals_round_up[BOL_LOGICALS_W-1:6] : {RO_BEATS_W{1'b0}};
 
   // Steer extended table writes to their lane
   assign x_ext_wr_valid = ext_wr_valid & ~ext_wr_lane;
@@ -205,7 +289,7 @@ module bol_top (
   // A first beat accepted in this cycle leaves the ingest non-empty only from
   // the next cycle, so it is masked here. Without it the registered flag
   // would report quiet for one cycle after a frame had begun.
-  assign quiet_next = ingest_empty & ~round_valid & x_idle & z_idle &
+  assign quiet_next = ingest_empty & ~round_valid & x_idle & z_idle & ro_idle &
       ~(s_axis_syn_tvalid & s_axis_syn_tready);
 
   always @(posedge clk) begin
@@ -221,7 +305,8 @@ module bol_top (
       .MAX_GENS(MAX_GENS),
       .NUM_ENGINES(NUM_ENGINES),
       .HAS_BP(HAS_BP),
-      .HAS_READOUT(HAS_READOUT)
+      .HAS_READOUT(HAS_READOUT),
+      .MAX_LOGICALS(MAX_LOGICALS)
   ) u_host_regs (
       .clk(clk),
       .rst_n(rst_n),
@@ -246,6 +331,7 @@ module bol_top (
       .num_qubits(num_qubits),
       .x_gens(x_gens),
       .z_gens(z_gens),
+      .num_logicals(num_logicals),
       .x_bp_beats(x_bp_beats),
       .z_bp_beats(z_bp_beats),
       .ingest_hold(ingest_hold),
@@ -269,6 +355,9 @@ module bol_top (
       .ev_deadline_x(x_deadline_stop),
       .ev_deadline_z(z_deadline_stop),
       .ev_bp_fault(x_bp_fault | z_bp_fault),
+      .ev_readout_done(ev_readout_done),
+      .ev_readout_limit_x(x_readout_limit),
+      .ev_readout_limit_z(z_readout_limit),
       .irq(irq)
   );
 
@@ -276,7 +365,9 @@ module bol_top (
       .MAX_QUBITS(MAX_QUBITS),
       .MAX_GENS(MAX_GENS),
       .AXI_ID_W(AXI_ID_W),
-      .HAS_BP(HAS_BP)
+      .HAS_BP(HAS_BP),
+      .HAS_READOUT(HAS_READOUT),
+      .MAX_LOGICALS(MAX_LOGICALS)
   ) u_table_loader (
       .clk(clk),
       .rst_n(rst_n),
@@ -302,6 +393,7 @@ module bol_top (
       .num_qubits(num_qubits),
       .x_gens(x_gens),
       .z_gens(z_gens),
+      .num_logicals(num_logicals),
       .tables_touched(tables_touched),
       .commit_request(commit_request),
       .commit_done(commit_done),
@@ -354,6 +446,8 @@ module bol_top (
       .round_elapsed(round_elapsed),
       .round_syn_x(round_syn_x),
       .round_syn_z(round_syn_z),
+      .round_data_x(round_data_x),
+      .round_data_z(round_data_z),
       .ev_round(ev_round),
       .ev_overrun(ev_overrun),
       .ev_framing(ev_framing),
@@ -365,6 +459,7 @@ module bol_top (
       .MAX_GENS(MAX_GENS),
       .NUM_ENGINES(NUM_ENGINES),
       .HAS_BP(HAS_BP),
+      .HAS_READOUT(HAS_READOUT),
       .LANE(LANE_X)
   ) u_x_lane (
       .clk(clk),
@@ -378,18 +473,18 @@ module bol_top (
       .tbl_wr_data(tbl_wr_data),
       .tbl_clear(clear_start),
       .tbl_clear_busy(x_clear_busy),
-      .frame_clear(frame_clear),
-      .round_start(round_take),
-      .round_kind(round_kind),
-      .round_number(round_number),
-      .round_params(round_params),
-      .round_elapsed(round_elapsed),
-      .round_syndrome(round_syn_x),
+      .frame_clear(lane_frame_clear),
+      .round_start(lane_start),
+      .round_kind(lane_kind),
+      .round_number(lane_number),
+      .round_params(lane_params),
+      .round_elapsed(lane_elapsed),
+      .round_syndrome(x_lane_syndrome),
       .idle(x_idle),
       .cor_push(x_cor_push),
       .cor_beat(x_cor_beat),
       .cor_kind(x_cor_kind),
-      .cor_room(x_cor_room),
+      .cor_room(x_lane_room),
       .ev_deadline_stop(x_deadline_stop),
       .bp_beats(x_bp_beats),
       .ext_wr_valid(x_ext_wr_valid),
@@ -402,7 +497,16 @@ module bol_top (
       .chk_violation_kind(chk_violation_kind[LANE_X*4+:4]),
       .chk_violation_detail(chk_violation_detail[LANE_X*4+:4]),
       .chk_violation_entry(chk_violation_entry[LANE_X*BOL_VREG_ENTRY_W+:BOL_VREG_ENTRY_W]),
-      .ev_bp_fault(x_bp_fault)
+      .ev_bp_fault(x_bp_fault),
+      .walk_rd_en(x_walk_rd_en),
+      .walk_rd_row(x_walk_rd_row),
+      .walk_rd_data(x_walk_rd_data),
+      .frame_bits(x_frame_bits),
+      .frame_syndrome_bits(x_frame_syndrome_bits),
+      .tog_out_valid(x_tog_out_valid),
+      .tog_out_qubits(x_tog_out_qubits),
+      .tog_out_qubit_mask(x_tog_out_qubit_mask),
+      .ev_readout_limit(x_readout_limit)
   );
 
   bol_lane #(
@@ -410,6 +514,7 @@ module bol_top (
       .MAX_GENS(MAX_GENS),
       .NUM_ENGINES(NUM_ENGINES),
       .HAS_BP(HAS_BP),
+      .HAS_READOUT(HAS_READOUT),
       .LANE(LANE_Z)
   ) u_z_lane (
       .clk(clk),
@@ -423,18 +528,18 @@ module bol_top (
       .tbl_wr_data(tbl_wr_data),
       .tbl_clear(clear_start),
       .tbl_clear_busy(z_clear_busy),
-      .frame_clear(frame_clear),
-      .round_start(round_take),
-      .round_kind(round_kind),
-      .round_number(round_number),
-      .round_params(round_params),
-      .round_elapsed(round_elapsed),
-      .round_syndrome(round_syn_z),
+      .frame_clear(lane_frame_clear),
+      .round_start(lane_start),
+      .round_kind(lane_kind),
+      .round_number(lane_number),
+      .round_params(lane_params),
+      .round_elapsed(lane_elapsed),
+      .round_syndrome(z_lane_syndrome),
       .idle(z_idle),
       .cor_push(z_cor_push),
       .cor_beat(z_cor_beat),
       .cor_kind(z_cor_kind),
-      .cor_room(z_cor_room),
+      .cor_room(z_lane_room),
       .ev_deadline_stop(z_deadline_stop),
       .bp_beats(z_bp_beats),
       .ext_wr_valid(z_ext_wr_valid),
@@ -447,8 +552,101 @@ module bol_top (
       .chk_violation_kind(chk_violation_kind[LANE_Z*4+:4]),
       .chk_violation_detail(chk_violation_detail[LANE_Z*4+:4]),
       .chk_violation_entry(chk_violation_entry[LANE_Z*BOL_VREG_ENTRY_W+:BOL_VREG_ENTRY_W]),
-      .ev_bp_fault(z_bp_fault)
+      .ev_bp_fault(z_bp_fault),
+      .walk_rd_en(z_walk_rd_en),
+      .walk_rd_row(z_walk_rd_row),
+      .walk_rd_data(z_walk_rd_data),
+      .frame_bits(z_frame_bits),
+      .frame_syndrome_bits(z_frame_syndrome_bits),
+      .tog_out_valid(z_tog_out_valid),
+      .tog_out_qubits(z_tog_out_qubits),
+      .tog_out_qubit_mask(z_tog_out_qubit_mask),
+      .ev_readout_limit(z_readout_limit)
   );
+
+  // Final readout decoder
+  generate
+    if (HAS_READOUT != 0) begin : g_readout
+      bol_readout #(
+          .MAX_QUBITS  (MAX_QUBITS),
+          .MAX_GENS    (MAX_GENS),
+          .MAX_LOGICALS(MAX_LOGICALS)
+      ) u_readout (
+          .clk                  (clk),
+          .rst_n                (rst_n),
+          .num_qubits           (num_qubits),
+          .num_logicals         (num_logicals),
+          .take                 (ro_take),
+          .round_number         (round_number),
+          .round_params         (round_params),
+          .round_elapsed        (round_elapsed),
+          .round_data_x         (round_data_x),
+          .round_data_z         (round_data_z),
+          .x_idle               (x_idle),
+          .z_idle               (z_idle),
+          .x_walk_rd_en         (x_walk_rd_en),
+          .x_walk_rd_row        (x_walk_rd_row),
+          .x_walk_rd_data       (x_walk_rd_data),
+          .z_walk_rd_en         (z_walk_rd_en),
+          .z_walk_rd_row        (z_walk_rd_row),
+          .z_walk_rd_data       (z_walk_rd_data),
+          .x_frame_bits         (x_frame_bits),
+          .x_frame_syndrome_bits(x_frame_syndrome_bits),
+          .z_frame_bits         (z_frame_bits),
+          .z_frame_syndrome_bits(z_frame_syndrome_bits),
+          .x_tog_valid          (x_tog_out_valid),
+          .x_tog_qubits         (x_tog_out_qubits),
+          .x_tog_qubit_mask     (x_tog_out_qubit_mask),
+          .z_tog_valid          (z_tog_out_valid),
+          .z_tog_qubits         (z_tog_out_qubits),
+          .z_tog_qubit_mask     (z_tog_out_qubit_mask),
+          .x_room               (x_ro_room),
+          .z_room               (z_ro_room),
+          .x_ext_wr_valid       (x_ext_wr_valid),
+          .z_ext_wr_valid       (z_ext_wr_valid),
+          .ext_wr_sub           (ext_wr_sub),
+          .ext_wr_index         (ext_wr_index),
+          .ext_wr_data          (ext_wr_data),
+          .tbl_clear            (clear_start),
+          .clear_busy           (ro_clear_busy),
+          .idle                 (ro_idle),
+          .lane_start           (ro_lane_start),
+          .lane_round_number    (ro_round_number),
+          .lane_round_params    (ro_round_params),
+          .lane_round_elapsed   (ro_round_elapsed),
+          .x_round_syndrome     (x_ro_syndrome),
+          .z_round_syndrome     (z_ro_syndrome),
+          .frame_clear          (ro_frame_clear),
+          .ro_valid             (ro_valid),
+          .ro_data              (ro_data),
+          .ro_lane              (ro_lane),
+          .ro_ready             (ro_ready),
+          .ev_readout_done      (ev_readout_done)
+      );
+    end else begin : g_no_readout
+      // The ingest answers every final-readout frame as a framing error
+      // here, so no round reaches the readout path.
+      assign ro_idle = 1'b1;
+      assign ro_clear_busy = 1'b0;
+      assign ro_lane_start = 1'b0;
+      assign ro_round_number = {BOL_ROUND_W{1'b0}};
+      assign ro_round_params = {BOL_PARAMS_W{1'b0}};
+      assign ro_round_elapsed = {BOL_CYCLES_W{1'b0}};
+      assign x_ro_syndrome = {MAX_GENS{1'b0}};
+      assign z_ro_syndrome = {MAX_GENS{1'b0}};
+      assign x_ro_room = 1'b1;
+      assign z_ro_room = 1'b1;
+      assign ro_frame_clear = 1'b0;
+      assign ro_valid = 1'b0;
+      assign ro_data = {BOL_AXIS_W{1'b0}};
+      assign ro_lane = 1'b0;
+      assign ev_readout_done = 1'b0;
+      assign x_walk_rd_en = 1'b0;
+      assign x_walk_rd_row = {WALK_ROW_W{1'b0}};
+      assign z_walk_rd_en = 1'b0;
+      assign z_walk_rd_row = {WALK_ROW_W{1'b0}};
+    end
+  endgenerate
 
   bol_cor_output #(
       .HAS_READOUT(HAS_READOUT)
@@ -463,6 +661,11 @@ module bol_top (
       .z_beat(z_cor_beat),
       .z_kind(z_cor_kind),
       .z_room(z_cor_room),
+      .ro_beats(ro_beats),
+      .ro_valid(ro_valid),
+      .ro_data(ro_data),
+      .ro_lane(ro_lane),
+      .ro_ready(ro_ready),
       .m_axis_cor_tdata(m_axis_cor_tdata),
       .m_axis_cor_tlast(m_axis_cor_tlast),
       .m_axis_cor_tuser(m_axis_cor_tuser),
