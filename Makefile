@@ -8,15 +8,18 @@ SIM_LIST := rtl/bol_sim.f
 LINT_WAIVERS := rtl/bol_lint.vlt
 
 # Shipped builds, their top-level parameters and file lists
-# The lean list leaves the BP files out, which is enough while HAS_BP is 0.
-BUILDS := lean small full
+# The lean list leaves the BP and readout files out, which is enough while
+# HAS_BP and HAS_READOUT are 0.
+BUILDS := lean layout full
 PARAMS_lean := -GMAX_QUBITS=2048 -GMAX_GENS=1024 -GNUM_ENGINES=4
-PARAMS_small := -GMAX_QUBITS=512 -GMAX_GENS=256 -GNUM_ENGINES=2
-PARAMS_full := -GMAX_QUBITS=2048 -GMAX_GENS=1024 -GNUM_ENGINES=4 -GHAS_BP=1
+PARAMS_layout := -GMAX_QUBITS=512 -GMAX_GENS=256 -GNUM_ENGINES=2 -GHAS_BP=1 -GHAS_READOUT=1 \
+  -GMAX_LOGICALS=64
+PARAMS_full := -GMAX_QUBITS=2048 -GMAX_GENS=1024 -GNUM_ENGINES=4 -GHAS_BP=1 -GHAS_READOUT=1 \
+  -GMAX_LOGICALS=256
 LIST_lean := $(RTL_LIST)
-LIST_small := $(RTL_LIST)
+LIST_layout := $(FULL_LIST)
 LIST_full := $(FULL_LIST)
-export PARAMS_lean PARAMS_small PARAMS_full LIST_lean LIST_small LIST_full
+export PARAMS_lean PARAMS_layout PARAMS_full LIST_lean LIST_layout LIST_full
 SYNTH_BUILD := full
 
 include tools/flow.mk
