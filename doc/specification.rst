@@ -7,7 +7,8 @@ corrects X errors, and the Z lane reads the X-check syndrome and corrects Z
 errors. Each lane runs a small-set-flip (SSF) decoder under a per-round
 deadline and keeps its part of the Pauli frame. In the full build a
 min-sum belief-propagation (BP) pre-decoder runs before SSF and seeds the
-frame. A final-readout decoder is planned and is not part of this release.
+frame, and a readout decoder turns a final measurement of the data qubits
+into the parities of the code's logical operators.
 
 This document states what the block must do as numbered requirements. What
 is seen at the ports, the register map and every format are in the
@@ -34,6 +35,8 @@ Overview
                      |   | selector |        | selector |              |
                      |   | commit   |        | commit   |              |
                      |   +----+-----+        +----+-----+              |
+                     |        |                   |                    |
+                     |   readout decoder (walk, parity, toggle queues) |
                      |        +-------+   +-------+                    |
                      |            correction output                   |--> m_axis_cor
                      +------------------------------------------------+
@@ -125,8 +128,8 @@ start are made after the seed instead (SPEC-BP-8).
 **SPEC-ALG-4.** Decoding is single-shot. Each round decodes the live
 syndrome, which is the measured syndrome XOR the syndrome of the current
 Pauli frame, and every flip of the round toggles the frame. The frame
-persists from round to round until it is cleared by FRAME_CLEAR or by a
-code load.
+persists from round to round until it is cleared by FRAME_CLEAR, by a code
+load or at the end of a final readout (SPEC-RO-6).
 
 **SPEC-ALG-5.** The result of a round depends only on the code, the frame,
 the measured syndrome and the round's latched parameters, and on the
@@ -341,7 +344,8 @@ interleave.
 
 **SPEC-OUT-2.** After all correction beats of a round come the X status beat
 and then the Z status beat with ``tlast``, with the fields of the interface
-document.
+document. After a final readout the parity beats follow the Z status beat
+and the last of them carries ``tlast`` (SPEC-RO-4).
 
 **SPEC-OUT-3.** A commit starts only when its lane's output FIFO has room
 for its beats and its status beat. A stall never loses, duplicates or
@@ -357,7 +361,174 @@ commands behave as the interface document's register map says.
 interrupt is high while an enabled flag is set.
 
 **SPEC-HOST-3.** The counters count rounds, overruns, deadline stops per
-lane, framing errors and no-code rounds, and are cleared together.
+lane, framing errors, no-code rounds, readouts and readout-limit stops per
+lane, and are cleared together.
+
+Reset
+-----
+
+**SPEC-RST-1.** The block has one clock domain, so reset always applies to
+all of it. No port accepts a transfer while reset is asserted, and every
+valid output is low.
+
+**SPEC-RST-2.** Reset returns control state and registers to their reset
+values, drops every transfer and round in flight, and clears CODE_VALID.
+Tables, frame and syndromes keep whatever they held and are cleared by the
+next load.
+
+**SPEC-RST-3.** From the first cycle after reset, every port may accept a
+transfer, which is then handled normally.
+
+Final readout
+-------------
+
+A final-readout frame carries the measured data qubits of both lanes at the
+end of a memory experiment, and the block answers it with the parities of
+the code's logical operators. For each lane the readout decoder forms ``d =
+data XOR frame``, the measured data with the lane's Pauli frame applied. It
+walks ``d`` through the qubit-to-check table to get the residual syndrome
+``H d``, and in the same walk it sums the logical-mask rows of the set bits
+of ``d`` into a parity register, so that the register holds ``P = L d``. The
+lane then decodes the residual syndrome like a round. Every qubit that this
+decode toggles in the frame also adds its mask row to ``P``, so ``P`` ends as
+the parities of the corrected data. The block sends the two status beats,
+then the parity beats of both lanes, and then clears the frame.
+
+The walk
+~~~~~~~~
+
+A real readout holds a random stabilizer, so about half the bits of ``d``
+are set. The walk therefore reads eight qubits per cycle whatever the data:
+row ``r`` of the eight banks of the qubit-to-check and logical-mask tables
+(bank ``q mod 8``) holds qubits ``8r`` to ``8r+7``. It takes ``ceil(n/8)``
+cycles, and the check toggles of each row (up to 64) reach the residual
+syndrome through a pipeline of ``P_WALK = 4`` cycles. The lanes start the
+decode ``ceil(n/8) + 4`` cycles after the readout leaves its round buffer,
+which is 204 cycles on the 1,600-qubit code and 260 at 2,048 qubits.
+
+The walk and the BP seed share the qubit-to-check banks. They never meet,
+since the walk runs while both lanes are idle.
+
+The decode
+~~~~~~~~~~
+
+The residual is decoded exactly as a round: BP as the BP registers say, then
+SSF, under the stop rules of SPEC-ALG-3 and SPEC-BP-5. READOUT_LIMIT takes
+the place of DEADLINE everywhere, in the guard of SPEC-RND-5 and in BP's
+reserve rule alike. Its cycles count from the readout frame's last beat, so
+the walk and any wait in the round buffer are part of them. The corrections
+of the decode are sent as correction beats, as in a round.
+
+Each lane passes the qubits of its frame toggles (a commit gives up to
+eight, a seeded qubit one) through a queue of eight toggles. The queue adds
+the mask row of one qubit per mask bank per cycle, so a seeded qubit or a
+commit spread over the banks takes one cycle and a commit of eight qubits in
+one bank takes eight. While more than one toggle waits, the lane holds its
+next seed or commit, as it does when the output is full. Commits come at
+least ten cycles apart and seeds at most one per cycle, so in practice the
+queue never holds back a lane.
+
+Parity beats
+~~~~~~~~~~~~
+
+The number of logical operators per lane, ``k``, is the NUM_LOGICALS
+geometry register, and the build limit ``MAX_LOGICALS`` is 256 in the full
+build and 64 in the layout build. Mask word ``w`` of a qubit holds its
+membership in operators ``64w`` to ``64w+63``, and words that the host does
+not write are zero. Each lane returns ``ceil(k/64)`` parity beats. Formats
+and addresses are in the interface document.
+
+The parity beats are sent only after both lanes have pushed their status
+beats, their toggle queues are empty and the last mask row has reached
+``P``. The frame and frame syndrome of both lanes are cleared in the cycle
+after the last parity beat is handed to the output, ERRORS bit 7
+(READOUT_DONE) is set, and the next round can start in the cycle after
+that. With ``k = 0`` there is no parity beat, and the clear follows the
+lanes' status beats.
+
+Latency and the gap after a readout
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+=========================================  =====================================
+Step                                       Cycles
+=========================================  =====================================
+Walk, from the take to the lane start      ``ceil(n/8) + 4``
+Decode of the residual                     as a round, and stopped by
+                                           READOUT_LIMIT less the guard ``G``
+Tail, from the later status beat to the    at most 10 (the last commit's
+first parity beat                          toggles and the parity pipeline)
+Parity beats                               ``2 * ceil(k/64)``, one per cycle
+=========================================  =====================================
+
+With the correction port not stalled, a readout's last parity beat is handed
+to the output within ``READOUT_LIMIT + R`` cycles of its last beat, with
+``R = 16``. The bound holds when the lanes start the decode before
+``READOUT_LIMIT - G`` cycles have passed, so set READOUT_LIMIT to at least
+the walk, the wait in the buffer and ``G`` together.
+
+Rounds sent during a readout wait in the round buffers, and their deadlines
+run while they wait. A round whose last beat arrives at least
+``READOUT_LIMIT + R + 1`` cycles after the readout's last beat starts with
+its whole deadline. With the reset value of READOUT_LIMIT (8,000) that gap
+is 8,017 cycles, about 15 µs. To shorten it, lower READOUT_LIMIT to the walk
+plus the decode time that your code needs.
+
+A readout that reaches its limit
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+A lane that reaches READOUT_LIMIT stops as a round stops at its deadline: a
+started commit or seeded qubit completes and a pending selection is
+discarded. Its status beat carries stop code READOUT_LIMIT, ERRORS bit 8 is
+set and READOUT_LIMIT_STOPS counts the lane. The parity beats are still
+sent, and they hold the parities of the data corrected by the flips made
+before the limit. A limit shorter than the walk lets the walk finish, and
+the lanes then stop at once with READOUT_LIMIT (or ZERO for a zero residual)
+and return ``P = L d``.
+
+**SPEC-RO-1.** For each lane, the decode of a final readout starts from the
+live syndrome ``H d``, where ``d`` is the measured data XOR the lane's frame
+when the readout leaves its round buffer, and ``H`` is the lane's
+qubit-to-check table. Data bits at or above ``n`` are ignored.
+
+**SPEC-RO-2.** The lanes start the decode ``ceil(n/8) + 4`` cycles after the
+readout leaves its round buffer, whatever the data.
+
+**SPEC-RO-3.** The decode follows the rules of a round with READOUT_LIMIT in
+place of DEADLINE, counted from the readout frame's last beat, and stop code
+READOUT_LIMIT in place of DEADLINE.
+
+**SPEC-RO-4.** Each lane returns ``ceil(k/64)`` parity beats. Bit ``i`` of beat
+``j`` is the parity of operator ``64j + i`` over ``d`` XOR every qubit that
+the decode toggled in the lane's frame, and bits at operators ``k`` and above
+are zero. The X lane's beats come first, after the Z status beat, and the
+last beat of the round carries ``tlast``.
+
+**SPEC-RO-5.** ``MAX_LOGICALS`` is a build parameter, a multiple of 64 from
+64 to 256, and 256 in the full build. A code with more than ``MAX_LOGICALS``
+operators, or a mask bit at an operator at or above ``k``, is refused by the
+loader.
+
+**SPEC-RO-6.** The frame and frame syndrome of both lanes are cleared after
+the readout's last parity beat is handed to the output, and no round starts
+before the clear.
+
+**SPEC-RO-7.** With an unstalled output, the last parity beat is handed to
+the output within ``READOUT_LIMIT + 16`` cycles of the readout's last beat,
+and a round whose last beat arrives ``READOUT_LIMIT + 17`` or more cycles
+after it starts with its whole deadline.
+
+Host port
+---------
+
+**SPEC-HOST-1.** The registers, their reset values and access, and the
+commands behave as the interface document's register map says.
+
+**SPEC-HOST-2.** The error flags are sticky until written with one, and the
+interrupt is high while an enabled flag is set.
+
+**SPEC-HOST-3.** The counters count rounds, overruns, deadline stops per
+lane, framing errors, no-code rounds, readouts and readout-limit stops per
+lane, and are cleared together.
 
 Reset
 -----
