@@ -23,21 +23,17 @@ module bol_syn_ingest (
     round_elapsed,
     round_syn_x,
     round_syn_z,
+    round_data_x,
+    round_data_z,
     ev_round,
     ev_overrun,
     ev_framing,
     ev_no_code
 );
 
-  // Readout frames are answered as framing errors in every build, so the
-  // readout option and the qubit count are not used yet.
-  /* verilator lint_off UNUSEDPARAM */
   parameter integer MAX_QUBITS = 2048;
-  /* verilator lint_on UNUSEDPARAM */
   parameter integer MAX_GENS = 1024;
-  /* verilator lint_off UNUSEDPARAM */
   parameter integer HAS_READOUT = 0;
-  /* verilator lint_on UNUSEDPARAM */
 
   // The shared header holds the constants of every unit, so most of them
   // are unused here.
@@ -55,9 +51,7 @@ module bol_syn_ingest (
   input wire [BOL_PARAMS_W-1:0] params;
   input wire code_valid;
   input wire ingest_hold;
-  /* verilator lint_off UNUSEDSIGNAL */
   input wire [BOL_NQ_W-1:0] num_qubits;
-  /* verilator lint_on UNUSEDSIGNAL */
   input wire [BOL_NG_W-1:0] x_checks;
   input wire [BOL_NG_W-1:0] z_checks;
   output wire empty;
@@ -69,18 +63,24 @@ module bol_syn_ingest (
   output wire [BOL_CYCLES_W-1:0] round_elapsed;
   output wire [MAX_GENS-1:0] round_syn_x;
   output wire [MAX_GENS-1:0] round_syn_z;
+  output wire [MAX_QUBITS-1:0] round_data_x;
+  output wire [MAX_QUBITS-1:0] round_data_z;
   output wire ev_round;
   output wire ev_overrun;
   output wire ev_framing;
   output wire ev_no_code;
 
   // Buffer geometry
+  // A readout build keeps a lane's data qubits where its syndrome goes, so
+  // each buffer part takes the wider of the two.
   localparam integer BUFFERS = 2;
   localparam integer KIND_W = 2;
   localparam integer WORD_W = BOL_AXIS_W;
   localparam integer WORD_INDEX_W = 6;
-  localparam integer WORDS = (MAX_GENS + WORD_W - 1) / WORD_W;
-  localparam integer PART_BEATS_W = BOL_NG_W - WORD_INDEX_W + 1;
+  localparam integer DATA_W = ((HAS_READOUT != 0) && (MAX_QUBITS > MAX_GENS)) ? MAX_QUBITS :
+      MAX_GENS;
+  localparam integer WORDS = (DATA_W + WORD_W - 1) / WORD_W;
+  localparam integer PART_BEATS_W = BOL_NQ_W - WORD_INDEX_W + 1;
   localparam integer BEAT_W = PART_BEATS_W + 1;
   localparam [BEAT_W-1:0] BEAT_LIMIT = {BEAT_W{1'b1}};
   localparam [BEAT_W-1:0] BEAT_ONE = 1;
@@ -91,11 +91,15 @@ module bol_syn_ingest (
   // Frame geometry, one cycle behind the inputs
   reg [PART_BEATS_W-1:0] x_beats_reg;
   reg [PART_BEATS_W-1:0] z_beats_reg;
-  reg [BEAT_W-1:0] frame_last_beat_reg;
+  reg [PART_BEATS_W-1:0] data_beats_reg;
+  reg [BEAT_W-1:0] syndrome_last_beat_reg;
+  reg [BEAT_W-1:0] readout_last_beat_reg;
   reg [PART_BEATS_W-1:0] x_last_word_reg;
   reg [PART_BEATS_W-1:0] z_last_word_reg;
+  reg [PART_BEATS_W-1:0] data_last_word_reg;
   reg [WORD_W-1:0] x_tail_mask_reg;
   reg [WORD_W-1:0] z_tail_mask_reg;
+  reg [WORD_W-1:0] data_tail_mask_reg;
 
   // Frame reception
   reg in_frame_reg;
@@ -121,8 +125,8 @@ module bol_syn_ingest (
   reg [BUFFERS*BOL_ROUND_W-1:0] number_reg;
   reg [BUFFERS*BOL_PARAMS_W-1:0] params_reg;
   reg [BUFFERS*BOL_CYCLES_W-1:0] elapsed_reg;
-  reg [BUFFERS*MAX_GENS-1:0] syn_x_reg;
-  reg [BUFFERS*MAX_GENS-1:0] syn_z_reg;
+  reg [BUFFERS*DATA_W-1:0] x_part_reg;
+  reg [BUFFERS*DATA_W-1:0] z_part_reg;
 
   // Events
   reg ev_round_reg;
@@ -132,6 +136,15 @@ module bol_syn_ingest (
 
   wire [PART_BEATS_W-1:0] x_beats_now;
   wire [PART_BEATS_W-1:0] z_beats_now;
+  wire [PART_BEATS_W-1:0] data_beats_now;
+  wire readout_layout;
+  wire [PART_BEATS_W-1:0] x_part_beats;
+  wire [PART_BEATS_W-1:0] z_part_beats;
+  wire [PART_BEATS_W-1:0] x_part_last_word;
+  wire [PART_BEATS_W-1:0] z_part_last_word;
+  wire [WORD_W-1:0] x_part_tail_mask;
+  wire [WORD_W-1:0] z_part_tail_mask;
+  wire [BEAT_W-1:0] frame_last_beat;
   wire tready;
   wire beat_fire;
   wire first_fire;
@@ -144,26 +157,29 @@ module bol_syn_ingest (
   wire in_z_part;
   wire [PART_BEATS_W-1:0] x_word;
   wire [PART_BEATS_W-1:0] z_word;
-  // A build with fewer than 64 generators uses only the low bits of a beat.
+  // A build with fewer than 64 generators and no readout uses only the low
+  // bits of a beat.
   /* verilator lint_off UNUSEDSIGNAL */
   wire [WORD_W-1:0] x_beat_data;
   wire [WORD_W-1:0] z_beat_data;
   /* verilator lint_on UNUSEDSIGNAL */
   wire frame_no_code;
   wire frame_readout;
+  wire [DATA_W-1:0] head_x_part;
+  wire [DATA_W-1:0] head_z_part;
   wire length_ok;
   reg [KIND_W-1:0] frame_kind;
 
   // Count beats per part
   function [PART_BEATS_W-1:0] part_beats;
-    input [BOL_NG_W-1:0] checks;
+    input [BOL_NQ_W-1:0] bits;
     begin
-      part_beats = {1'b0, checks[BOL_NG_W-1:WORD_INDEX_W]} +
-          {{(PART_BEATS_W - 1) {1'b0}}, |checks[WORD_INDEX_W-1:0]};
+      part_beats = {1'b0, bits[BOL_NQ_W-1:WORD_INDEX_W]} +
+          {{(PART_BEATS_W - 1) {1'b0}}, |bits[WORD_INDEX_W-1:0]};
     end
   endfunction
 
-  // Keep the checks of a part's last word
+  // Keep the bits of a part's last word
   function [WORD_W-1:0] tail_mask;
     input [WORD_INDEX_W-1:0] used;
     integer bit_index;
@@ -177,18 +193,35 @@ module bol_syn_ingest (
   // Precompute frame geometry
   // The registered copy lags the geometry inputs by a cycle. They change only
   // in load mode, while the ingest is held and no frame is in progress.
-  assign x_beats_now = part_beats(x_checks);
-  assign z_beats_now = part_beats(z_checks);
+  assign x_beats_now = part_beats({1'b0, x_checks});
+  assign z_beats_now = part_beats({1'b0, z_checks});
+  assign data_beats_now = part_beats(num_qubits);
 
   always @(posedge clk) begin
     x_beats_reg <= x_beats_now;
     z_beats_reg <= z_beats_now;
-    frame_last_beat_reg <= {1'b0, x_beats_now} + {1'b0, z_beats_now} - BEAT_ONE;
+    data_beats_reg <= data_beats_now;
+    syndrome_last_beat_reg <= {1'b0, x_beats_now} + {1'b0, z_beats_now} - BEAT_ONE;
+    readout_last_beat_reg <= {data_beats_now, 1'b0} - BEAT_ONE;
     x_last_word_reg <= x_beats_now - PART_ONE;
     z_last_word_reg <= z_beats_now - PART_ONE;
+    data_last_word_reg <= data_beats_now - PART_ONE;
     x_tail_mask_reg <= tail_mask(x_checks[WORD_INDEX_W-1:0]);
     z_tail_mask_reg <= tail_mask(z_checks[WORD_INDEX_W-1:0]);
+    data_tail_mask_reg <= tail_mask(num_qubits[WORD_INDEX_W-1:0]);
   end
+
+  // Pick the layout of the frame
+  // Both parts of a readout frame carry n data bits. Without a readout
+  // decoder the frame is refused anyway, so it keeps the syndrome layout.
+  assign readout_layout = (HAS_READOUT != 0) & frame_readout;
+  assign x_part_beats = readout_layout ? data_beats_reg : x_beats_reg;
+  assign z_part_beats = readout_layout ? data_beats_reg : z_beats_reg;
+  assign x_part_last_word = readout_layout ? data_last_word_reg : x_last_word_reg;
+  assign z_part_last_word = readout_layout ? data_last_word_reg : z_last_word_reg;
+  assign x_part_tail_mask = readout_layout ? data_tail_mask_reg : x_tail_mask_reg;
+  assign z_part_tail_mask = readout_layout ? data_tail_mask_reg : z_tail_mask_reg;
+  assign frame_last_beat = readout_layout ? readout_last_beat_reg : syndrome_last_beat_reg;
 
   // Handshakes
   // Gate ready with the reset input, because the registered state only
@@ -201,28 +234,30 @@ module bol_syn_ingest (
 
   // Place the beat in its part
   assign beat_index = in_frame_reg ? beat_count_reg : {BEAT_W{1'b0}};
-  assign in_x_part = beat_index < {1'b0, x_beats_reg};
-  assign z_word_wide = beat_index - {1'b0, x_beats_reg};
-  assign in_z_part = ~in_x_part & (z_word_wide < {1'b0, z_beats_reg});
+  assign in_x_part = beat_index < {1'b0, x_part_beats};
+  assign z_word_wide = beat_index - {1'b0, x_part_beats};
+  assign in_z_part = ~in_x_part & (z_word_wide < {1'b0, z_part_beats});
   assign x_word = beat_index[PART_BEATS_W-1:0];
   assign z_word = z_word_wide[PART_BEATS_W-1:0];
 
   // Mask the pad bits
   assign x_beat_data = s_axis_syn_tdata &
-      ((x_word == x_last_word_reg) ? x_tail_mask_reg : {WORD_W{1'b1}});
+      ((x_word == x_part_last_word) ? x_part_tail_mask : {WORD_W{1'b1}});
   assign z_beat_data = s_axis_syn_tdata &
-      ((z_word == z_last_word_reg) ? z_tail_mask_reg : {WORD_W{1'b1}});
+      ((z_word == z_part_last_word) ? z_part_tail_mask : {WORD_W{1'b1}});
 
   // Classify the frame
   assign frame_no_code = in_frame_reg ? frame_no_code_reg : ~code_valid;
   assign frame_readout = in_frame_reg ? frame_readout_reg : s_axis_syn_tuser[0];
-  assign length_ok = beat_index == frame_last_beat_reg;
+  assign length_ok = beat_index == frame_last_beat;
 
   always @* begin
     if (frame_no_code) begin
       frame_kind = BOL_ROUND_NO_CODE;
-    end else if (frame_readout || !length_ok) begin
+    end else if (!length_ok) begin
       frame_kind = BOL_ROUND_FRAMING;
+    end else if (frame_readout) begin
+      frame_kind = (HAS_READOUT != 0) ? BOL_ROUND_READOUT : BOL_ROUND_FRAMING;
     end else begin
       frame_kind = BOL_ROUND_DECODE;
     end
@@ -346,13 +381,13 @@ module bol_syn_ingest (
         end
       end
 
-      // Store syndrome words
+      // Store syndrome and data words
       // The first beat zeroes the whole buffer, so words that the frame does
       // not reach hold no bits of an earlier round.
       for (word_index = 0; word_index < WORDS; word_index = word_index + 1) begin : g_word
-        localparam integer WORD_LSB = buffer_index * MAX_GENS + word_index * WORD_W;
-        localparam integer WORD_BITS = (MAX_GENS - word_index * WORD_W < WORD_W) ?
-            MAX_GENS - word_index * WORD_W : WORD_W;
+        localparam integer WORD_LSB = buffer_index * DATA_W + word_index * WORD_W;
+        localparam integer WORD_BITS = (DATA_W - word_index * WORD_W < WORD_W) ?
+            DATA_W - word_index * WORD_W : WORD_W;
         wire x_hit;
         wire z_hit;
         assign x_hit = in_x_part & (x_word == word_index);
@@ -361,14 +396,14 @@ module bol_syn_ingest (
         always @(posedge clk) begin
           if (beat_fire && filling) begin
             if (x_hit) begin
-              syn_x_reg[WORD_LSB+:WORD_BITS] <= x_beat_data[WORD_BITS-1:0];
+              x_part_reg[WORD_LSB+:WORD_BITS] <= x_beat_data[WORD_BITS-1:0];
             end else if (first_fire) begin
-              syn_x_reg[WORD_LSB+:WORD_BITS] <= {WORD_BITS{1'b0}};
+              x_part_reg[WORD_LSB+:WORD_BITS] <= {WORD_BITS{1'b0}};
             end
             if (z_hit) begin
-              syn_z_reg[WORD_LSB+:WORD_BITS] <= z_beat_data[WORD_BITS-1:0];
+              z_part_reg[WORD_LSB+:WORD_BITS] <= z_beat_data[WORD_BITS-1:0];
             end else if (first_fire) begin
-              syn_z_reg[WORD_LSB+:WORD_BITS] <= {WORD_BITS{1'b0}};
+              z_part_reg[WORD_LSB+:WORD_BITS] <= {WORD_BITS{1'b0}};
             end
           end
         end
@@ -399,9 +434,22 @@ module bol_syn_ingest (
   assign round_number = number_reg[head_select_reg*BOL_ROUND_W+:BOL_ROUND_W];
   assign round_params = params_reg[head_select_reg*BOL_PARAMS_W+:BOL_PARAMS_W];
   assign round_elapsed = elapsed_reg[head_select_reg*BOL_CYCLES_W+:BOL_CYCLES_W];
-  assign round_syn_x = head_select_reg ? syn_x_reg[MAX_GENS+:MAX_GENS] : syn_x_reg[0+:MAX_GENS];
-  assign round_syn_z = head_select_reg ? syn_z_reg[MAX_GENS+:MAX_GENS] : syn_z_reg[0+:MAX_GENS];
-  assign ev_round = ev_round_reg;
+  assign head_x_part = head_select_reg ? x_part_reg[DATA_W+:DATA_W] : x_part_reg[0+:DATA_W];
+  assign head_z_part = head_select_reg ? z_part_reg[DATA_W+:DATA_W] : z_part_reg[0+:DATA_W];
+  assign round_syn_x = head_x_part[MAX_GENS-1:0];
+  assign round_syn_z = head_z_part[MAX_GENS-1:0];
+
+  generate
+    if (HAS_READOUT != 0) begin : g_data
+      assign round_data_x = head_x_part[MAX_QUBITS-1:0];
+      assign round_data_z = head_z_part[MAX_QUBITS-1:0];
+    end else begin : g_no_data
+      assign round_data_x = {MAX_QUBITS{1'b0}};
+      assign round_data_z = {MAX_QUBITS{1'b0}};
+    end
+  endgenerate
+
+  assign ev_round   = ev_round_reg;
   assign ev_overrun = ev_overrun_reg;
   assign ev_framing = ev_framing_reg;
   assign ev_no_code = ev_no_code_reg;

@@ -1,7 +1,7 @@
 # Syndrome ingest unit tests
 
 BUILD_DIR ?= /work/build/d1
-CONFIGS ?= full small
+CONFIGS ?= full lean small
 
 .PHONY: all
 all:

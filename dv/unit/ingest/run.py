@@ -12,10 +12,12 @@ HERE = Path(__file__).resolve().parent
 RTL_DIR = Path(os.environ.get("BOL_RTL_DIR", HERE.parents[2] / "rtl"))
 TOPLEVEL = "bol_syn_ingest"
 
-# Full size, and a size whose last word is partial
+# Full size with and without readout, and a readout build whose last
+# syndrome word is partial
 CONFIGS = {
-    "full": {"MAX_QUBITS": 2048, "MAX_GENS": 1024},
-    "small": {"MAX_QUBITS": 256, "MAX_GENS": 100},
+    "full": {"MAX_QUBITS": 2048, "MAX_GENS": 1024, "HAS_READOUT": 1},
+    "lean": {"MAX_QUBITS": 2048, "MAX_GENS": 1024, "HAS_READOUT": 0},
+    "small": {"MAX_QUBITS": 256, "MAX_GENS": 100, "HAS_READOUT": 1},
 }
 
 
@@ -54,6 +56,8 @@ def main():
                 "PYTHONPATH": str(HERE),
                 "PYTHONDONTWRITEBYTECODE": "1",
                 "INGEST_MAX_GENS": str(parameters["MAX_GENS"]),
+                "INGEST_MAX_QUBITS": str(parameters["MAX_QUBITS"]),
+                "INGEST_HAS_READOUT": str(parameters["HAS_READOUT"]),
             },
         )
         if not Path(results_xml).exists():

@@ -18,9 +18,12 @@ EVENT_LAG = 2
 KIND_DECODE = 0
 KIND_FRAMING = 1
 KIND_NO_CODE = 2
-KIND_NAMES = {KIND_DECODE: "DECODE", KIND_FRAMING: "FRAMING", KIND_NO_CODE: "NO_CODE"}
+KIND_READOUT = 3
+KIND_NAMES = {KIND_DECODE: "DECODE", KIND_FRAMING: "FRAMING", KIND_NO_CODE: "NO_CODE", KIND_READOUT: "READOUT"}
 
 MAX_GENS = int(os.environ.get("INGEST_MAX_GENS", "1024"))
+MAX_QUBITS = int(os.environ.get("INGEST_MAX_QUBITS", "2048"))
+HAS_READOUT = int(os.environ.get("INGEST_HAS_READOUT", "0")) != 0
 SEED = int(os.environ.get("INGEST_SEED", "12345"))
 
 
@@ -30,6 +33,10 @@ def part_beats(checks):
 
 def expected_beats(x_checks, z_checks):
     return part_beats(x_checks) + part_beats(z_checks)
+
+
+def readout_beats(num_qubits):
+    return 2 * part_beats(num_qubits)
 
 
 def pack_part(words, checks):
@@ -54,13 +61,23 @@ class Frame:
         self.kind = None
         self.syn_x = None
         self.syn_z = None
+        self.data_x = None
+        self.data_z = None
         self.checked = False
 
-    def close(self, cycle, x_checks, z_checks):
+    def close(self, cycle, x_checks, z_checks, num_qubits):
         self.complete = True
         self.last_cycle = cycle
         if not self.code_valid:
             self.kind = KIND_NO_CODE
+        elif self.readout and HAS_READOUT:
+            if len(self.beats) != readout_beats(num_qubits):
+                self.kind = KIND_FRAMING
+                return
+            self.kind = KIND_READOUT
+            words = part_beats(num_qubits)
+            self.data_x = pack_part(self.beats[:words], num_qubits)
+            self.data_z = pack_part(self.beats[words:], num_qubits)
         elif self.readout or len(self.beats) != expected_beats(x_checks, z_checks):
             self.kind = KIND_FRAMING
         else:
@@ -78,7 +95,7 @@ class IngestModel:
         self.cycle = 0
         self.errors = []
         self.taken = []
-        self.stats = {"overruns": 0, "frames": 0, "taken": 0}
+        self.stats = {"overruns": 0, "frames": 0, "taken": 0, "readouts": 0}
         self.reset_state()
 
     def reset_state(self):
@@ -139,6 +156,7 @@ class IngestModel:
         round_valid = int(dut.round_valid.value)
         x_checks = int(dut.x_checks.value)
         z_checks = int(dut.z_checks.value)
+        num_qubits = int(dut.num_qubits.value)
 
         # Flow control
         if self.in_frame:
@@ -191,7 +209,7 @@ class IngestModel:
             frame = self.queue[-1]
             frame.beats.append(int(dut.s_axis_syn_tdata.value))
             if int(dut.s_axis_syn_tlast.value):
-                frame.close(self.cycle, x_checks, z_checks)
+                frame.close(self.cycle, x_checks, z_checks, num_qubits)
                 self.in_frame = False
                 if frame.kind == KIND_FRAMING:
                     self.expect_event("framing")
@@ -230,6 +248,16 @@ class IngestModel:
                     self.fail(f"round {frame.number} syn_x {syn_x:#x}, expected {frame.syn_x:#x}")
                 if syn_z != frame.syn_z:
                     self.fail(f"round {frame.number} syn_z {syn_z:#x}, expected {frame.syn_z:#x}")
+            data_x = int(dut.round_data_x.value)
+            data_z = int(dut.round_data_z.value)
+            if frame.kind == KIND_READOUT:
+                if data_x != frame.data_x:
+                    self.fail(f"round {frame.number} data_x {data_x:#x}, expected {frame.data_x:#x}")
+                if data_z != frame.data_z:
+                    self.fail(f"round {frame.number} data_z {data_z:#x}, expected {frame.data_z:#x}")
+                self.stats["readouts"] += 1
+            elif not HAS_READOUT and (data_x or data_z):
+                self.fail(f"round {frame.number} data outputs not zero in a build without readout")
 
 
 class Bench:
@@ -252,7 +280,7 @@ class Bench:
         dut.params.value = 0
         dut.code_valid.value = 1
         dut.ingest_hold.value = 0
-        dut.num_qubits.value = 0
+        dut.num_qubits.value = min(MAX_QUBITS, 300)
         dut.x_checks.value = min(MAX_GENS, 100)
         dut.z_checks.value = min(MAX_GENS, 70)
         dut.round_take.value = 0
@@ -282,17 +310,25 @@ class Bench:
                 self.dut.params.value = self.rng.getrandbits(PARAMS_BITS)
             await RisingEdge(self.dut.clk)
 
-    def set_geometry(self, x_checks, z_checks):
+    def set_geometry(self, x_checks, z_checks, num_qubits=None):
         self.dut.x_checks.value = x_checks
         self.dut.z_checks.value = z_checks
+        if num_qubits is not None:
+            self.dut.num_qubits.value = num_qubits
 
-    def make_frame(self, x_checks, z_checks, delta=0, readout=0, late_user=False):
-        count = max(1, expected_beats(x_checks, z_checks) + delta)
+    def make_frame(self, x_checks, z_checks, delta=0, readout=0, late_user=False, count=None):
+        if count is None:
+            count = expected_beats(x_checks, z_checks)
+        count = max(1, count + delta)
         beats = []
         for index in range(count):
             user = readout if index == 0 else int(late_user and index == count - 1)
             beats.append((self.rng.getrandbits(WORD_BITS), int(index == count - 1), user))
         return beats
+
+    def make_readout(self, num_qubits, delta=0, user=1):
+        """A final-readout frame of n data bits per lane, with random pad bits."""
+        return self.make_frame(0, 0, delta=delta, readout=user, count=readout_beats(num_qubits))
 
     async def send_frame(self, beats):
         dut = self.dut
@@ -339,6 +375,11 @@ class Bench:
 
     def taken_kinds(self):
         return [frame.kind for frame in self.model.taken]
+
+
+def readout_kind():
+    """Kind of a correct-length readout frame in this build."""
+    return KIND_READOUT if HAS_READOUT else KIND_FRAMING
 
 
 def geometry_pair(rng):
@@ -641,19 +682,21 @@ async def test_random_stream(dut):
     rng = bench.rng
     for phase in range(8):
         x_checks, z_checks = geometry_pair(rng)
+        num_qubits = rng.randint(1, MAX_QUBITS)
         dut.ingest_hold.value = 1
         await bench.drain()
-        bench.set_geometry(x_checks, z_checks)
+        bench.set_geometry(x_checks, z_checks, num_qubits)
         dut.code_valid.value = int(phase % 4 != 3)
         await bench.cycles(2)
         dut.ingest_hold.value = 0
         bench.gap_probability = rng.choice([0.0, 0.2, 0.6])
         bench.take_probability = rng.choice([0.02, 0.1, 0.5, 1.0])
         dut._log.info(
-            "phase %d: x %d z %d code %d gap %.2f take %.2f",
+            "phase %d: x %d z %d n %d code %d gap %.2f take %.2f",
             phase,
             x_checks,
             z_checks,
+            num_qubits,
             int(dut.code_valid.value),
             bench.gap_probability,
             bench.take_probability,
@@ -661,12 +704,16 @@ async def test_random_stream(dut):
         frames = []
         for _ in range(30):
             choice = rng.random()
-            if choice < 0.7:
+            if choice < 0.6:
                 frames.append(bench.make_frame(x_checks, z_checks))
-            elif choice < 0.85:
+            elif choice < 0.7:
                 frames.append(bench.make_frame(x_checks, z_checks, delta=rng.choice([-3, -1, 1, 2])))
-            else:
+            elif choice < 0.75:
                 frames.append(bench.make_frame(x_checks, z_checks, readout=1))
+            elif choice < 0.95:
+                frames.append(bench.make_readout(num_qubits))
+            else:
+                frames.append(bench.make_readout(num_qubits, delta=rng.choice([-2, -1, 1])))
         sender = cocotb.start_soon(bench.send_frames(frames))
         while not sender.done():
             await bench.cycles(rng.randint(20, 200))
@@ -683,4 +730,112 @@ async def test_random_stream(dut):
     )
     assert len(kinds) == 240
     assert bench.model.stats["overruns"] > 0
+    if HAS_READOUT:
+        assert kinds.count(KIND_READOUT) > 20, "too few readout rounds in the random stream"
+    else:
+        assert KIND_READOUT not in kinds
+    bench.finish()
+
+
+@cocotb.test()
+async def test_readout_frames(dut):
+    """Readout frames of the right length for n at and around whole beats, with random pad bits."""
+    bench = Bench(dut, SEED + 11)
+    await bench.start()
+    bench.take_probability = 0.5
+    bench.gap_probability = 0.2
+    sizes = [1, 63, 64, 65, 100, 130, 200, MAX_QUBITS - 1, MAX_QUBITS]
+    sizes = sorted({n for n in sizes if 1 <= n <= MAX_QUBITS})
+    for num_qubits in sizes:
+        dut.ingest_hold.value = 1
+        await bench.drain()
+        bench.set_geometry(min(MAX_GENS, 70), min(MAX_GENS, 90), num_qubits)
+        await bench.cycles(2)
+        dut.ingest_hold.value = 0
+        dut._log.info("n %d: readout frames of %d beats", num_qubits, readout_beats(num_qubits))
+        await bench.send_frames([bench.make_readout(num_qubits) for _ in range(3)])
+    await bench.drain()
+    kinds = bench.taken_kinds()
+    assert kinds == [readout_kind()] * (3 * len(sizes)), f"kinds {kinds}"
+    assert bench.model.stats["readouts"] == (3 * len(sizes) if HAS_READOUT else 0)
+    bench.finish()
+
+
+@cocotb.test()
+async def test_readout_lengths(dut):
+    """Readout frames one beat short or long, of syndrome length or of one beat are framing errors."""
+    bench = Bench(dut, SEED + 12)
+    await bench.start()
+    bench.take_probability = 0.3
+    x_checks, z_checks, num_qubits = min(MAX_GENS, 130), min(MAX_GENS, 64), min(MAX_QUBITS, 300)
+    bench.set_geometry(x_checks, z_checks, num_qubits)
+    await bench.cycles(2)
+    length = readout_beats(num_qubits)
+    assert length != expected_beats(x_checks, z_checks)
+    cases = [
+        ("readout", bench.make_readout(num_qubits), readout_kind()),
+        ("short by one", bench.make_readout(num_qubits, delta=-1), KIND_FRAMING),
+        ("one part only", bench.make_readout(num_qubits, delta=-(length // 2)), KIND_FRAMING),
+        ("single beat", bench.make_readout(num_qubits, delta=-length), KIND_FRAMING),
+        ("long by one", bench.make_readout(num_qubits, delta=1), KIND_FRAMING),
+        ("long by sixty", bench.make_readout(num_qubits, delta=60), KIND_FRAMING),
+        ("syndrome length", bench.make_frame(x_checks, z_checks, readout=1), KIND_FRAMING),
+        ("readout length without the flag", bench.make_readout(num_qubits, user=0), KIND_FRAMING),
+        ("syndrome round", bench.make_frame(x_checks, z_checks), KIND_DECODE),
+        ("readout after errors", bench.make_readout(num_qubits), readout_kind()),
+    ]
+    for name, beats, _ in cases:
+        dut._log.info("sending %s frame of %d beats", name, len(beats))
+        await bench.send_frame(beats)
+    await bench.drain()
+    kinds = bench.taken_kinds()
+    expected = [kind for _, _, kind in cases]
+    assert kinds == expected, f"kinds {kinds}, expected {expected}"
+    bench.finish()
+
+
+@cocotb.test()
+async def test_readout_behind_round(dut):
+    """A readout waits in the second buffer behind a decoding round; buffers carry no stale bits."""
+    bench = Bench(dut, SEED + 13)
+    await bench.start()
+    bench.params_random = False
+    x_checks, z_checks = min(MAX_GENS, 100), min(MAX_GENS, 40)
+    large, small = MAX_QUBITS, max(1, MAX_QUBITS // 3 - 5)
+
+    # Decode round, then a readout with the limit register changed inside it
+    bench.set_geometry(x_checks, z_checks, large)
+    dut.params.value = 0x1111
+    await bench.cycles(2)
+    await bench.send_frame(bench.make_frame(x_checks, z_checks))
+    beats = bench.make_readout(large)
+    dut.params.value = 0x2222
+    await bench.send_frame(beats[:1])
+    dut.params.value = 0x3333
+    await bench.send_frame(beats[1:])
+    await bench.cycles(3)
+    assert len(bench.model.queue) == 2, "decode round and readout should both be buffered"
+    assert bench.model.queue[1].params == 0x2222
+    assert int(dut.round_kind.value) == KIND_DECODE
+    await bench.drain()
+    assert bench.taken_kinds() == [KIND_DECODE, readout_kind()]
+    dut._log.info("readout held behind a decode round and latched its first-beat parameters")
+
+    # A smaller readout, then a decode round, reuse buffers that held all n bits
+    bench.params_random = True
+    dut.ingest_hold.value = 1
+    await bench.drain()
+    bench.set_geometry(x_checks, z_checks, small)
+    await bench.cycles(2)
+    dut.ingest_hold.value = 0
+    all_ones = [((1 << WORD_BITS) - 1, int(index == readout_beats(small) - 1), int(index == 0))
+                for index in range(readout_beats(small))]
+    await bench.send_frames([bench.make_readout(small), all_ones])
+    await bench.send_frame(bench.make_frame(x_checks, z_checks))
+    await bench.send_frame(bench.make_readout(small))
+    await bench.drain()
+    kinds = bench.taken_kinds()[2:]
+    assert kinds == [readout_kind(), readout_kind(), KIND_DECODE, readout_kind()], f"kinds {kinds}"
+    if HAS_READOUT:
+        assert bench.model.taken[3].data_x == (1 << small) - 1, "pad bits of a readout were stored"
     bench.finish()
