@@ -11,6 +11,11 @@ module bol_cor_output (
     z_beat,
     z_kind,
     z_room,
+    ro_beats,
+    ro_valid,
+    ro_data,
+    ro_lane,
+    ro_ready,
     m_axis_cor_tdata,
     m_axis_cor_tlast,
     m_axis_cor_tuser,
@@ -18,11 +23,7 @@ module bol_cor_output (
     m_axis_cor_tready
 );
 
-  // Readout beats are not built yet. They pass like correction beats, and
-  // the parameter only keeps the build's parameter set in one place.
-  /* verilator lint_off UNUSEDPARAM */
   parameter integer HAS_READOUT = 0;
-  /* verilator lint_on UNUSEDPARAM */
 
   // The shared header holds the constants of every unit, so most of them
   // are unused here.
@@ -32,6 +33,9 @@ module bol_cor_output (
 
   localparam integer KIND_W = 2;
   localparam integer ENTRY_W = KIND_W + BOL_AXIS_W;
+  localparam integer RO_BEATS_W = 3;
+  localparam integer PARITY_LEFT_W = RO_BEATS_W + 1;
+  localparam [PARITY_LEFT_W-1:0] PARITY_ONE = 1;
 
   input wire clk;
   input wire rst_n;
@@ -43,6 +47,11 @@ module bol_cor_output (
   input wire [BOL_AXIS_W-1:0] z_beat;
   input wire [2-1:0] z_kind;
   output wire [BOL_COR_ROOM_W-1:0] z_room;
+  input wire [RO_BEATS_W-1:0] ro_beats;
+  input wire ro_valid;
+  input wire [BOL_AXIS_W-1:0] ro_data;
+  input wire ro_lane;
+  output wire ro_ready;
   output wire [BOL_AXIS_W-1:0] m_axis_cor_tdata;
   output wire m_axis_cor_tlast;
   output wire [BOL_COR_USER_W-1:0] m_axis_cor_tuser;
@@ -64,6 +73,7 @@ module bol_cor_output (
 
   reg turn_z_reg;
   reg z_status_due_reg;
+  reg [PARITY_LEFT_W-1:0] parity_left_reg;
   reg out_valid_reg;
   reg out_last_reg;
   reg [BOL_COR_USER_W-1:0] out_user_reg;
@@ -71,6 +81,7 @@ module bol_cor_output (
 
   reg take_x;
   reg take_z;
+  reg take_parity;
 
   // Lane FIFOs
   bol_fifo #(
@@ -104,23 +115,35 @@ module bol_cor_output (
   );
 
   // Classify heads
+  // A readout round's status beats leave as ordinary status beats.
   wire [KIND_W-1:0] x_head_kind = x_head[BOL_AXIS_W+:KIND_W];
   wire [KIND_W-1:0] z_head_kind = z_head[BOL_AXIS_W+:KIND_W];
-  wire x_has_status = ~x_empty & (x_head_kind == BOL_BEAT_STATUS);
-  wire z_has_status = ~z_empty & (z_head_kind == BOL_BEAT_STATUS);
-  wire x_has_correction = ~x_empty & (x_head_kind != BOL_BEAT_STATUS);
-  wire z_has_correction = ~z_empty & (z_head_kind != BOL_BEAT_STATUS);
+  wire x_head_status = (x_head_kind == BOL_BEAT_STATUS) | (x_head_kind == BOL_BEAT_STATUS_READOUT);
+  wire z_head_status = (z_head_kind == BOL_BEAT_STATUS) | (z_head_kind == BOL_BEAT_STATUS_READOUT);
+  wire x_has_status = ~x_empty & x_head_status;
+  wire z_has_status = ~z_empty & z_head_status;
+  wire x_has_correction = ~x_empty & ~x_head_status;
+  wire z_has_correction = ~z_empty & ~z_head_status;
+  wire [KIND_W-1:0] x_out_kind = x_head_status ? BOL_BEAT_STATUS : x_head_kind;
+  wire [KIND_W-1:0] z_out_kind = z_head_status ? BOL_BEAT_STATUS : z_head_kind;
+  wire parity_follows = (HAS_READOUT != 0) & (z_head_kind == BOL_BEAT_STATUS_READOUT) &
+      (ro_beats != {RO_BEATS_W{1'b0}});
+  wire parity_phase = parity_left_reg != {PARITY_LEFT_W{1'b0}};
 
   wire advance = ~out_valid_reg | m_axis_cor_tready;
 
   // Pick next beat
   // A lane whose head is a status beat waits for the other lane's status.
   // Once the X status has left, only the Z status may follow, so the next
-  // round of the X lane cannot slip in before the round closes.
+  // round of the X lane cannot slip in before the round closes. The parity
+  // beats of a readout then follow the Z status before anything else.
   always @* begin
     take_x = 1'b0;
     take_z = 1'b0;
-    if (z_status_due_reg) begin
+    take_parity = 1'b0;
+    if (parity_phase) begin
+      take_parity = ro_valid;
+    end else if (z_status_due_reg) begin
       take_z = z_has_status;
     end else if (x_has_correction & z_has_correction) begin
       take_x = ~turn_z_reg;
@@ -136,6 +159,8 @@ module bol_cor_output (
 
   assign x_pop = advance & take_x;
   assign z_pop = advance & take_z;
+  // Gate with the reset input, like tvalid below
+  assign ro_ready = advance & parity_phase & rst_n;
 
   // Track turn and round close
   always @(posedge clk) begin
@@ -157,6 +182,17 @@ module bol_cor_output (
     end
   end
 
+  // Count parity beats of a readout
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      parity_left_reg <= {PARITY_LEFT_W{1'b0}};
+    end else if (z_pop & z_has_status & parity_follows) begin
+      parity_left_reg <= {ro_beats, 1'b0};
+    end else if (advance & take_parity) begin
+      parity_left_reg <= parity_left_reg - PARITY_ONE;
+    end
+  end
+
   // Load output stage
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -164,14 +200,23 @@ module bol_cor_output (
       out_last_reg  <= 1'b0;
       out_user_reg  <= {BOL_COR_USER_W{1'b0}};
     end else if (advance) begin
-      out_valid_reg <= take_x | take_z;
-      out_last_reg  <= take_z & z_status_due_reg;
-      out_user_reg  <= take_z ? {1'b1, z_head_kind} : {1'b0, x_head_kind};
+      out_valid_reg <= take_x | take_z | take_parity;
+      out_last_reg <= (take_z & z_status_due_reg & ~parity_follows) |
+          (take_parity & (parity_left_reg == PARITY_ONE));
+      if (take_parity) begin
+        out_user_reg <= {ro_lane, BOL_BEAT_READOUT};
+      end else if (take_z) begin
+        out_user_reg <= {1'b1, z_out_kind};
+      end else begin
+        out_user_reg <= {1'b0, x_out_kind};
+      end
     end
   end
 
   always @(posedge clk) begin
-    if (advance & (take_x | take_z)) begin
+    if (advance & take_parity) begin
+      out_data_reg <= ro_data;
+    end else if (advance & (take_x | take_z)) begin
       out_data_reg <= take_z ? z_head[BOL_AXIS_W-1:0] : x_head[BOL_AXIS_W-1:0];
     end
   end

@@ -1,5 +1,6 @@
 bol_axis_chk.sv
 bol_fifo_chk.sv
+bol_cor_output_chk.sv
 bol_top_chk.sv
 bol_table_loader_chk.sv
 bol_code_tables_chk.sv

@@ -10,6 +10,8 @@ from cocotb.triggers import FallingEdge, ReadOnly
 FIFO_DEPTH = 32
 CORRECTION = 0
 STATUS = 1
+READOUT = 2
+STATUS_READOUT = 3
 LANE_X = 0
 LANE_Z = 1
 LANE_NAMES = ("X", "Z")
@@ -27,7 +29,8 @@ class Beat:
         self.pushed_at = pushed_at
 
     def __repr__(self):
-        kind = "status" if self.kind == STATUS else "correction"
+        kind = {CORRECTION: "correction", STATUS: "status", READOUT: "parity",
+                STATUS_READOUT: "readout status"}[self.kind]
         return f"{LANE_NAMES[self.lane]} {kind} of round {self.round} ({self.data:#018x})"
 
 
@@ -35,7 +38,8 @@ class Traffic:
     """Knobs of one traffic phase."""
 
     def __init__(self, ready_chance=1.0, activity=(0.7, 0.7), modes=("commit", "commit"),
-                 run_ahead=0, long_round_chance=0.1, rounds=100, reset_every=None):
+                 run_ahead=0, long_round_chance=0.1, rounds=100, reset_every=None,
+                 readout_chance=0.0, parity_gap=0.0):
         self.ready_chance = ready_chance
         self.activity = activity
         self.modes = modes
@@ -43,6 +47,8 @@ class Traffic:
         self.long_round_chance = long_round_chance
         self.rounds = rounds
         self.reset_every = reset_every
+        self.readout_chance = readout_chance
+        self.parity_gap = parity_gap
 
 
 class LaneDriver:
@@ -54,9 +60,10 @@ class LaneDriver:
     many beats without looking again, which overflows if room is overstated.
     """
 
-    def __init__(self, lane, rng):
+    def __init__(self, lane, rng, is_readout):
         self.lane = lane
         self.rng = rng
+        self.is_readout = is_readout
         self.traffic = Traffic()
         self.restart()
 
@@ -73,7 +80,7 @@ class LaneDriver:
             commits = self.rng.choice((0, 0, 1, 1, 2, 3, 4, 5))
         for _ in range(commits):
             groups.append([CORRECTION] * self.rng.choice((1, 1, 1, 2)))
-        groups.append([STATUS])
+        groups.append([STATUS_READOUT if self.is_readout(self.round) else STATUS])
         return groups
 
     def step(self, room, may_start, cycle):
@@ -118,7 +125,12 @@ class Bench:
         self.dut = dut
         self.rng = random.Random(seed)
         self.log = dut._log
-        self.lanes = [LaneDriver(LANE_X, self.rng), LaneDriver(LANE_Z, self.rng)]
+        self.lanes = [LaneDriver(LANE_X, self.rng, self.is_readout),
+                      LaneDriver(LANE_Z, self.rng, self.is_readout)]
+        self.ro_beats = 0
+        self.readout_closed = 0
+        self.parity_out = 0
+        self.resets_in_readout = 0
         self.cycle = 0
         self.ready = 0
         self.in_reset = True
@@ -138,8 +150,51 @@ class Bench:
         self.out_round = 0
         self.x_status_sent = False
         self.previous = None
+        self.readout_plan = {}
+        self.parity_made = -1
+        self.parity_source = deque()
+        self.parity_offered = False
+        self.parity_expected = deque()
+        self.parity_due = 0
         for lane in self.lanes:
             lane.restart()
+
+    def is_readout(self, round_index):
+        """Whether a round is a final readout; both lanes ask, so it is drawn once."""
+        if round_index not in self.readout_plan:
+            self.readout_plan[round_index] = self.rng.random() < self.traffic.readout_chance
+        return self.readout_plan[round_index]
+
+    def set_ro_beats(self, beats):
+        """Set the parity beat count, driven from the next cycle on."""
+        self.ro_beats = beats
+
+    def make_parity(self):
+        """Queue the parity beats of each readout round whose two status beats were pushed."""
+        while self.parity_made < min(self.status_pushed):
+            self.parity_made += 1
+            round_index = self.parity_made
+            if not self.readout_plan.get(round_index, False):
+                continue
+            for lane in (LANE_X, LANE_Z):
+                for _ in range(self.ro_beats):
+                    beat = Beat(lane, READOUT, self.rng.getrandbits(64), round_index, self.cycle)
+                    self.parity_source.append(beat)
+                    self.parity_expected.append(beat)
+
+    def drive_parity(self):
+        """Present the next parity beat, holding it until it is taken."""
+        dut = self.dut
+        if self.parity_source and (self.parity_offered or self.rng.random() >= self.traffic.parity_gap):
+            head = self.parity_source[0]
+            self.parity_offered = True
+            dut.ro_valid.value = 1
+            dut.ro_lane.value = head.lane
+            dut.ro_data.value = head.data
+        else:
+            dut.ro_valid.value = 0
+            dut.ro_lane.value = self.rng.getrandbits(1)
+            dut.ro_data.value = self.rng.getrandbits(64)
 
     def set_traffic(self, traffic):
         self.traffic = traffic
@@ -162,6 +217,10 @@ class Bench:
         self.dut.x_kind.value = 0
         self.dut.z_kind.value = 0
         self.dut.m_axis_cor_tready.value = 0
+        self.dut.ro_valid.value = 0
+        self.dut.ro_data.value = 0
+        self.dut.ro_lane.value = 0
+        self.dut.ro_beats.value = 0
         self.round_limit = 0
         self.set_traffic(Traffic())
         for _ in range(4):
@@ -185,19 +244,28 @@ class Bench:
                           for lane in self.lanes]
         dut.rst_n.value = 0 if reset else 1
         dut.m_axis_cor_tready.value = ready
+        dut.ro_beats.value = self.ro_beats
         for lane, push in enumerate(pushes):
             prefix = "x" if lane == LANE_X else "z"
             getattr(dut, f"{prefix}_push").value = 1 if push else 0
             if push:
                 getattr(dut, f"{prefix}_kind").value = push[0]
                 getattr(dut, f"{prefix}_beat").value = push[1]
+        if reset:
+            dut.ro_valid.value = 0
+        else:
+            self.drive_parity()
         await ReadOnly()
 
         valid = int(dut.m_axis_cor_tvalid.value)
+        ro_taken = int(dut.ro_valid.value) and int(dut.ro_ready.value)
         self.cycle += 1
 
         if reset:
             assert valid == 0, f"cycle {self.cycle}: tvalid high in reset"
+            assert int(dut.ro_ready.value) == 0, f"cycle {self.cycle}: ro_ready high in reset"
+            if self.parity_due or self.parity_expected:
+                self.resets_in_readout += 1
             self.in_reset = True
             self.reset_cycles += 1
             self.model_reset()
@@ -211,8 +279,9 @@ class Bench:
 
         user = int(dut.m_axis_cor_tuser.value) if valid else 0
         held_lane = (user >> 2) & 1
+        held_parity = valid and (user & 3) == READOUT
         for lane in (LANE_X, LANE_Z):
-            held = 1 if valid and held_lane == lane else 0
+            held = 1 if valid and not held_parity and held_lane == lane else 0
             occupancy = self.pushed[lane] - self.transferred[lane] - held
             assert 0 <= occupancy <= FIFO_DEPTH, \
                 f"cycle {self.cycle}: lane {LANE_NAMES[lane]} holds {occupancy} beats"
@@ -226,6 +295,10 @@ class Bench:
         if valid and ready:
             self.check_transfer(int(dut.m_axis_cor_tdata.value), user,
                                 int(dut.m_axis_cor_tlast.value))
+        if ro_taken:
+            assert self.parity_source, f"cycle {self.cycle}: parity beat taken while none was offered"
+            self.parity_source.popleft()
+            self.parity_offered = False
 
         # Record accepted pushes
         for lane, push in enumerate(pushes):
@@ -234,8 +307,9 @@ class Bench:
                 round_index = self.lanes[lane].round
                 self.expected[lane].append(Beat(lane, kind, data, round_index, self.cycle))
                 self.pushed[lane] += 1
-                if kind == STATUS:
+                if kind in (STATUS, STATUS_READOUT):
                     self.status_pushed[lane] = round_index
+        self.make_parity()
 
     def random_push(self):
         if self.rng.random() < 0.5:
@@ -245,12 +319,17 @@ class Bench:
     def check_transfer(self, data, user, last):
         lane = (user >> 2) & 1
         kind = user & 3
-        queue = self.expected[lane]
         where = f"cycle {self.cycle}"
+        if kind == READOUT:
+            self.check_parity(data, lane, last)
+            return
+        assert not self.parity_due, f"{where}: lane beat while {self.parity_due} parity beats are due"
+        queue = self.expected[lane]
         assert queue, f"{where}: beat from lane {LANE_NAMES[lane]} that was never pushed"
         beat = queue.popleft()
         got = Beat(lane, kind, data, beat.round, 0)
-        assert kind == beat.kind and data == beat.data, f"{where}: got {got}, expected {beat}"
+        sent_kind = STATUS if beat.kind == STATUS_READOUT else beat.kind
+        assert kind == sent_kind and data == beat.data, f"{where}: got {got}, expected {beat}"
         assert beat.round == self.out_round, \
             f"{where}: {beat} while round {self.out_round} is still open"
 
@@ -261,17 +340,43 @@ class Bench:
             self.check_alternation(beat, other)
         elif lane == LANE_X:
             assert not last, f"{where}: tlast on the X status beat"
-            assert other and other[0].kind == STATUS and other[0].round == beat.round, \
+            assert other and other[0].kind in (STATUS, STATUS_READOUT) and other[0].round == beat.round, \
                 f"{where}: X status left before the Z lane's head was its status"
             self.x_status_sent = True
         else:
             assert self.x_status_sent, f"{where}: Z status before the X status"
-            assert last, f"{where}: Z status without tlast"
             self.x_status_sent = False
-            self.out_round += 1
-            self.rounds_closed += 1
+            if beat.kind == STATUS_READOUT and self.ro_beats:
+                assert not last, f"{where}: tlast on the Z status of a readout with parity beats"
+                self.parity_due = 2 * self.ro_beats
+            else:
+                assert last, f"{where}: Z status without tlast"
+                self.close_round(beat.kind == STATUS_READOUT)
         self.transferred[lane] += 1
         self.beats_out += 1
+        self.previous = (beat, self.cycle)
+        self.transfer_cycles.append(self.cycle)
+
+    def close_round(self, readout):
+        self.out_round += 1
+        self.rounds_closed += 1
+        if readout:
+            self.readout_closed += 1
+
+    def check_parity(self, data, lane, last):
+        where = f"cycle {self.cycle}"
+        assert self.parity_due, f"{where}: parity beat of lane {LANE_NAMES[lane]} outside a readout"
+        assert self.parity_expected, f"{where}: parity beat that the source never offered"
+        beat = self.parity_expected.popleft()
+        got = Beat(lane, READOUT, data, beat.round, 0)
+        assert lane == beat.lane and data == beat.data, f"{where}: got {got}, expected {beat}"
+        assert beat.round == self.out_round, f"{where}: {beat} while round {self.out_round} is open"
+        self.parity_due -= 1
+        assert last == (self.parity_due == 0), f"{where}: tlast {last} with {self.parity_due} parity beats left"
+        if not self.parity_due:
+            self.close_round(True)
+        self.beats_out += 1
+        self.parity_out += 1
         self.previous = (beat, self.cycle)
         self.transfer_cycles.append(self.cycle)
 
@@ -290,7 +395,7 @@ class Bench:
                 f"was waiting since cycle {other[0].pushed_at}")
 
     def outstanding(self):
-        return len(self.expected[0]) + len(self.expected[1])
+        return len(self.expected[0]) + len(self.expected[1]) + len(self.parity_expected)
 
     async def run_rounds(self, traffic, label, max_cycles):
         self.set_traffic(traffic)
@@ -330,6 +435,8 @@ class Bench:
         for _ in range(4):
             await self.tick(ready=1)
         assert int(self.dut.m_axis_cor_tvalid.value) == 0
+        assert int(self.dut.ro_ready.value) == 0, f"{label}: ro_ready high after draining"
+        assert not self.parity_due
         rooms = (int(self.dut.x_room.value), int(self.dut.z_room.value))
         assert rooms == (FIFO_DEPTH, FIFO_DEPTH), f"{label}: rooms {rooms} after draining"
         self.log.info("%s: drained, %d cycles with room below the free space",
@@ -364,14 +471,16 @@ async def reset_in_traffic(dut):
     """Resets at random points of random traffic, then traffic resumes."""
     bench = Bench(dut, seed=202)
     await bench.start()
+    bench.set_ro_beats(3)
     traffic = Traffic(ready_chance=0.4, activity=(0.9, 0.9), modes=("burst", "greedy"),
                       run_ahead=1, long_round_chance=0.3, rounds=400,
-                      reset_every=(50, 700))
+                      reset_every=(50, 700), readout_chance=0.3, parity_gap=0.3)
     await bench.run_rounds(traffic, "reset in traffic", max_cycles=400000)
     await bench.drain("reset in traffic")
     assert bench.reset_cycles > 20, "too few reset cycles were exercised"
-    dut._log.info("reset in traffic: %d reset cycles, %d rounds closed",
-                  bench.reset_cycles, bench.rounds_closed)
+    assert bench.resets_in_readout > 5, "too few resets with a readout in flight"
+    dut._log.info("reset in traffic: %d reset cycles, %d with a readout in flight, %d rounds closed",
+                  bench.reset_cycles, bench.resets_in_readout, bench.rounds_closed)
 
 
 @cocotb.test()
@@ -458,3 +567,102 @@ async def status_waits_for_other_lane(dut):
         await bench.tick(ready=1, pushes=idle)
     assert bench.rounds_closed == 2, "round 1 did not close"
     dut._log.info("status waits: both rounds closed in order")
+
+
+@cocotb.test()
+async def readout_traffic(dut):
+    """Readout rounds among ordinary rounds under stalls, for every parity beat count."""
+    bench = Bench(dut, seed=505)
+    await bench.start()
+    phases = [
+        (0, Traffic(ready_chance=0.7, activity=(0.8, 0.8), readout_chance=0.4, rounds=80)),
+        (1, Traffic(ready_chance=1.0, activity=(0.6, 0.6), readout_chance=0.5, rounds=80)),
+        (2, Traffic(ready_chance=0.3, activity=(1.0, 1.0), modes=("burst", "burst"),
+                    long_round_chance=0.3, run_ahead=1, readout_chance=0.3, parity_gap=0.5, rounds=80)),
+        (3, Traffic(ready_chance=0.6, activity=(1.0, 0.3), modes=("greedy", "commit"),
+                    run_ahead=1, readout_chance=0.6, parity_gap=0.8, rounds=80)),
+        (4, Traffic(ready_chance=0.5, activity=(0.9, 0.9), modes=("commit", "greedy"),
+                    readout_chance=1.0, parity_gap=0.2, rounds=60)),
+    ]
+    for beats, traffic in phases:
+        label = f"ro_beats {beats}"
+        bench.set_ro_beats(beats)
+        before = (bench.readout_closed, bench.parity_out)
+        await bench.run_rounds(traffic, label, max_cycles=200000)
+        await bench.drain(label)
+        readouts = bench.readout_closed - before[0]
+        parity = bench.parity_out - before[1]
+        dut._log.info("%s: %d readout rounds, %d parity beats", label, readouts, parity)
+        assert readouts > 10, f"{label}: only {readouts} readout rounds"
+        assert parity == 2 * beats * readouts, f"{label}: {parity} parity beats for {readouts} readouts"
+
+
+@cocotb.test()
+async def readout_order(dut):
+    """Parity beats wait for the Z status, leave back to back and hold off the next round."""
+    bench = Bench(dut, seed=606)
+    await bench.start()
+    bench.set_traffic(Traffic(run_ahead=1))
+    bench.set_ro_beats(2)
+    bench.readout_plan = {0: True, 1: False, 2: True}
+    bench.round_limit = 3
+    idle = [None, None]
+
+    def beat(kind):
+        return kind, bench.rng.getrandbits(64)
+
+    # Round 0 is a readout: corrections and readout status of both lanes, output stalled
+    for lane in (LANE_X, LANE_Z):
+        bench.lanes[lane].round = 0
+    for kinds in ((CORRECTION, CORRECTION), (CORRECTION, STATUS_READOUT), (STATUS_READOUT, None)):
+        await bench.tick(ready=0, pushes=[beat(k) if k is not None else None for k in kinds])
+    assert len(bench.parity_source) == 4, "parity beats of round 0 not offered"
+
+    # Round 1 is queued in both lanes behind the readout
+    for lane in (LANE_X, LANE_Z):
+        bench.lanes[lane].round = 1
+    await bench.tick(ready=0, pushes=[beat(CORRECTION), beat(CORRECTION)])
+    await bench.tick(ready=0, pushes=[beat(STATUS), beat(STATUS)])
+    for _ in range(5):
+        await bench.tick(ready=0, pushes=idle)
+    assert int(dut.ro_ready.value) == 0, "ro_ready before the Z status left"
+
+    # Open the output: every beat leaves at one per cycle, parity right after the Z status
+    bench.transfer_cycles = []
+    for _ in range(20):
+        await bench.tick(ready=1, pushes=idle)
+    cycles = bench.transfer_cycles
+    assert len(cycles) == 5 + 4 + 4, f"{len(cycles)} beats came out"
+    assert cycles[-1] - cycles[0] + 1 == len(cycles), "gap in the output"
+    assert bench.rounds_closed == 2 and bench.readout_closed == 1
+    dut._log.info("readout order: statuses, four parity beats and the next round in %d cycles", len(cycles))
+
+    # Round 2 is a readout with no parity beats: the Z status carries tlast
+    bench.set_ro_beats(0)
+    for lane in (LANE_X, LANE_Z):
+        bench.lanes[lane].round = 2
+    await bench.tick(ready=1, pushes=[beat(STATUS_READOUT), beat(STATUS_READOUT)])
+    for _ in range(6):
+        await bench.tick(ready=1, pushes=idle)
+        assert int(dut.ro_ready.value) == 0, "ro_ready for a readout without parity beats"
+    assert bench.rounds_closed == 3 and bench.readout_closed == 2
+    assert not bench.parity_source
+
+    # Parity offered late with the port stalled in between
+    bench.set_ro_beats(1)
+    bench.readout_plan[3] = True
+    bench.round_limit = 4
+    bench.traffic.parity_gap = 1.0
+    for lane in (LANE_X, LANE_Z):
+        bench.lanes[lane].round = 3
+    await bench.tick(ready=1, pushes=[beat(STATUS_READOUT), beat(STATUS_READOUT)])
+    for _ in range(10):
+        await bench.tick(ready=1, pushes=idle)
+    assert bench.rounds_closed == 3, "readout closed before its parity beats"
+    assert int(dut.ro_ready.value) == 1, "ro_ready low while the parity beats are due"
+    bench.traffic.parity_gap = 0.0
+    for _ in range(10):
+        await bench.tick(ready=bench.rng.getrandbits(1), pushes=idle)
+    for _ in range(4):
+        await bench.tick(ready=1, pushes=idle)
+    assert bench.rounds_closed == 4 and bench.parity_out == 6

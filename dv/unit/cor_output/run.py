@@ -16,6 +16,8 @@ TESTS = [
     "reset_in_traffic",
     "full_throughput",
     "status_waits_for_other_lane",
+    "readout_traffic",
+    "readout_order",
 ]
 
 
@@ -31,10 +33,12 @@ def run_cor_output():
             RTL / "bol_cor_output.v",
             SVA / "bol_axis_chk.sv",
             SVA / "bol_fifo_chk.sv",
+            SVA / "bol_cor_output_chk.sv",
             HERE / "cor_output_binds.sv",
         ],
         includes=[RTL],
         hdl_toplevel="bol_cor_output",
+        parameters={"HAS_READOUT": 1},
         build_args=["--assert"],
         build_dir=build_dir,
         always=True,
