@@ -24,6 +24,7 @@ module bol_host_regs (
     num_qubits,
     x_gens,
     z_gens,
+    num_logicals,
     x_bp_beats,
     z_bp_beats,
     ingest_hold,
@@ -47,6 +48,9 @@ module bol_host_regs (
     ev_deadline_x,
     ev_deadline_z,
     ev_bp_fault,
+    ev_readout_done,
+    ev_readout_limit_x,
+    ev_readout_limit_z,
     irq
 );
 
@@ -55,6 +59,7 @@ module bol_host_regs (
   parameter integer NUM_ENGINES = 4;
   parameter integer HAS_BP = 0;
   parameter integer HAS_READOUT = 0;
+  parameter integer MAX_LOGICALS = 256;
 
   // The shared header holds the constants of every unit, so most of them
   // are unused here.
@@ -85,6 +90,7 @@ module bol_host_regs (
   output wire [BOL_NQ_W-1:0] num_qubits;
   output wire [BOL_NG_W-1:0] x_gens;
   output wire [BOL_NG_W-1:0] z_gens;
+  output wire [BOL_LOGICALS_W-1:0] num_logicals;
   output wire [BOL_BP_BEATS_W-1:0] x_bp_beats;
   output wire [BOL_BP_BEATS_W-1:0] z_bp_beats;
   output wire ingest_hold;
@@ -108,6 +114,9 @@ module bol_host_regs (
   input wire ev_deadline_x;
   input wire ev_deadline_z;
   input wire ev_bp_fault;
+  input wire ev_readout_done;
+  input wire ev_readout_limit_x;
+  input wire ev_readout_limit_z;
   output wire irq;
 
   // Control states
@@ -136,8 +145,11 @@ module bol_host_regs (
   localparam [BOL_BP_BEATS_W-1:0] BEATS_LIMIT = BOL_BP_MAX_BEATS[BOL_BP_BEATS_W-1:0];
 
   // Build constants
-  localparam [DATA_W-1:0] FEATURES_VALUE = BOL_DEADLINE_GUARD * 256 + NUM_ENGINES * 16 +
-      ((HAS_READOUT != 0) ? 2 : 0) + ((HAS_BP != 0) ? 1 : 0);
+  localparam integer FEATURES_LOGICALS_LSB = 16;
+  localparam [DATA_W-1:0] FEATURES_VALUE =
+      ((HAS_READOUT != 0) ? MAX_LOGICALS * (2 ** FEATURES_LOGICALS_LSB) : 0) +
+      BOL_DEADLINE_GUARD * 256 + NUM_ENGINES * 16 + ((HAS_READOUT != 0) ? 2 : 0) +
+      ((HAS_BP != 0) ? 1 : 0);
   localparam [DATA_W-1:0] SIZE_VALUE = MAX_GENS * 65536 + MAX_QUBITS;
 
   // Write channel
@@ -187,6 +199,8 @@ module bol_host_regs (
   reg [BOL_NG_W-1:0] x_gens_next;
   reg [BOL_NG_W-1:0] z_gens_reg;
   reg [BOL_NG_W-1:0] z_gens_next;
+  reg [BOL_LOGICALS_W-1:0] num_logicals_reg;
+  reg [BOL_LOGICALS_W-1:0] num_logicals_next;
   reg [BOL_BP_BEATS_W-1:0] x_bp_beats_reg;
   reg [BOL_BP_BEATS_W-1:0] x_bp_beats_next;
   reg [BOL_BP_BEATS_W-1:0] z_bp_beats_reg;
@@ -198,6 +212,8 @@ module bol_host_regs (
   reg [COUNTER_W-1:0] deadline_stops_reg;
   reg [COUNTER_W-1:0] framing_errors_reg;
   reg [COUNTER_W-1:0] no_code_rounds_reg;
+  reg [COUNTER_W-1:0] readouts_reg;
+  reg [COUNTER_W-1:0] readout_limit_stops_reg;
 
   // Errors and interrupt
   reg [BOL_ERR_W-1:0] errors_reg;
@@ -250,6 +266,7 @@ module bol_host_regs (
   wire [BOL_ERR_W-1:0] errors_events;
   wire [BOL_ERR_W-1:0] errors_cleared;
   wire [1:0] deadline_events;
+  wire [1:0] readout_limit_events;
   reg [STATUS_W-1:0] status_value;
 
   // Channel handshakes
@@ -280,7 +297,8 @@ module bol_host_regs (
       ({{(DATA_W - BOL_NG_W) {1'b0}}, x_gens_reg} > MAX_GENS) |
       (z_gens_reg == {BOL_NG_W{1'b0}}) |
       ({{(DATA_W - BOL_NG_W) {1'b0}}, z_gens_reg} > MAX_GENS) |
-      ((HAS_BP != 0) & ((x_bp_beats_reg > BEATS_LIMIT) | (z_bp_beats_reg > BEATS_LIMIT)));
+      ((HAS_BP != 0) & ((x_bp_beats_reg > BEATS_LIMIT) | (z_bp_beats_reg > BEATS_LIMIT))) |
+      ((HAS_READOUT != 0) & ({{(DATA_W - BOL_LOGICALS_W) {1'b0}}, num_logicals_reg} > MAX_LOGICALS));
 
   assign geometry_writable = (state_reg == STATE_LOAD_MODE) & ~tables_touched;
 
@@ -312,10 +330,12 @@ module bol_host_regs (
         BOL_REG_VIOLATION, BOL_REG_FLIP_CAP, BOL_REG_DEADLINE, BOL_REG_BP_ITERS,
         BOL_REG_BP_SCALE, BOL_REG_BP_PRIOR, BOL_REG_BP_RESERVE, BOL_REG_READOUT_LIMIT,
         BOL_REG_ROUNDS, BOL_REG_OVERRUNS, BOL_REG_DEADLINE_STOPS, BOL_REG_FRAMING_ERRORS,
-        BOL_REG_NO_CODE_ROUNDS, BOL_REG_ERRORS, BOL_REG_IRQ_ENABLE: begin
+        BOL_REG_NO_CODE_ROUNDS, BOL_REG_READOUTS, BOL_REG_READOUT_LIMIT_STOPS, BOL_REG_ERRORS,
+        BOL_REG_IRQ_ENABLE: begin
           bresp_next = RESP_OKAY;
         end
-        BOL_REG_NUM_QUBITS, BOL_REG_X_GENS, BOL_REG_Z_GENS, BOL_REG_BP_BEATS: begin
+        BOL_REG_NUM_LOGICALS, BOL_REG_NUM_QUBITS, BOL_REG_X_GENS, BOL_REG_Z_GENS,
+        BOL_REG_BP_BEATS: begin
           bresp_next = geometry_writable ? RESP_OKAY : RESP_SLVERR;
         end
         default: begin
@@ -369,6 +389,7 @@ module bol_host_regs (
     num_qubits_next = num_qubits_reg;
     x_gens_next = x_gens_reg;
     z_gens_next = z_gens_reg;
+    num_logicals_next = num_logicals_reg;
     x_bp_beats_next = x_bp_beats_reg;
     z_bp_beats_next = z_bp_beats_reg;
     irq_enable_next = irq_enable_reg;
@@ -400,6 +421,12 @@ module bol_host_regs (
         BOL_REG_READOUT_LIMIT: begin
           readout_limit_next = (readout_limit_reg & ~merge_mask[READOUT_LIMIT_W-1:0]) |
               data_bits[READOUT_LIMIT_W-1:0];
+        end
+        BOL_REG_NUM_LOGICALS: begin
+          if (geometry_writable) begin
+            num_logicals_next = (num_logicals_reg & ~merge_mask[BOL_LOGICALS_W-1:0]) |
+                data_bits[BOL_LOGICALS_W-1:0];
+          end
         end
         BOL_REG_NUM_QUBITS: begin
           if (geometry_writable) begin
@@ -447,6 +474,7 @@ module bol_host_regs (
       num_qubits_reg <= {BOL_NQ_W{1'b0}};
       x_gens_reg <= {BOL_NG_W{1'b0}};
       z_gens_reg <= {BOL_NG_W{1'b0}};
+      num_logicals_reg <= {BOL_LOGICALS_W{1'b0}};
       x_bp_beats_reg <= {BOL_BP_BEATS_W{1'b0}};
       z_bp_beats_reg <= {BOL_BP_BEATS_W{1'b0}};
       irq_enable_reg <= {BOL_ERR_W{1'b0}};
@@ -461,6 +489,7 @@ module bol_host_regs (
       num_qubits_reg <= num_qubits_next;
       x_gens_reg <= x_gens_next;
       z_gens_reg <= z_gens_next;
+      num_logicals_reg <= num_logicals_next;
       x_bp_beats_reg <= x_bp_beats_next;
       z_bp_beats_reg <= z_bp_beats_next;
       irq_enable_reg <= irq_enable_next;
@@ -606,6 +635,9 @@ module bol_host_regs (
 
   // Count events
   assign deadline_events = {ev_deadline_x & ev_deadline_z, ev_deadline_x ^ ev_deadline_z};
+  assign readout_limit_events = {
+    ev_readout_limit_x & ev_readout_limit_z, ev_readout_limit_x ^ ev_readout_limit_z
+  };
 
   always @(posedge clk) begin
     if (!rst_n || do_counter_clear) begin
@@ -614,19 +646,24 @@ module bol_host_regs (
       deadline_stops_reg <= {COUNTER_W{1'b0}};
       framing_errors_reg <= {COUNTER_W{1'b0}};
       no_code_rounds_reg <= {COUNTER_W{1'b0}};
+      readouts_reg <= {COUNTER_W{1'b0}};
+      readout_limit_stops_reg <= {COUNTER_W{1'b0}};
     end else begin
       rounds_reg <= rounds_reg + {{(COUNTER_W - 1) {1'b0}}, ev_round};
       overruns_reg <= overruns_reg + {{(COUNTER_W - 1) {1'b0}}, ev_overrun};
       deadline_stops_reg <= deadline_stops_reg + {{(COUNTER_W - 2) {1'b0}}, deadline_events};
       framing_errors_reg <= framing_errors_reg + {{(COUNTER_W - 1) {1'b0}}, ev_framing};
       no_code_rounds_reg <= no_code_rounds_reg + {{(COUNTER_W - 1) {1'b0}}, ev_no_code};
+      readouts_reg <= readouts_reg + {{(COUNTER_W - 1) {1'b0}}, ev_readout_done};
+      readout_limit_stops_reg <= readout_limit_stops_reg +
+          {{(COUNTER_W - 2) {1'b0}}, readout_limit_events};
     end
   end
 
   // Sticky errors
   assign errors_events = {
-    1'b0,
-    1'b0,
+    ev_readout_limit_x | ev_readout_limit_z,
+    ev_readout_done,
     ev_bp_fault,
     ev_no_code,
     ev_deadline_x | ev_deadline_z,
@@ -685,6 +722,7 @@ module bol_host_regs (
       BOL_REG_BP_PRIOR: read_data[BOL_BP_PRIOR_W-1:0] = bp_prior_reg;
       BOL_REG_BP_RESERVE: read_data[RESERVE_W-1:0] = bp_reserve_reg;
       BOL_REG_READOUT_LIMIT: read_data[READOUT_LIMIT_W-1:0] = readout_limit_reg;
+      BOL_REG_NUM_LOGICALS: read_data[BOL_LOGICALS_W-1:0] = num_logicals_reg;
       BOL_REG_NUM_QUBITS: read_data[BOL_NQ_W-1:0] = num_qubits_reg;
       BOL_REG_X_GENS: read_data[BOL_NG_W-1:0] = x_gens_reg;
       BOL_REG_Z_GENS: read_data[BOL_NG_W-1:0] = z_gens_reg;
@@ -697,6 +735,8 @@ module bol_host_regs (
       BOL_REG_DEADLINE_STOPS: read_data = deadline_stops_reg;
       BOL_REG_FRAMING_ERRORS: read_data = framing_errors_reg;
       BOL_REG_NO_CODE_ROUNDS: read_data = no_code_rounds_reg;
+      BOL_REG_READOUTS: read_data = readouts_reg;
+      BOL_REG_READOUT_LIMIT_STOPS: read_data = readout_limit_stops_reg;
       BOL_REG_ERRORS: read_data[BOL_ERR_W-1:0] = errors_reg;
       BOL_REG_IRQ_ENABLE: read_data[BOL_ERR_W-1:0] = irq_enable_reg;
       default: read_resp = RESP_SLVERR;
@@ -762,6 +802,7 @@ module bol_host_regs (
   assign num_qubits = num_qubits_reg;
   assign x_gens = x_gens_reg;
   assign z_gens = z_gens_reg;
+  assign num_logicals = num_logicals_reg;
   assign x_bp_beats = x_bp_beats_reg;
   assign z_bp_beats = z_bp_beats_reg;
 

@@ -1,7 +1,7 @@
 # Host register unit tests
 
 BUILD_DIR ?= /work/build/d1
-CONFIGS ?= full small
+CONFIGS ?= full small readout
 
 .PHONY: all
 all:

@@ -12,10 +12,15 @@ HERE = Path(__file__).resolve().parent
 RTL_DIR = Path(os.environ.get("BOL_RTL_DIR", HERE.parents[2] / "rtl"))
 TOPLEVEL = "bol_host_regs"
 
-# Full build, and a layout-sized build with the optional units present
+# Full size without and with the optional units, and a layout-sized build
+# with them
 CONFIGS = {
-    "full": {"MAX_QUBITS": 2048, "MAX_GENS": 1024, "NUM_ENGINES": 4, "HAS_BP": 0, "HAS_READOUT": 0},
-    "small": {"MAX_QUBITS": 400, "MAX_GENS": 192, "NUM_ENGINES": 2, "HAS_BP": 1, "HAS_READOUT": 1},
+    "full": {"MAX_QUBITS": 2048, "MAX_GENS": 1024, "NUM_ENGINES": 4, "HAS_BP": 0, "HAS_READOUT": 0,
+             "MAX_LOGICALS": 256},
+    "small": {"MAX_QUBITS": 400, "MAX_GENS": 192, "NUM_ENGINES": 2, "HAS_BP": 1, "HAS_READOUT": 1,
+              "MAX_LOGICALS": 64},
+    "readout": {"MAX_QUBITS": 2048, "MAX_GENS": 1024, "NUM_ENGINES": 4, "HAS_BP": 1, "HAS_READOUT": 1,
+                "MAX_LOGICALS": 256},
 }
 
 

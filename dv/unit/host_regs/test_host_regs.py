@@ -18,6 +18,7 @@ MAX_GENS = int(os.environ.get("HOST_REGS_MAX_GENS", "1024"))
 NUM_ENGINES = int(os.environ.get("HOST_REGS_NUM_ENGINES", "4"))
 HAS_BP = int(os.environ.get("HOST_REGS_HAS_BP", "0"))
 HAS_READOUT = int(os.environ.get("HOST_REGS_HAS_READOUT", "0"))
+MAX_LOGICALS = int(os.environ.get("HOST_REGS_MAX_LOGICALS", "256"))
 DEFS_FILE = Path(__file__).resolve().parents[3] / "rtl" / "bol_defs.vh"
 
 
@@ -44,6 +45,7 @@ BP_SCALE = 0x2C
 BP_PRIOR = 0x30
 BP_RESERVE = 0x34
 READOUT_LIMIT = 0x38
+NUM_LOGICALS = 0x3C
 NUM_QUBITS = 0x40
 X_GENERATORS = 0x44
 Z_GENERATORS = 0x48
@@ -53,6 +55,8 @@ OVERRUNS = 0x54
 DEADLINE_STOPS = 0x58
 FRAMING_ERRORS = 0x5C
 NO_CODE_ROUNDS = 0x60
+READOUTS = 0x64
+READOUT_LIMIT_STOPS = 0x68
 ERRORS = 0x70
 IRQ_ENABLE = 0x74
 
@@ -65,10 +69,11 @@ RW_FIELDS = {
     BP_PRIOR: (0x7F, 16),
     BP_RESERVE: (0xFFFF, 300),
     READOUT_LIMIT: (0xFFFF, 8000),
-    IRQ_ENABLE: (0xFF, 0),
+    IRQ_ENABLE: (0x1FF, 0),
 }
-GEOMETRY_FIELDS = {NUM_QUBITS: 0xFFF, X_GENERATORS: 0x7FF, Z_GENERATORS: 0x7FF, BP_BEATS: 0x01FF01FF}
-COUNTERS = [ROUNDS, OVERRUNS, DEADLINE_STOPS, FRAMING_ERRORS, NO_CODE_ROUNDS]
+GEOMETRY_FIELDS = {NUM_QUBITS: 0xFFF, X_GENERATORS: 0x7FF, Z_GENERATORS: 0x7FF, BP_BEATS: 0x01FF01FF,
+                   NUM_LOGICALS: 0x1FF}
+COUNTERS = [ROUNDS, OVERRUNS, DEADLINE_STOPS, FRAMING_ERRORS, NO_CODE_ROUNDS, READOUTS, READOUT_LIMIT_STOPS]
 READ_ONLY = [ID, FEATURES, SIZE, STATUS, VIOLATION] + COUNTERS
 MAPPED = sorted(set(READ_ONLY + [CONTROL, ERRORS] + list(RW_FIELDS) + list(GEOMETRY_FIELDS)))
 UNMAPPED = [address for address in range(0, 256) if address not in MAPPED]
@@ -109,12 +114,18 @@ ERR_VIOLATION = 1 << 2
 ERR_COMMIT_REFUSED = 1 << 3
 ERR_DEADLINE = 1 << 4
 ERR_NO_CODE = 1 << 5
+ERR_BP_FAULT = 1 << 6
+ERR_READOUT_DONE = 1 << 7
+ERR_READOUT_LIMIT = 1 << 8
+ERR_ALL = (1 << 9) - 1
 
 ID_VALUE = 0x424F4C01
-FEATURES_VALUE = (DEFS["BOL_DEADLINE_GUARD"] << 8) | (NUM_ENGINES << 4) | (HAS_READOUT << 1) | HAS_BP
+FEATURES_VALUE = ((MAX_LOGICALS if HAS_READOUT else 0) << 16) | (DEFS["BOL_DEADLINE_GUARD"] << 8) | \
+    (NUM_ENGINES << 4) | (HAS_READOUT << 1) | HAS_BP
 SIZE_VALUE = (MAX_GENS << 16) | MAX_QUBITS
 
-EVENT_SIGNALS = ["ev_round", "ev_overrun", "ev_framing", "ev_no_code", "ev_deadline_x", "ev_deadline_z"]
+EVENT_SIGNALS = ["ev_round", "ev_overrun", "ev_framing", "ev_no_code", "ev_deadline_x", "ev_deadline_z",
+                 "ev_bp_fault", "ev_readout_done", "ev_readout_limit_x", "ev_readout_limit_z"]
 
 
 def strobe_mask(strobes):
@@ -370,6 +381,7 @@ async def test_reset_values(dut):
         X_GENERATORS: 0,
         Z_GENERATORS: 0,
         BP_BEATS: 0,
+        NUM_LOGICALS: 0,
         ERRORS: 0,
     }
     expected.update({address: reset for address, (_, reset) in RW_FIELDS.items()})
@@ -481,6 +493,10 @@ async def test_errors_and_irq(dut):
         ("ev_deadline_x", ERR_DEADLINE),
         ("ev_deadline_z", ERR_DEADLINE),
         ("ev_no_code", ERR_NO_CODE),
+        ("ev_bp_fault", ERR_BP_FAULT),
+        ("ev_readout_done", ERR_READOUT_DONE),
+        ("ev_readout_limit_x", ERR_READOUT_LIMIT),
+        ("ev_readout_limit_z", ERR_READOUT_LIMIT),
     ]
     for name, bit in events:
         getattr(dut, name).value = 1
@@ -492,10 +508,10 @@ async def test_errors_and_irq(dut):
         await bench.write(IRQ_ENABLE, bit)
         await bench.cycles(1)
         assert await bench.signal("irq") == 1, f"irq for {name}"
-        await bench.write(IRQ_ENABLE, 0xFF & ~bit)
+        await bench.write(IRQ_ENABLE, ERR_ALL & ~bit)
         await bench.cycles(1)
         assert await bench.signal("irq") == 0, f"irq for {name} not enabled"
-        await bench.write(ERRORS, 0xFF & ~bit)
+        await bench.write(ERRORS, ERR_ALL & ~bit)
         assert await bench.read(ERRORS) == bit, "writing zero must not clear"
         await bench.write(ERRORS, bit, 0x0)
         assert await bench.read(ERRORS) == bit, "write without strobes must not clear"
@@ -533,9 +549,9 @@ async def test_errors_and_irq(dut):
     dut._log.info("violation edge checked")
 
     # Reserved bits never set, every enable bit works
-    await bench.write(IRQ_ENABLE, 0xFF)
-    assert await bench.read(IRQ_ENABLE) == 0xFF
-    await bench.write(ERRORS, 0xFF)
+    await bench.write(IRQ_ENABLE, 0xFFFFFFFF)
+    assert await bench.read(IRQ_ENABLE) == ERR_ALL
+    await bench.write(ERRORS, 0xFFFFFFFF)
     dut.violation_valid.value = 0
     await bench.cycles(2)
     assert await bench.read(ERRORS) == 0
@@ -556,6 +572,8 @@ async def test_counters(dut):
             pulses = {name: int(rng.random() < 0.3) for name in EVENT_SIGNALS}
             if rng.random() < 0.1:
                 pulses["ev_deadline_x"] = pulses["ev_deadline_z"] = 1
+            if rng.random() < 0.1:
+                pulses["ev_readout_limit_x"] = pulses["ev_readout_limit_z"] = 1
             for name, value in pulses.items():
                 getattr(dut, name).value = value
             counts[ROUNDS] += pulses["ev_round"]
@@ -563,6 +581,8 @@ async def test_counters(dut):
             counts[FRAMING_ERRORS] += pulses["ev_framing"]
             counts[NO_CODE_ROUNDS] += pulses["ev_no_code"]
             counts[DEADLINE_STOPS] += pulses["ev_deadline_x"] + pulses["ev_deadline_z"]
+            counts[READOUTS] += pulses["ev_readout_done"]
+            counts[READOUT_LIMIT_STOPS] += pulses["ev_readout_limit_x"] + pulses["ev_readout_limit_z"]
             await RisingEdge(dut.clk)
         for name in EVENT_SIGNALS:
             getattr(dut, name).value = 0
@@ -1008,7 +1028,7 @@ async def test_same_cycle_rules(dut):
         await bench.cycles(3)
         value = await bench.read(ERRORS)
         assert value == expected, f"event at offset {offset} from the clear left ERRORS {value:#x}"
-        await bench.write(ERRORS, 0xFF)
+        await bench.write(ERRORS, ERR_ALL)
     dut._log.info("event in the clearing cycle sets the bit again")
 
     # COUNTER_CLEAR: an event in the clearing cycle is lost
@@ -1100,4 +1120,127 @@ async def test_bp_beats(dut):
     dut.rst_n.value = 1
     await bench.cycles(1)
     assert await bench.read(BP_BEATS) == 0
+    bench.finish()
+
+
+@cocotb.test()
+async def test_num_logicals(dut):
+    """NUM_LOGICALS follows the geometry write rules and is checked at commit against MAX_LOGICALS."""
+    bench = Bench(dut, SEED + 15)
+    await bench.start()
+    env = bench.env
+
+    # Outside load mode
+    await bench.write(NUM_LOGICALS, 5, expect_resp=RESP_SLVERR)
+    assert await bench.read(NUM_LOGICALS) == 0
+    assert await bench.signal("num_logicals") == 0
+
+    # Byte strobes in load mode
+    await bench.enter_load_mode()
+    for data, strobes, expected in [(0xFFFFFFFF, 0xF, 0x1FF), (0x0000, 0x2, 0xFF), (0x0140, 0x1, 0x40),
+                                    (0x0100, 0x2, 0x140), (0x12345678, 0xC, 0x140)]:
+        await bench.write(NUM_LOGICALS, data, strobes)
+        value = await bench.read(NUM_LOGICALS)
+        assert value == expected, f"NUM_LOGICALS {data:#x} with strobes {strobes:#x} reads {value:#x}"
+        assert await bench.signal("num_logicals") == expected
+    dut._log.info("NUM_LOGICALS field and strobes checked")
+
+    # Commit limit: above MAX_LOGICALS is a bad geometry in a readout build
+    for address, value in ((NUM_QUBITS, 16), (X_GENERATORS, 8), (Z_GENERATORS, 8)):
+        await bench.write(address, value)
+    for logicals in (MAX_LOGICALS + 1, 0x1FF):
+        await bench.write(NUM_LOGICALS, logicals)
+        requests = len(env.pulses["commit_request"])
+        await bench.write(CONTROL, LOAD_COMMIT)
+        if HAS_READOUT:
+            status = await bench.wait_status(ST_COMMIT_REFUSED, ST_COMMIT_REFUSED)
+            assert status & ST_BAD_GEOMETRY, f"NUM_LOGICALS {logicals}: STATUS {status:#x}"
+            assert len(env.pulses["commit_request"]) == requests, "loader asked despite the operator count"
+            assert await bench.read(ERRORS) == ERR_COMMIT_REFUSED
+            await bench.write(ERRORS, ERR_COMMIT_REFUSED)
+            await bench.write(CONTROL, LOAD_REQUEST)
+            await bench.wait_status(ST_LOAD_MODE | ST_CLEAR_BUSY | ST_LOAD_PENDING, ST_LOAD_MODE)
+            assert await bench.read(NUM_LOGICALS) == logicals, "NUM_LOGICALS changed by the load request"
+        else:
+            status = await bench.wait_status(ST_CODE_VALID | ST_LOAD_MODE, ST_CODE_VALID)
+            assert not status & ST_BAD_GEOMETRY
+            await bench.enter_load_mode()
+    dut._log.info("operator counts above %d %s", MAX_LOGICALS, "refused" if HAS_READOUT else "ignored without readout")
+
+    # Zero and the limit itself are accepted
+    for logicals in (0, MAX_LOGICALS):
+        await bench.write(NUM_LOGICALS, logicals)
+        await bench.write(CONTROL, LOAD_COMMIT)
+        status = await bench.wait_status(ST_CODE_VALID | ST_LOAD_MODE, ST_CODE_VALID)
+        assert not status & ST_BAD_GEOMETRY, f"NUM_LOGICALS {logicals} refused"
+        assert await bench.signal("num_logicals") == logicals
+        await bench.enter_load_mode()
+
+    # Refused after the first table word, as for the other geometry registers
+    await bench.write(NUM_LOGICALS, 7)
+    dut.tables_touched.value = 1
+    await bench.write(NUM_LOGICALS, 9, expect_resp=RESP_SLVERR)
+    await bench.write(NUM_LOGICALS, 0x1FF, 0x3, expect_resp=RESP_SLVERR)
+    assert await bench.read(NUM_LOGICALS) == 7
+    assert await bench.signal("num_logicals") == 7
+    dut._log.info("NUM_LOGICALS refused after the first table word")
+
+    # Refused while a commit is evaluated, and writable again after a new clear
+    dut.tables_touched.value = 0
+    env.commit_delay = 40
+    await bench.write(CONTROL, LOAD_COMMIT)
+    await bench.write(NUM_LOGICALS, 3, expect_resp=RESP_SLVERR)
+    await bench.wait_status(ST_CODE_VALID, ST_CODE_VALID)
+    assert await bench.read(NUM_LOGICALS) == 7
+    await bench.write(NUM_LOGICALS, 3, expect_resp=RESP_SLVERR)
+    await bench.enter_load_mode()
+    await bench.write(NUM_LOGICALS, 3)
+    assert await bench.read(NUM_LOGICALS) == 3
+
+    # Reset returns it to zero
+    dut.rst_n.value = 0
+    await bench.cycles(2)
+    dut.rst_n.value = 1
+    await bench.cycles(1)
+    assert await bench.read(NUM_LOGICALS) == 0
+    assert await bench.signal("num_logicals") == 0
+    bench.finish()
+
+
+@cocotb.test()
+async def test_readout_limit_timing(dut):
+    """A READOUT_LIMIT write reaches the parameter bundle in the cycle it takes effect, like FLIP_CAP."""
+    bench = Bench(dut, SEED + 16)
+    await bench.start()
+    bench.axil.ready_probability = 1.0
+    fields = {FLIP_CAP: (DEFS["BOL_PRM_FLIP_CAP_LSB"], 0x7FF), READOUT_LIMIT: (DEFS["BOL_PRM_READOUT_LIMIT_LSB"], 0xFFFF)}
+    history = []
+
+    async def watch():
+        while True:
+            await RisingEdge(dut.clk)
+            await ReadOnly()
+            history.append((bench.env.cycle, int(dut.params.value)))
+
+    watcher = cocotb.start_soon(watch())
+    effects = {}
+    for address, value in ((FLIP_CAP, 77), (READOUT_LIMIT, 4321), (READOUT_LIMIT, 9)):
+        lsb, mask = fields[address]
+        old = bench.model.values[address]
+        start = len(history)
+        base, timing = await aligned_write(bench, address, value)
+        await bench.cycles(2)
+        seen = [(cycle, params >> lsb & mask) for cycle, params in history[start:]]
+        changes = [cycle for (cycle, field), (_, before) in zip(seen[1:], seen) if field != before]
+        assert len(changes) == 1, f"register {address:#04x} field changed at cycles {changes}"
+        assert seen[0][1] == old and seen[-1][1] == value
+        effects.setdefault(address, set()).add(changes[0] - 1 - base)
+        bench.model.values[address] = value
+        others = {params & ~(mask << lsb) for _, params in history[start:]}
+        assert len(others) == 1, f"a write to {address:#04x} changed other parameter fields"
+    watcher.kill()
+    dut._log.info("parameter bundle changes %s cycles after the write starts",
+                  {f"{address:#04x}": sorted(offsets) for address, offsets in effects.items()})
+    assert effects[READOUT_LIMIT] == effects[FLIP_CAP] and len(effects[FLIP_CAP]) == 1
+    await bench.check_params()
     bench.finish()
