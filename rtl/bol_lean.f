@@ -4,6 +4,7 @@ bol_fifo.v
 bol_host_regs.v
 bol_syn_ingest.v
 bol_table_loader.v
+bol_ext_word_check.v
 bol_code_tables.v
 bol_tracker.v
 bol_score_engine.v

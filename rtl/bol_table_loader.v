@@ -25,6 +25,7 @@ module bol_table_loader (
     num_qubits,
     x_gens,
     z_gens,
+    num_logicals,
     tables_touched,
     commit_request,
     commit_done,
@@ -53,6 +54,8 @@ module bol_table_loader (
   parameter integer MAX_GENS = 1024;
   parameter integer AXI_ID_W = 4;
   parameter integer HAS_BP = 0;
+  parameter integer HAS_READOUT = 0;
+  parameter integer MAX_LOGICALS = 256;
 
   // Most constants of the shared header belong to other units.
   /* verilator lint_off UNUSEDPARAM */
@@ -87,6 +90,7 @@ module bol_table_loader (
   input wire [BOL_NQ_W-1:0] num_qubits;
   input wire [BOL_NG_W-1:0] x_gens;
   input wire [BOL_NG_W-1:0] z_gens;
+  input wire [BOL_LOGICALS_W-1:0] num_logicals;
   output wire tables_touched;
   input wire commit_request;
   output wire commit_done;
@@ -130,6 +134,10 @@ module bol_table_loader (
   localparam [WORD_W-1:0] QUBIT_LAST = BOL_TBL_QUBIT_LAST_WORD[WORD_W-1:0];
   localparam integer INDEX_W = BOL_TBL_EXT_INDEX_W;
   localparam [INDEX_W-1:0] PLACE_ENTRIES = MAX_QUBITS[INDEX_W-1:0];
+  localparam integer MASK_WORDS = MAX_LOGICALS / BOL_LOGICAL_WORD_W;
+  localparam integer MASK_WORD_W = BOL_LOGICAL_WORD_SEL_W + 1;
+  localparam [MASK_WORD_W-1:0] MASK_WORD_LIMIT = MASK_WORDS[MASK_WORD_W-1:0];
+  localparam [BOL_NQ_W-1:0] MASK_QUBIT_LIMIT = MAX_QUBITS[BOL_NQ_W-1:0];
 
   // Entry field limits
   localparam [BOL_WEIGHT_W-1:0] WEIGHT_LIMIT = BOL_MAX_WEIGHT[BOL_WEIGHT_W-1:0];
@@ -138,15 +146,6 @@ module bol_table_loader (
   localparam [BOL_QUBIT_CHECKS_W-1:0] QUBIT_CHECKS_LIMIT = BOL_MAX_QUBIT_CHECKS[BOL_QUBIT_CHECKS_W-1:0];
   localparam integer DEGREE_W = BOL_ADJ_COUNT_W;
   localparam [DEGREE_W-1:0] DEGREE_LIMIT = BOL_MAX_QUBIT_CHECKS[DEGREE_W-1:0];
-
-  // Extended table words
-  // A lean build may hold fewer qubits than one bank row, and it refuses the
-  // extended table anyway, so its row limit only has to be nonzero.
-  localparam integer BP_ROWS = (MAX_QUBITS >= BOL_BP_BANKS) ? MAX_QUBITS / BOL_BP_BANKS : 1;
-  localparam integer ROW_LIMIT_W = BOL_BP_ROW_W + 1;
-  localparam [ROW_LIMIT_W-1:0] ROW_LIMIT = BP_ROWS[ROW_LIMIT_W-1:0];
-  localparam [BOL_BP_WORD_W-1:0] PLACE_KEEP = 64'h0000_0000_0000_87FF;
-  localparam [BOL_BP_WORD_W-1:0] SCHED_KEEP = 64'h33FF_9FF9_FF9F_F9FF;
 
   // Violation register fields
   localparam integer VIOL_GAP_W = BOL_VREG_SUB_LSB - BOL_VREG_ENTRY_W;
@@ -219,6 +218,7 @@ module bol_table_loader (
   reg [BOL_VIOL_ENTRY_RANGE:BOL_VIOL_WEIGHT] p2_flags_reg;
   reg p2_adj_order_reg;
   reg p2_row_reg;
+  reg p2_logical_reg;
   reg [BOL_MAX_WEIGHT*DEGREE_W-1:0] p2_degree_reg;
 
   // Table write bus
@@ -285,6 +285,27 @@ module bol_table_loader (
   reg [WORD_W-1:0] beat_word;
   reg [WORD_W-1:0] beat_last_word;
   reg beat_beyond;
+  reg ext_beyond;
+
+  // Refuse extended words outside the build
+  // A logical mask entry is qubit * 4 + word, whatever the operator limit.
+  wire [BOL_NQ_W-1:0] mask_qubit = {
+    1'b0, beat_addr_reg[BOL_TBL_SUB_LSB-1:WORD_LSB+BOL_LOGICAL_WORD_SEL_W]
+  };
+  wire [MASK_WORD_W-1:0] mask_word = {1'b0, beat_addr_reg[WORD_LSB+:BOL_LOGICAL_WORD_SEL_W]};
+  wire [INDEX_W-1:0] ext_index = beat_addr_reg[BOL_TBL_SUB_LSB-1:WORD_LSB];
+
+  always @* begin
+    case (beat_sub)
+      BOL_SUB_PLACEMENT: ext_beyond = (HAS_BP == 0) || (ext_index >= PLACE_ENTRIES);
+      BOL_SUB_SCHEDULE: ext_beyond = HAS_BP == 0;
+      BOL_SUB_LOGICAL: begin
+        ext_beyond = (HAS_READOUT == 0) || (mask_word >= MASK_WORD_LIMIT) ||
+            (mask_qubit >= MASK_QUBIT_LIMIT);
+      end
+      default: ext_beyond = 1'b1;
+    endcase
+  end
 
   always @* begin
     beat_wide_index = {WIDE_INDEX_W{1'b0}};
@@ -323,11 +344,9 @@ module bol_table_loader (
         beat_beyond = beat_wide_index >= QUBIT_ENTRIES;
       end
       default: begin
-        beat_wide_index = beat_addr_reg[BOL_TBL_SUB_LSB-1:WORD_LSB];
+        beat_wide_index = ext_index;
         beat_last_word = {WORD_W{1'b0}};
-        beat_beyond = (HAS_BP == 0) || (beat_sub == BOL_SUB_LOGICAL) ||
-            (beat_sub == BOL_SUB_RESERVED) ||
-            ((beat_sub == BOL_SUB_PLACEMENT) && (beat_wide_index >= PLACE_ENTRIES));
+        beat_beyond = ext_beyond;
       end
     endcase
   end
@@ -506,6 +525,31 @@ module bol_table_loader (
   wire [BOL_NQ_W-1:0] lane_gens = {1'b0, p1_lane_reg ? z_gens : x_gens};
   wire [BOL_NQ_W-1:0] lane_checks = {1'b0, p1_lane_reg ? x_gens : z_gens};
 
+  // Check extended table words
+  wire ext_qubit_high;
+  wire ext_check_high;
+  wire ext_row_high;
+  wire ext_entry_high;
+  wire ext_logical_high;
+  wire [BOL_BP_WORD_W-1:0] ext_keep;
+
+  bol_ext_word_check #(
+      .MAX_QUBITS(MAX_QUBITS)
+  ) u_ext_word_check (
+      .sub(p1_sub_reg),
+      .index(p1_index_reg),
+      .word(p1_data_reg[0+:BOL_BP_WORD_W]),
+      .num_qubits(num_qubits),
+      .lane_checks(lane_checks),
+      .num_logicals(num_logicals),
+      .qubit_high(ext_qubit_high),
+      .check_high(ext_check_high),
+      .row_high(ext_row_high),
+      .entry_high(ext_entry_high),
+      .logical_high(ext_logical_high),
+      .keep(ext_keep)
+  );
+
   // Split entry fields
   wire [BOL_WEIGHT_W-1:0] gen_weight = p1_data_reg[0+:BOL_WEIGHT_W];
   wire [BOL_ADJ_COUNT_W-1:0] gen_count = p1_data_reg[BOL_ADJ_COUNT_LSB+:BOL_ADJ_COUNT_W];
@@ -519,7 +563,6 @@ module bol_table_loader (
   reg [BOL_MAX_WEIGHT-1:0] qubit_high;
   reg [BOL_MAX_ADJ-1:0] adj_check_high;
   reg [BOL_MAX_ADJ-1:0] adj_check_order;
-  reg [BOL_BP_PORTS-1:0] sched_row_high;
   reg [BOL_MAX_ADJ-1:0] adj_mask_bad;
   reg [BOL_MAX_CHECK_GENS-1:0] c2g_gen_high;
   reg [BOL_MAX_QUBIT_CHECKS-1:0] q2c_check_high;
@@ -548,12 +591,6 @@ module bol_table_loader (
     for (cmp_slot = 1; cmp_slot < BOL_MAX_ADJ; cmp_slot = cmp_slot + 1) begin
       adj_check_order[cmp_slot] = p1_data_reg[BOL_ADJ_SLOT_LSB+BOL_ADJ_SLOT_W*cmp_slot+:BOL_CHECK_W] <=
           p1_data_reg[BOL_ADJ_SLOT_LSB+BOL_ADJ_SLOT_W*(cmp_slot-1)+:BOL_CHECK_W];
-    end
-
-    for (cmp_slot = 0; cmp_slot < BOL_BP_PORTS; cmp_slot = cmp_slot + 1) begin
-      sched_row_high[cmp_slot] = p1_data_reg[BOL_BP_PORT_FIELD_W*cmp_slot+BOL_BP_PORT_VALID_BIT] &&
-          ({1'b0, p1_data_reg[BOL_BP_PORT_FIELD_W*cmp_slot+BOL_BP_PORT_ROW_LSB+:BOL_BP_ROW_W]} >=
-           ROW_LIMIT);
     end
 
     for (cmp_slot = 0; cmp_slot < BOL_MAX_CHECK_GENS; cmp_slot = cmp_slot + 1) begin
@@ -633,7 +670,7 @@ module bol_table_loader (
         end
       end
       default: begin
-        keep[0+:BOL_BP_WORD_W] = (p1_sub_reg == BOL_SUB_PLACEMENT) ? PLACE_KEEP : SCHED_KEEP;
+        keep[0+:BOL_BP_WORD_W] = ext_keep;
       end
     endcase
   end
@@ -643,18 +680,8 @@ module bol_table_loader (
   wire is_check = p1_table_reg == BOL_TABLE_CHECK;
   wire is_qubit = p1_table_reg == BOL_TABLE_QUBIT;
   wire is_ext = p1_table_reg == BOL_TABLE_EXTENDED;
-  wire is_place = is_ext && (p1_sub_reg == BOL_SUB_PLACEMENT);
-  wire is_sched = is_ext && (p1_sub_reg == BOL_SUB_SCHEDULE);
   wire [BOL_NQ_W-1:0] entry_limit = is_gen ? lane_gens : is_check ? lane_checks : num_qubits;
   reg [BOL_VIOL_ENTRY_RANGE:BOL_VIOL_WEIGHT] flags;
-
-  // Split extended table words
-  wire place_valid = p1_data_reg[BOL_BP_PLACE_VALID_BIT];
-  wire [BOL_QUBIT_W-1:0] place_qubit = p1_data_reg[0+:BOL_QUBIT_W];
-  wire sched_first = p1_data_reg[BOL_BP_FIRST_BIT];
-  wire [BOL_CHECK_W-1:0] sched_check = p1_data_reg[BOL_BP_CHECK_LSB+:BOL_CHECK_W];
-  wire place_high = place_valid && ({1'b0, place_qubit} >= num_qubits);
-  wire sched_check_high = sched_first && ({2'b00, sched_check} >= lane_checks);
 
   always @* begin
     flags = {BOL_VIOL_ENTRY_RANGE{1'b0}};
@@ -662,14 +689,15 @@ module bol_table_loader (
                                         (gen_weight > WEIGHT_LIMIT));
     flags[BOL_VIOL_ADJ_COUNT] = is_gen && (gen_count > ADJ_LIMIT);
     flags[BOL_VIOL_QUBIT_INDEX] = (is_gen && |(qubit_high & weight_live)) ||
-        (is_place && place_high);
+        (is_ext && ext_qubit_high);
     flags[BOL_VIOL_CHECK_INDEX] = (is_gen && |(adj_check_high & adj_live)) ||
-        (is_qubit && |(q2c_check_high & q2c_live)) || (is_sched && sched_check_high);
+        (is_qubit && |(q2c_check_high & q2c_live)) || (is_ext && ext_check_high);
     flags[BOL_VIOL_MASK] = is_gen && |(adj_mask_bad & adj_live);
     flags[BOL_VIOL_GENS_COUNT] = is_check && (c2g_count > CHECK_GENS_LIMIT);
     flags[BOL_VIOL_GEN_INDEX] = is_check && |(c2g_gen_high & c2g_live);
     flags[BOL_VIOL_CHECKS_COUNT] = is_qubit && (q2c_count > QUBIT_CHECKS_LIMIT);
-    flags[BOL_VIOL_ENTRY_RANGE] = !is_ext && (p1_index_reg >= {1'b0, entry_limit});
+    flags[BOL_VIOL_ENTRY_RANGE] = (!is_ext && (p1_index_reg >= {1'b0, entry_limit})) ||
+        (is_ext && ext_entry_high);
   end
 
   // Register checked entry
@@ -684,6 +712,7 @@ module bol_table_loader (
       p2_flags_reg <= {BOL_VIOL_ENTRY_RANGE{1'b0}};
       p2_adj_order_reg <= 1'b0;
       p2_row_reg <= 1'b0;
+      p2_logical_reg <= 1'b0;
       p2_degree_reg <= {BOL_MAX_WEIGHT * DEGREE_W{1'b0}};
     end else begin
       p2_valid_reg <= p1_valid_reg;
@@ -694,7 +723,8 @@ module bol_table_loader (
       p2_index_reg <= p1_index_reg;
       p2_flags_reg <= flags;
       p2_adj_order_reg <= is_gen && |(adj_check_order & adj_live);
-      p2_row_reg <= is_sched && |sched_row_high;
+      p2_row_reg <= is_ext && ext_row_high;
+      p2_logical_reg <= is_ext && ext_logical_high;
       p2_degree_reg <= is_gen ? degree : {BOL_MAX_WEIGHT * DEGREE_W{1'b0}};
     end
   end
@@ -741,6 +771,8 @@ module bol_table_loader (
       kind = BOL_VIOL_ADJ_ORDER;
     end else if (p2_row_reg) begin
       kind = BOL_VIOL_SCHEDULE;
+    end else if (p2_logical_reg) begin
+      kind = BOL_VIOL_LOGICAL;
     end else begin
       kind = BOL_VIOL_NONE;
     end

@@ -25,6 +25,7 @@ module bol_loader_tb (
     num_qubits,
     x_gens,
     z_gens,
+    num_logicals,
     tables_touched,
     commit_request,
     commit_done,
@@ -67,6 +68,8 @@ module bol_loader_tb (
   parameter integer NUM_ENGINES = 4;
   parameter integer AXI_ID_W = 4;
   parameter integer HAS_BP = 0;
+  parameter integer HAS_READOUT = 0;
+  parameter integer MAX_LOGICALS = 256;
 
   /* verilator lint_off UNUSEDPARAM */
   `include "bol_defs.vh"
@@ -96,6 +99,7 @@ module bol_loader_tb (
   input wire [BOL_NQ_W-1:0] num_qubits;
   input wire [BOL_NG_W-1:0] x_gens;
   input wire [BOL_NG_W-1:0] z_gens;
+  input wire [BOL_LOGICALS_W-1:0] num_logicals;
   output wire tables_touched;
   input wire commit_request;
   output wire commit_done;
@@ -147,10 +151,12 @@ module bol_loader_tb (
   assign clear_busy = x_clear_busy || z_clear_busy;
 
   bol_table_loader #(
-      .MAX_QUBITS(MAX_QUBITS),
-      .MAX_GENS  (MAX_GENS),
-      .AXI_ID_W  (AXI_ID_W),
-      .HAS_BP    (HAS_BP)
+      .MAX_QUBITS  (MAX_QUBITS),
+      .MAX_GENS    (MAX_GENS),
+      .AXI_ID_W    (AXI_ID_W),
+      .HAS_BP      (HAS_BP),
+      .HAS_READOUT (HAS_READOUT),
+      .MAX_LOGICALS(MAX_LOGICALS)
   ) u_loader (
       .clk                 (clk),
       .rst_n               (rst_n),
@@ -176,6 +182,7 @@ module bol_loader_tb (
       .num_qubits          (num_qubits),
       .x_gens              (x_gens),
       .z_gens              (z_gens),
+      .num_logicals        (num_logicals),
       .tables_touched      (tables_touched),
       .commit_request      (commit_request),
       .commit_done         (commit_done),

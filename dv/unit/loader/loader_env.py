@@ -274,15 +274,18 @@ class Monitor:
 class LoaderEnv:
     """Clock, reset, host side, master and model around the harness."""
 
-    def __init__(self, dut, max_qubits, max_gens, engines, seed, has_bp=False):
+    def __init__(self, dut, max_qubits, max_gens, engines, seed, has_bp=False, has_readout=False,
+                 max_logicals=256):
         self.dut = dut
         self.max_qubits = max_qubits
         self.max_gens = max_gens
         self.engines = engines
         self.has_bp = has_bp
+        self.has_readout = has_readout
+        self.max_logicals = max_logicals
         self.rng = random.Random(seed)
         self.log = dut._log
-        self.model = lm.LoaderModel(max_qubits, max_gens, has_bp)
+        self.model = lm.LoaderModel(max_qubits, max_gens, has_bp, has_readout, max_logicals)
         # Lane commit check answers: (kind, detail, entry) or None, and delays
         self.check_results = [None, None]
         self.check_delays = [3, 3]
@@ -299,6 +302,7 @@ class LoaderEnv:
         dut.num_qubits.value = 0
         dut.x_gens.value = 0
         dut.z_gens.value = 0
+        dut.num_logicals.value = 0
         dut.chk_done.value = 0
         dut.chk_violation_valid.value = 0
         dut.chk_violation_kind.value = 0
@@ -364,11 +368,12 @@ class LoaderEnv:
     def check(self):
         assert not self.monitor.errors, f"{len(self.monitor.errors)} monitor errors, first: {self.monitor.errors[0]}"
 
-    def set_geometry(self, num_qubits, x_gens, z_gens):
+    def set_geometry(self, num_qubits, x_gens, z_gens, num_logicals=0):
         self.dut.num_qubits.value = num_qubits
         self.dut.x_gens.value = x_gens
         self.dut.z_gens.value = z_gens
-        self.model.geometry = lm.Geometry(num_qubits, x_gens, z_gens)
+        self.dut.num_logicals.value = num_logicals
+        self.model.geometry = lm.Geometry(num_qubits, x_gens, z_gens, num_logicals)
 
     async def clear(self):
         """Run the load clear as the register block does and enter load mode."""

@@ -36,6 +36,7 @@ WORD_ORDER = 11
 ADJ_ORDER = 12
 PLACEMENT = 13
 SCHEDULE = 14
+LOGICAL = 15
 
 # Schedule detail of a port row past the posterior rows
 ROW_DETAIL = 9
@@ -43,6 +44,11 @@ ROW_DETAIL = 9
 # Stored bits of extended table words
 PLACE_KEEP = 0x87FF
 SCHED_KEEP = 0x33FF_9FF9_FF9F_F9FF
+LOGICAL_KEEP = (1 << 64) - 1
+
+# Logical mask entries: qubit * 4 + word, 64 operators per word
+MASK_WORDS_PER_QUBIT = 4
+OPERATORS_PER_WORD = 64
 
 KIND_NAMES = {
     WEIGHT: "WEIGHT",
@@ -59,6 +65,7 @@ KIND_NAMES = {
     ADJ_ORDER: "ADJ_ORDER",
     PLACEMENT: "PLACEMENT",
     SCHEDULE: "SCHEDULE",
+    LOGICAL: "LOGICAL",
 }
 
 # AXI codes
@@ -87,6 +94,11 @@ def address(lane, table, index, word=0):
 def ext_address(lane, sub, index):
     """Byte address of one extended table word."""
     return (lane << 20) | (EXTENDED << 18) | (sub << 16) | (index << 3)
+
+
+def mask_entry(qubit, word):
+    """Entry of one logical mask word."""
+    return qubit * MASK_WORDS_PER_QUBIT + word
 
 
 def bits(value, lsb, width):
@@ -170,6 +182,7 @@ class Geometry:
     num_qubits: int
     x_gens: int
     z_gens: int
+    num_logicals: int = 0
 
     def gens(self, lane):
         return self.z_gens if lane else self.x_gens
@@ -229,10 +242,17 @@ def entry_kinds(geometry, lane, table, index, words):
     return kinds
 
 
-def ext_kinds(geometry, lane, sub, word, rows):
+def ext_kinds(geometry, lane, sub, word, rows, index=0):
     """Every arrival rule an extended word breaks, as a set of (kind, detail)."""
     kinds = set()
-    if sub == PLACEMENT_SUB:
+    if sub == LOGICAL_SUB:
+        qubit, word_index = divmod(index, MASK_WORDS_PER_QUBIT)
+        if qubit >= geometry.num_qubits:
+            kinds.add((ENTRY_RANGE, 0))
+        first = OPERATORS_PER_WORD * word_index
+        if any(word >> bit & 1 and first + bit >= geometry.num_logicals for bit in range(64)):
+            kinds.add((LOGICAL, 0))
+    elif sub == PLACEMENT_SUB:
         if word >> 15 & 1 and (word & 0x7FF) >= geometry.num_qubits:
             kinds.add((QUBIT_INDEX, 0))
     else:
@@ -285,6 +305,8 @@ class LoaderModel:
     max_qubits: int
     max_gens: int
     has_bp: bool = False
+    has_readout: bool = False
+    max_logicals: int = 256
     geometry: Geometry = field(default_factory=lambda: Geometry(0, 0, 0))
     violation: tuple = None
     written: set = field(default_factory=set)
@@ -342,8 +364,7 @@ class LoaderModel:
         if not drop and table == EXTENDED:
             sub = bits(addr, 16, 2)
             index = bits(addr, 3, 13)
-            if (not self.has_bp or sub in (LOGICAL_SUB, RESERVED_SUB)
-                    or (sub == PLACEMENT_SUB and index >= self.max_qubits)):
+            if self.ext_outside(sub, index):
                 burst.error = True
                 return True
             self.stage = None
@@ -387,13 +408,25 @@ class LoaderModel:
         for ram, value in rows.items():
             self.rams[(lane, ram, index)] = value
 
+    def ext_outside(self, sub, index):
+        """Whether an extended table entry lies outside the build (SLVERR)."""
+        if sub == PLACEMENT_SUB:
+            return not self.has_bp or index >= self.max_qubits
+        if sub == SCHEDULE_SUB:
+            return not self.has_bp
+        if sub == LOGICAL_SUB:
+            qubit, word = divmod(index, MASK_WORDS_PER_QUBIT)
+            return (not self.has_readout or word >= self.max_logicals // OPERATORS_PER_WORD
+                    or qubit >= self.max_qubits)
+        return True
+
     def complete_ext(self, lane, sub, index, word):
-        kinds = ext_kinds(self.geometry, lane, sub, word, self.max_qubits // 128)
+        kinds = ext_kinds(self.geometry, lane, sub, word, self.max_qubits // 128, index)
         if kinds:
             kind, detail = min(kinds)
             self.record(lane, EXTENDED, index, kind, detail, sub)
             return
-        keep = PLACE_KEEP if sub == PLACEMENT_SUB else SCHED_KEEP
+        keep = {PLACEMENT_SUB: PLACE_KEEP, SCHEDULE_SUB: SCHED_KEEP, LOGICAL_SUB: LOGICAL_KEEP}[sub]
         self.ext_writes.append((lane, sub, index, word & keep))
 
     def unwritten(self):

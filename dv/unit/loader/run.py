@@ -15,13 +15,14 @@ RTL_DIR = Path(os.environ.get("BOL_RTL_DIR", ROOT / "rtl"))
 SVA_DIR = ROOT / "dv" / "sva"
 TOPLEVEL = "bol_loader_tb"
 
-# Name: (MAX_QUBITS, MAX_GENS, NUM_ENGINES, random traffic rounds, HAS_BP)
+# Name: (MAX_QUBITS, MAX_GENS, NUM_ENGINES, random traffic rounds, HAS_BP,
+# HAS_READOUT, MAX_LOGICALS)
 CONFIGS = {
-    "small4": (64, 32, 4, 3, 0),
-    "small2": (64, 32, 2, 2, 0),
-    "odd1": (48, 24, 1, 1, 0),
-    "bp": (256, 64, 2, 2, 1),
-    "full": (2048, 1024, 4, 1, 0),
+    "small4": (64, 32, 4, 3, 0, 0, 256),
+    "small2": (64, 32, 2, 2, 0, 0, 256),
+    "odd1": (48, 24, 1, 1, 0, 0, 256),
+    "bp": (256, 64, 2, 2, 1, 1, 128),
+    "full": (2048, 1024, 4, 1, 0, 0, 256),
 }
 
 
@@ -34,12 +35,13 @@ def count_results(results_xml):
 
 
 def run(name, seed, testcase=None):
-    max_qubits, max_gens, engines, rounds, has_bp = CONFIGS[name]
+    max_qubits, max_gens, engines, rounds, has_bp, has_readout, max_logicals = CONFIGS[name]
     build_root = Path(os.environ.get("BUILD_DIR", "/work/build/d2"))
     build_dir = build_root / f"loader_{name}"
     sources = [
         HERE / "bol_loader_tb.v",
         RTL_DIR / "bol_table_loader.v",
+        RTL_DIR / "bol_ext_word_check.v",
         RTL_DIR / "bol_code_tables.v",
         RTL_DIR / "bol_ram_sp.v",
         *[RTL_DIR / name for name in (RTL_DIR / "bol_sim.f").read_text().split()],
@@ -52,13 +54,15 @@ def run(name, seed, testcase=None):
         sys.path.insert(0, str(HERE))
 
     print(f"loader [{name}]: building MAX_QUBITS={max_qubits} MAX_GENS={max_gens} "
-          f"NUM_ENGINES={engines} HAS_BP={has_bp} in {build_dir}", flush=True)
+          f"NUM_ENGINES={engines} HAS_BP={has_bp} HAS_READOUT={has_readout} MAX_LOGICALS={max_logicals} "
+          f"in {build_dir}", flush=True)
     runner = get_runner("verilator")
     runner.build(
         sources=sources,
         includes=[RTL_DIR],
         hdl_toplevel=TOPLEVEL,
-        parameters={"MAX_QUBITS": max_qubits, "MAX_GENS": max_gens, "NUM_ENGINES": engines, "HAS_BP": has_bp},
+        parameters={"MAX_QUBITS": max_qubits, "MAX_GENS": max_gens, "NUM_ENGINES": engines, "HAS_BP": has_bp,
+                    "HAS_READOUT": has_readout, "MAX_LOGICALS": max_logicals},
         build_args=["--assert", "-Wno-fatal", "-Wno-lint", "-Wno-style", "--x-assign", "unique",
                     "--x-initial", "unique", "-O2"],
         build_dir=build_dir,
@@ -82,6 +86,8 @@ def run(name, seed, testcase=None):
             "LOADER_ENGINES": str(engines),
             "LOADER_RANDOM_ROUNDS": str(rounds),
             "LOADER_HAS_BP": str(has_bp),
+            "LOADER_HAS_READOUT": str(has_readout),
+            "LOADER_MAX_LOGICALS": str(max_logicals),
             "PYTHONDONTWRITEBYTECODE": "1",
         },
         results_xml=str(results_xml),

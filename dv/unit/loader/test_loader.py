@@ -21,7 +21,9 @@ def make_env(dut):
     max_gens = int(os.environ.get("LOADER_MAX_GENS", "32"))
     engines = int(os.environ.get("LOADER_ENGINES", "4"))
     has_bp = int(os.environ.get("LOADER_HAS_BP", "0")) != 0
-    return LoaderEnv(dut, max_qubits, max_gens, engines, cocotb.RANDOM_SEED, has_bp)
+    has_readout = int(os.environ.get("LOADER_HAS_READOUT", "0")) != 0
+    max_logicals = int(os.environ.get("LOADER_MAX_LOGICALS", "256"))
+    return LoaderEnv(dut, max_qubits, max_gens, engines, cocotb.RANDOM_SEED, has_bp, has_readout, max_logicals)
 
 
 def default_geometry(env):
@@ -29,9 +31,15 @@ def default_geometry(env):
     return (env.max_qubits * 3 // 4, env.max_gens * 3 // 4, env.max_gens // 2)
 
 
-async def fresh_load(env, geometry=None):
+def default_logicals(env):
+    # Not a multiple of 64, so that one mask word is partly used
+    return env.max_logicals * 3 // 4 - 5
+
+
+async def fresh_load(env, geometry=None, logicals=None):
     await env.clear()
-    env.set_geometry(*(geometry or default_geometry(env)))
+    env.set_geometry(*(geometry or default_geometry(env)),
+                     default_logicals(env) if logicals is None else logicals)
 
 
 def good_gen(env, lane, weight=4, count=3):
@@ -49,7 +57,7 @@ async def load_code(env, label, order=None, skip=()):
     entries = list(all_entries(env.model.geometry))
     if order == "shuffle":
         env.rng.shuffle(entries)
-    if env.has_bp:
+    if env.has_bp or env.has_readout:
         entries += [(lane, lm.EXTENDED, index) for lane in range(2) for index in range(4)]
         env.rng.shuffle(entries)
     written = 0
@@ -68,10 +76,22 @@ async def load_code(env, label, order=None, skip=()):
     env.log.info(f"{label}: {written} entries written")
 
 
+def random_mask_word(env):
+    """A logical mask word that breaks no arrival rule, and its entry."""
+    geometry = env.model.geometry
+    qubit = env.rng.randrange(geometry.num_qubits)
+    word = env.rng.randrange(env.max_logicals // 64)
+    live = max(0, min(64, geometry.num_logicals - 64 * word))
+    return lm.mask_entry(qubit, word), env.rng.getrandbits(64) & ((1 << live) - 1)
+
+
 def random_ext(env, lane):
-    """A placement or schedule word that breaks no arrival rule, with junk in ignored bits."""
+    """An extended table word that breaks no arrival rule, with junk in ignored bits."""
     geometry = env.model.geometry
     rows = env.max_qubits // 128
+    if env.has_readout and (not env.has_bp or env.rng.random() < 0.3):
+        index, word = random_mask_word(env)
+        return lm.LOGICAL_SUB, index, word
     if env.rng.random() < 0.5:
         word = env.rng.getrandbits(64) & ~0x87FF | (1 << 15) | env.rng.randrange(geometry.num_qubits)
         return lm.PLACEMENT_SUB, env.rng.randrange(env.max_qubits), word
@@ -285,7 +305,7 @@ async def test_slverr_cases(dut):
                         Burst(lm.address(0, lm.GEN, 5), words[:1], strobes=[0x00], awid=9)) == 0
 
     # Reserved table and indices past the build maximum
-    reserved = lm.ext_address(0, lm.LOGICAL_SUB if env.has_bp else lm.PLACEMENT_SUB, 0)
+    reserved = lm.ext_address(0, lm.RESERVED_SUB, 0)
     assert await expect("reserved table", lm.SLVERR, Burst(reserved, words, awid=10)) == 0
     assert await expect("generator past build max", lm.SLVERR,
                         Burst(lm.address(0, lm.GEN, env.max_gens), words, awid=11)) == 0
@@ -860,7 +880,9 @@ async def test_extended_table_access(dut):
 
     if not env.has_bp:
         for sub in range(4):
-            await expect(f"sub-table {sub} without BP", lm.SLVERR, lm.ext_address(sub % 2, sub, 1), [place], 0)
+            resp = lm.SLVERR if env.model.ext_outside(sub, 1) else lm.OKAY
+            await expect(f"sub-table {sub} without BP", resp, lm.ext_address(sub % 2, sub, 1), [place & 0xFF],
+                         int(resp == lm.OKAY))
         assert env.model.violation is None
         env.check()
         return
@@ -879,7 +901,8 @@ async def test_extended_table_access(dut):
                  [sched_good ^ (1 << 11 + 12 * (k % 4)) for k in range(16)], 16)
 
     # Refused addresses
-    await expect("logical mask sub-table", lm.SLVERR, lm.ext_address(0, lm.LOGICAL_SUB, 0), [place], 0)
+    if not env.has_readout:
+        await expect("logical mask sub-table", lm.SLVERR, lm.ext_address(0, lm.LOGICAL_SUB, 0), [place], 0)
     await expect("reserved sub-table", lm.SLVERR, lm.ext_address(1, lm.RESERVED_SUB, 9), [place], 0)
     await expect("placement past the build", lm.SLVERR, lm.ext_address(0, lm.PLACEMENT_SUB, env.max_qubits),
                  [place], 0)
@@ -1005,4 +1028,117 @@ async def test_commit_lane_checks(dut):
         env.check_results = [None, None]
         assert not await env.expect_commit("kept again")
         await env.expect_violation("kept", 1, lm.EXTENDED, lm.SCHEDULE, sched[2], sched[1], lm.SCHEDULE_SUB)
+    env.check()
+
+
+@cocotb.test()
+async def test_logical_masks(dut):
+    """Logical mask words: SLVERR outside the build, arrival checks, and the write bus."""
+    env = make_env(dut)
+    await env.start()
+    num_qubits, x_gens, z_gens = default_geometry(env)
+    logicals = default_logicals(env)
+    words = env.max_logicals // 64
+    await fresh_load(env)
+
+    async def expect(label, resp_want, lane, entries, data, written):
+        before = env.monitor.ext_writes_seen
+        resp = await env.write_ext(lane, lm.LOGICAL_SUB, entries, data)
+        await env.settle()
+        assert resp == resp_want, f"{label}: response {resp}, want {resp_want}"
+        got = env.monitor.ext_writes_seen - before
+        assert got == written, f"{label}: {got} mask writes, want {written}"
+        env.log.info(f"{label}: response {resp} with {got} mask writes")
+
+    if not env.has_readout:
+        for qubit, word in ((0, 0), (num_qubits - 1, 3), (env.max_qubits - 1, 1)):
+            await expect(f"mask word {word} of qubit {qubit} without readout", lm.SLVERR, qubit % 2,
+                         lm.mask_entry(qubit, word), [1], 0)
+        await expect("burst of mask words without readout", lm.SLVERR, 1, 0, [0] * 8, 0)
+        assert env.model.violation is None
+        env.check()
+        return
+
+    # A good mask row of every word the build holds, in one burst
+    row = [env.rng.getrandbits(64) & ((1 << max(0, min(64, logicals - 64 * word))) - 1) for word in range(words)]
+    await expect("mask row of qubit 3", lm.OKAY, 0, lm.mask_entry(3, 0), row, words)
+    top = [(1 << min(64, logicals - 64 * word)) - 1 if logicals > 64 * word else 0 for word in range(words)]
+    await expect("full mask row of the last qubit", lm.OKAY, 1, lm.mask_entry(num_qubits - 1, 0), top, words)
+    last_word = (logicals - 1) // 64
+    await expect("highest operator alone", lm.OKAY, 0, lm.mask_entry(0, last_word),
+                 [1 << ((logicals - 1) % 64)], 1)
+    await expect("empty word above the count", lm.OKAY, 1, lm.mask_entry(5, words - 1), [0], 1)
+    valid, value = await env.violation()
+    assert valid == 0, f"good mask words refused: {value:#010x}"
+
+    # SLVERR outside the build: words past MAX_LOGICALS / 64 and qubits past MAX_QUBITS
+    if words < 4:
+        await expect("word past the build", lm.SLVERR, 0, lm.mask_entry(2, words), [1], 0)
+        await expect("burst across the word limit", lm.SLVERR, 1, lm.mask_entry(4, 0), [1] * 4, words)
+    await expect("qubit past the build", lm.SLVERR, 0, lm.mask_entry(env.max_qubits, 0), [0], 0)
+    await expect("last entry of the sub-table", lm.SLVERR, 1, 8191, [0], 0)
+    assert env.model.violation is None, "a refused address recorded a violation"
+
+    # Each arrival rule alone is recorded and refused
+    cases = [
+        ("qubit n", 0, lm.mask_entry(num_qubits, 0), 1, lm.ENTRY_RANGE),
+        ("last qubit of the build", 1, lm.mask_entry(env.max_qubits - 1, words - 1), 0, lm.ENTRY_RANGE),
+        ("operator k", 1, lm.mask_entry(7, logicals // 64), 1 << (logicals % 64), lm.LOGICAL),
+        ("top bit of the last word", 0, lm.mask_entry(2, words - 1), 1 << 63, lm.LOGICAL),
+        ("qubit n and operator k", 0, lm.mask_entry(num_qubits + 1, words - 1), 1 << 63, lm.ENTRY_RANGE),
+    ]
+    for label, lane, index, data, kind in cases:
+        await fresh_load(env)
+        want = min(lm.ext_kinds(env.model.geometry, lane, lm.LOGICAL_SUB, data, 0, index))
+        assert want == (kind, 0), f"{label}: model gives {want}"
+        await expect(label, lm.OKAY, lane, index, [data], 0)
+        await env.expect_violation(label, lane, lm.EXTENDED, kind, index, 0, lm.LOGICAL_SUB)
+        violation, _, accepted = await env.commit()
+        assert violation == 1 and not accepted, f"{label}: commit not refused"
+
+    # No operators: only zero words pass
+    await fresh_load(env, logicals=0)
+    await expect("zero word with no operators", lm.OKAY, 1, lm.mask_entry(1, 0), [0], 1)
+    await expect("operator 0 with no operators", lm.OKAY, 1, lm.mask_entry(1, 0), [1], 0)
+    await env.expect_violation("operator 0 with no operators", 1, lm.EXTENDED, lm.LOGICAL, lm.mask_entry(1, 0), 0,
+                               lm.LOGICAL_SUB)
+
+    # Every operator count at the word boundaries
+    for count in sorted({1, 63, 64, 65, env.max_logicals - 1, env.max_logicals}):
+        await fresh_load(env, logicals=count)
+        for word in range(words):
+            live = max(0, min(64, count - 64 * word))
+            await expect(f"k {count} word {word} full", lm.OKAY, word % 2, lm.mask_entry(word, word),
+                         [(1 << live) - 1], 1)
+        valid, value = await env.violation()
+        assert valid == 0, f"k {count}: good words refused: {value:#010x}"
+        if count < 64 * words:
+            index = lm.mask_entry(9, count // 64)
+            await expect(f"k {count} one above", lm.OKAY, 0, index, [1 << (count % 64)], 0)
+            await env.expect_violation(f"k {count} one above", 0, lm.EXTENDED, lm.LOGICAL, index, 0, lm.LOGICAL_SUB)
+
+    # Random words against the model
+    for trial in range(60):
+        if trial % 20 == 0:
+            await fresh_load(env, logicals=env.rng.randrange(env.max_logicals + 1))
+        geometry = env.model.geometry
+        qubit = env.rng.randrange(geometry.num_qubits + 3)
+        word = env.rng.randrange(words)
+        live = max(0, min(64, geometry.num_logicals - 64 * word))
+        data = env.rng.getrandbits(64) & ((1 << live) - 1)
+        if env.rng.random() < 0.2:
+            data |= 1 << env.rng.randrange(64)
+        await env.write_ext(env.rng.randrange(2), lm.LOGICAL_SUB, lm.mask_entry(qubit, word), [data])
+        await env.settle()
+        valid, value = await env.violation()
+        assert value == env.model.violation_word(), (
+            f"trial {trial}: VIOLATION {value:#010x}, model {env.model.violation_word():#010x}")
+
+    # A mask word inside a generator entry breaks the entry
+    await fresh_load(env)
+    gen_words = good_gen(env, 1).words()
+    await env.write_words(1, lm.GEN, 4, gen_words[:2])
+    await env.write_ext(1, lm.LOGICAL_SUB, lm.mask_entry(0, 0), [1])
+    await env.write_words(1, lm.GEN, 4, gen_words[2:], first_word=2)
+    await env.expect_violation("mask word inside an entry", 1, lm.GEN, lm.WORD_ORDER, 4)
     env.check()
