@@ -278,7 +278,10 @@ module bol_top (
   assign clear_busy = x_clear_busy | z_clear_busy | ro_clear_busy;
 
   // Parity beats per lane
+  // Only the word bits of the rounded-up operator count matter.
+  /* verilator lint_off UNUSEDSIGNAL */
   wire [BOL_LOGICALS_W-1:0] logicals_round_up = num_logicals + 9'd63;
+  /* verilator lint_on UNUSEDSIGNAL */
   assign ro_beats = HAS_READOUT != 0 ? logicals_round_up[BOL_LOGICALS_W-1:6] : {RO_BEATS_W{1'b0}};
 
   // Steer extended table writes to their lane
