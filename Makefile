@@ -81,13 +81,15 @@ mutants-prove:
 # Elaboration checks of every shipped build
 elab: tool-elab
 
-# Synthesis of the full build, and of the engine, selector and BP alone
+# Synthesis of the full build, and of the engine, selector, BP and readout alone
 synth: tool-synth
 
 synth-units:
 	$(MAKE) tool-synth-unit UNIT=bol_score_engine UNIT_PARAMS=-GMAX_GENS=1024
 	$(MAKE) tool-synth-unit UNIT=bol_selector UNIT_PARAMS="-GMAX_GENS=1024 -GNUM_ENGINES=4"
 	$(MAKE) tool-synth-unit UNIT=bol_bp UNIT_PARAMS="-GMAX_QUBITS=2048 -GMAX_GENS=1024" UNIT_LIST=$(FULL_LIST)
+	$(MAKE) tool-synth-unit UNIT=bol_readout UNIT_PARAMS="-GMAX_QUBITS=2048 -GMAX_GENS=1024 -GMAX_LOGICALS=256" \
+	  UNIT_LIST=$(FULL_LIST)
 
 rank-table:
 	$(PYTHON) scripts/gen_rank_table.py

@@ -402,9 +402,9 @@ are set. The walk therefore reads eight qubits per cycle whatever the data:
 row ``r`` of the eight banks of the qubit-to-check and logical-mask tables
 (bank ``q mod 8``) holds qubits ``8r`` to ``8r+7``. It takes ``ceil(n/8)``
 cycles, and the check toggles of each row (up to 64) reach the residual
-syndrome through a pipeline of ``P_WALK = 4`` cycles. The lanes start the
-decode ``ceil(n/8) + 4`` cycles after the readout leaves its round buffer,
-which is 204 cycles on the 1,600-qubit code and 260 at 2,048 qubits.
+syndrome through a pipeline of ``P_WALK = 4`` cycles. The lanes therefore
+start the decode 204 cycles after the readout leaves its round buffer on the
+1,600-qubit code, and 260 cycles at 2,048 qubits.
 
 The walk and the BP seed share the qubit-to-check banks. They never meet,
 since the walk runs while both lanes are idle.
@@ -424,9 +424,9 @@ eight, a seeded qubit one) through a queue of eight toggles. The queue adds
 the mask row of one qubit per mask bank per cycle, so a seeded qubit or a
 commit spread over the banks takes one cycle and a commit of eight qubits in
 one bank takes eight. While more than one toggle waits, the lane holds its
-next seed or commit, as it does when the output is full. Commits come at
-least ten cycles apart and seeds at most one per cycle, so in practice the
-queue never holds back a lane.
+next seed or commit, as it does when the output is full. A lane's commits
+are an epoch apart and its seeds come at most one per cycle, so the queue
+keeps up with the lane and does not slow the decode.
 
 Parity beats
 ~~~~~~~~~~~~
@@ -449,22 +449,23 @@ lanes' status beats.
 Latency and the gap after a readout
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-=========================================  =====================================
-Step                                       Cycles
-=========================================  =====================================
-Walk, from the take to the lane start      ``ceil(n/8) + 4``
-Decode of the residual                     as a round, and stopped by
-                                           READOUT_LIMIT less the guard ``G``
-Tail, from the later status beat to the    at most 10 (the last commit's
-first parity beat                          toggles and the parity pipeline)
-Parity beats                               ``2 * ceil(k/64)``, one per cycle
-=========================================  =====================================
+==========================================  ====================================
+Step                                        Cycles
+==========================================  ====================================
+Walk, from the round buffer to the decode   ``ceil(n/8) + P_WALK``
+Decode of the residual                      as a round, and stopped by
+                                            READOUT_LIMIT less the guard ``G``
+Tail, from the later status beat to the     at most 10 (the last commit's
+first parity beat                           toggles and the parity pipeline)
+Parity beats                                ``2 * ceil(k/64)``, one per cycle
+==========================================  ====================================
 
-With the correction port not stalled, a readout's last parity beat is handed
-to the output within ``READOUT_LIMIT + R`` cycles of its last beat, with
-``R = 16``. The bound holds when the lanes start the decode before
-``READOUT_LIMIT - G`` cycles have passed, so set READOUT_LIMIT to at least
-the walk, the wait in the buffer and ``G`` together.
+The readout's tail constant is ``R = 16``. With the correction port not
+stalled, a readout's last parity beat is handed to the output within
+``READOUT_LIMIT + R`` cycles of its last beat. The bound holds when the
+lanes start the decode before ``READOUT_LIMIT - G`` cycles have passed, so
+set READOUT_LIMIT to at least the walk, the wait in the buffer and ``G``
+together.
 
 Rounds sent during a readout wait in the round buffers, and their deadlines
 run while they wait. A round whose last beat arrives at least
@@ -490,8 +491,8 @@ live syndrome ``H d``, where ``d`` is the measured data XOR the lane's frame
 when the readout leaves its round buffer, and ``H`` is the lane's
 qubit-to-check table. Data bits at or above ``n`` are ignored.
 
-**SPEC-RO-2.** The lanes start the decode ``ceil(n/8) + 4`` cycles after the
-readout leaves its round buffer, whatever the data.
+**SPEC-RO-2.** The lanes start the decode ``ceil(n/8) + P_WALK`` cycles after
+the readout leaves its round buffer, whatever the data.
 
 **SPEC-RO-3.** The decode follows the rules of a round with READOUT_LIMIT in
 place of DEADLINE, counted from the readout frame's last beat, and stop code
@@ -512,9 +513,10 @@ loader.
 the readout's last parity beat is handed to the output, and no round starts
 before the clear.
 
-**SPEC-RO-7.** With an unstalled output, the last parity beat is handed to
-the output within ``READOUT_LIMIT + 16`` cycles of the readout's last beat,
-and a round whose last beat arrives ``READOUT_LIMIT + 17`` or more cycles
+**SPEC-RO-7.** With an unstalled output, and with the decode started before
+``READOUT_LIMIT - G`` cycles have passed, the last parity beat is handed to
+the output within ``READOUT_LIMIT + R`` cycles of the readout's last beat,
+and a round whose last beat arrives ``READOUT_LIMIT + R + 1`` or more cycles
 after it starts with its whole deadline.
 
 Host port
