@@ -8,15 +8,18 @@ SIM_LIST := rtl/bol_sim.f
 LINT_WAIVERS := rtl/bol_lint.vlt
 
 # Shipped builds, their top-level parameters and file lists
-# The lean list leaves the BP files out, which is enough while HAS_BP is 0.
-BUILDS := lean small full
+# The lean list leaves the BP and readout files out, which is enough while
+# HAS_BP and HAS_READOUT are 0.
+BUILDS := lean layout full
 PARAMS_lean := -GMAX_QUBITS=2048 -GMAX_GENS=1024 -GNUM_ENGINES=4
-PARAMS_small := -GMAX_QUBITS=512 -GMAX_GENS=256 -GNUM_ENGINES=2
-PARAMS_full := -GMAX_QUBITS=2048 -GMAX_GENS=1024 -GNUM_ENGINES=4 -GHAS_BP=1
+PARAMS_layout := -GMAX_QUBITS=512 -GMAX_GENS=256 -GNUM_ENGINES=2 -GHAS_BP=1 -GHAS_READOUT=1 \
+  -GMAX_LOGICALS=64
+PARAMS_full := -GMAX_QUBITS=2048 -GMAX_GENS=1024 -GNUM_ENGINES=4 -GHAS_BP=1 -GHAS_READOUT=1 \
+  -GMAX_LOGICALS=256
 LIST_lean := $(RTL_LIST)
-LIST_small := $(RTL_LIST)
+LIST_layout := $(FULL_LIST)
 LIST_full := $(FULL_LIST)
-export PARAMS_lean PARAMS_small PARAMS_full LIST_lean LIST_small LIST_full
+export PARAMS_lean PARAMS_layout PARAMS_full LIST_lean LIST_layout LIST_full
 SYNTH_BUILD := full
 
 include tools/flow.mk
@@ -78,13 +81,15 @@ mutants-prove:
 # Elaboration checks of every shipped build
 elab: tool-elab
 
-# Synthesis of the full build, and of the engine, selector and BP alone
+# Synthesis of the full build, and of the engine, selector, BP and readout alone
 synth: tool-synth
 
 synth-units:
 	$(MAKE) tool-synth-unit UNIT=bol_score_engine UNIT_PARAMS=-GMAX_GENS=1024
 	$(MAKE) tool-synth-unit UNIT=bol_selector UNIT_PARAMS="-GMAX_GENS=1024 -GNUM_ENGINES=4"
 	$(MAKE) tool-synth-unit UNIT=bol_bp UNIT_PARAMS="-GMAX_QUBITS=2048 -GMAX_GENS=1024" UNIT_LIST=$(FULL_LIST)
+	$(MAKE) tool-synth-unit UNIT=bol_readout UNIT_PARAMS="-GMAX_QUBITS=2048 -GMAX_GENS=1024 -GMAX_LOGICALS=256" \
+	  UNIT_LIST=$(FULL_LIST)
 
 rank-table:
 	$(PYTHON) scripts/gen_rank_table.py
