@@ -5,15 +5,17 @@ Bollard-SSF has one clock (``clk``, 533 MHz) and one synchronous active-low
 reset (``rst_n``). Software loads a quantum LDPC code through the table port,
 the measurement unit streams rounds of syndromes into the syndrome port, and
 the block streams back, for every round, the qubits that the Pauli frame
-flipped and one status beat per lane. This document specifies everything
-that can be seen at the ports. The algorithm itself is stated in the
-specification (section "Decoding algorithm").
+flipped and one status beat per lane. At the end of a shot the measurement
+unit sends a final readout of the data qubits, and the block answers it
+with the parities of the code's logical operators. This document specifies
+everything that can be seen at the ports. The algorithm itself is stated in
+the specification (section "Decoding algorithm").
 
 The X lane corrects X errors. Its generators are the X generators and its
 checks are the Z checks. The Z lane is the same with X and Z exchanged. In
 this document ``n`` is the number of qubits, ``mX`` the number of X
-generators and ``mZ`` the number of Z generators, as written to the geometry
-registers.
+generators, ``mZ`` the number of Z generators and ``k`` the number of
+logical operators per lane, as written to the geometry registers.
 
 Build parameters
 ----------------
@@ -26,7 +28,9 @@ Parameter           Values      Meaning
 ``NUM_ENGINES``     1, 2, 4     Scoring engines per lane
 ``HAS_BP``          0, 1        BP pre-decoder present. ``MAX_QUBITS`` must
                                 then be a multiple of 128.
-``HAS_READOUT``     0           Readout decoder present (not built yet)
+``HAS_READOUT``     0, 1        Readout decoder present
+``MAX_LOGICALS``    64, 128,    Largest ``k`` the logical mask table holds
+                    192, 256    (used only with ``HAS_READOUT``)
 ``AXI_ID_W``        1 to 8      Width of the AXI4 ID signals
 ==================  ==========  =============================================
 
@@ -112,59 +116,75 @@ progress at the same time. When a read is accepted in the same cycle in
 which a write takes effect, the read returns the value from before the
 write.
 
-========  ==================  ======  ============  ===============================
-Address   Name                Access  Reset         Fields
-========  ==================  ======  ============  ===============================
-0x00      ID                  RO      0x424F4C01    Build identifier
-0x04      FEATURES            RO      build         Bit 0 BP present, bit 1 readout
-                                                    present, bits 6:4 engines per
-                                                    lane, bits 15:8 deadline guard
-                                                    ``G`` in cycles
-0x08      SIZE                RO      build         Bits 11:0 ``MAX_QUBITS``,
-                                                    bits 27:16 ``MAX_GENS``
-0x10      CONTROL             WO      0             Commands, see below. Reads 0.
-0x14      STATUS              RO      0             See below
-0x18      VIOLATION           RO      0             First table violation, see below
-0x20      FLIP_CAP            RW      1024          Bits 10:0, flips per lane and
-                                                    round
-0x24      DEADLINE            RW      1000          Bits 15:0, cycles from the last
-                                                    syndrome beat
-0x28      BP_ITERATIONS       RW      8             Bits 4:0. A value above 16 is
-                                                    stored as 16.
-0x2C      BP_SCALE            RW      12            Bits 3:0, scaling factor in
-                                                    sixteenths
-0x30      BP_PRIOR            RW      16            Bits 6:0, prior magnitude
-0x34      BP_RESERVE          RW      300           Bits 15:0, cycles kept for seed
-                                                    and SSF
-0x38      READOUT_LIMIT       RW      8000          Bits 15:0, cycles for a final
-                                                    readout
-0x40      NUM_QUBITS          RW      0             Bits 11:0, ``n``
-0x44      X_GENERATORS        RW      0             Bits 10:0, ``mX``
-0x48      Z_GENERATORS        RW      0             Bits 10:0, ``mZ``
-0x4C      BP_BEATS            RW      0             Bits 8:0 X lane, bits 24:16 Z
-                                                    lane: schedule beats ``L``
-0x50      ROUNDS              RO      0             Frames accepted
-0x54      OVERRUNS            RO      0             Frames held off by full buffers
-0x58      DEADLINE_STOPS      RO      0             Lane rounds stopped by the
-                                                    deadline, counted per lane
-0x5C      FRAMING_ERRORS      RO      0             Frames answered as framing
-                                                    errors
-0x60      NO_CODE_ROUNDS      RO      0             Frames answered with no valid
-                                                    code
-0x70      ERRORS              RW1C    0             Sticky error flags, see below
-0x74      IRQ_ENABLE          RW      0             Bits 7:0, one per ERRORS bit
-========  ==================  ======  ============  ===============================
+========  ===================  ======  ============  ===============================
+Address   Name                 Access  Reset         Fields
+========  ===================  ======  ============  ===============================
+0x00      ID                   RO      0x424F4C01    Build identifier
+0x04      FEATURES             RO      build         Bit 0 BP present, bit 1 readout
+                                                     present, bits 6:4 engines per
+                                                     lane, bits 15:8 deadline guard
+                                                     ``G`` in cycles, bits 24:16
+                                                     ``MAX_LOGICALS`` (0 without
+                                                     readout)
+0x08      SIZE                 RO      build         Bits 11:0 ``MAX_QUBITS``,
+                                                     bits 27:16 ``MAX_GENS``
+0x10      CONTROL              WO      0             Commands, see below. Reads 0.
+0x14      STATUS               RO      0             See below
+0x18      VIOLATION            RO      0             First table violation, see below
+0x20      FLIP_CAP             RW      1024          Bits 10:0, flips per lane and
+                                                     round
+0x24      DEADLINE             RW      1000          Bits 15:0, cycles from the last
+                                                     syndrome beat
+0x28      BP_ITERATIONS        RW      8             Bits 4:0. A value above 16 is
+                                                     stored as 16.
+0x2C      BP_SCALE             RW      12            Bits 3:0, scaling factor in
+                                                     sixteenths
+0x30      BP_PRIOR             RW      16            Bits 6:0, prior magnitude
+0x34      BP_RESERVE           RW      300           Bits 15:0, cycles kept for seed
+                                                     and SSF
+0x38      READOUT_LIMIT        RW      8000          Bits 15:0, cycles for a final
+                                                     readout
+0x3C      NUM_LOGICALS         RW      0             Bits 8:0, ``k``
+0x40      NUM_QUBITS           RW      0             Bits 11:0, ``n``
+0x44      X_GENERATORS         RW      0             Bits 10:0, ``mX``
+0x48      Z_GENERATORS         RW      0             Bits 10:0, ``mZ``
+0x4C      BP_BEATS             RW      0             Bits 8:0 X lane, bits 24:16 Z
+                                                     lane: schedule beats ``L``
+0x50      ROUNDS               RO      0             Frames accepted
+0x54      OVERRUNS             RO      0             Frames held off by full buffers
+0x58      DEADLINE_STOPS       RO      0             Lane rounds stopped by the
+                                                     deadline, counted per lane
+0x5C      FRAMING_ERRORS       RO      0             Frames answered as framing
+                                                     errors
+0x60      NO_CODE_ROUNDS       RO      0             Frames answered with no valid
+                                                     code
+0x64      READOUTS             RO      0             Readouts whose parity beats
+                                                     were all handed to the output
+0x68      READOUT_LIMIT_STOPS  RO      0             Lane readouts stopped by the
+                                                     readout limit, counted per
+                                                     lane
+0x70      ERRORS               RW1C    0             Sticky error flags, see below
+0x74      IRQ_ENABLE           RW      0             Bits 8:0, one per ERRORS bit
+========  ===================  ======  ============  ===============================
 
-The counters are 32 bits wide and wrap. COUNTER_CLEAR zeroes all five in
-the same cycle. An event in that cycle is lost.
+The counters are 32 bits wide and wrap. COUNTER_CLEAR zeroes all seven in
+the same cycle. An event in that cycle is lost. A readout is counted in
+READOUTS, and sets ERRORS bit 7, when its last parity beat has been handed
+to the correction output.
 
 The BP and readout registers are present and latched with every round in
 every build, but a build without those units does not use them.
+NUM_LOGICALS is stored in every build and only checked at commit in a build
+with readout.
 
-The geometry registers (NUM_QUBITS, X_GENERATORS, Z_GENERATORS and
-BP_BEATS) are writable only in load mode before the first table word of the
-load has been accepted, and not while a commit is being evaluated. Any other write to them is ignored and answered with SLVERR. A
-table word answered with SLVERR still counts as the first word.
+The geometry registers (NUM_QUBITS, X_GENERATORS, Z_GENERATORS, BP_BEATS
+and NUM_LOGICALS) are writable only in load mode before the first table
+word of the load has been accepted, and not while a commit is being
+evaluated. Any other write to them is ignored and answered with SLVERR. A
+table word answered with SLVERR still counts as the first word. Because
+every table word is checked against the geometry as it arrives, a later
+change would leave words unchecked, so you must request a new load to
+change the geometry.
 
 CONTROL
 ~~~~~~~
@@ -186,7 +206,7 @@ Bit  Name             Command
 2    FRAME_CLEAR      Clear the Pauli frame of both lanes between rounds
                       (section "Clearing the frame"). Ignored while a load is
                       pending, clearing or in load mode.
-3    COUNTER_CLEAR    Zero the five counters
+3    COUNTER_CLEAR    Zero the seven counters
 ===  ===============  ==========================================================
 
 STATUS
@@ -206,8 +226,9 @@ Bit  Name                Meaning
 7    UNWRITTEN           The last refused commit found an entry below the
                          geometry that was never written
 8    BAD_GEOMETRY        The last refused commit found a geometry register of
-                         zero or above the build maximum, or in a build with BP
-                         a BP_BEATS field above 256
+                         zero or above the build maximum, in a build with BP
+                         a BP_BEATS field above 256, or in a build with
+                         readout NUM_LOGICALS above ``MAX_LOGICALS``
 9    VIOLATION           A table violation is recorded (VIOLATION bit 31)
 ===  ==================  =======================================================
 
@@ -262,11 +283,14 @@ Kind  Name              Rule broken
 14    SCHEDULE          The BP schedule breaks a rule (section "BP commit
                         checks"), or a valid port of a schedule word names a
                         row ``>= MAX_QUBITS / 128`` (detail 9)
+15    LOGICAL           A logical mask word has a bit set at an operator
+                        ``>= k``
 ====  ================  ========================================================
 
 For the extended table, kind 3 (QUBIT_INDEX) means a valid placement word
-names a qubit ``>= n``, and kind 4 (CHECK_INDEX) means a schedule word with
-its first flag set names a check ``>=`` the lane's check count.
+names a qubit ``>= n``, kind 4 (CHECK_INDEX) means a schedule word with its
+first flag set names a check ``>=`` the lane's check count, and kind 10
+(ENTRY_RANGE) means a logical mask word belongs to a qubit ``>= n``.
 
 ERRORS and the interrupt
 ~~~~~~~~~~~~~~~~~~~~~~~~
@@ -286,8 +310,10 @@ Bit  Name               Event
 4    DEADLINE           A lane stopped a round at the deadline
 5    NO_CODE            A frame arrived with no valid code and was answered
 6    BP_FAULT           A lane ended a round with a BP schedule fault
-7    READOUT_DONE       Reserved for the readout decoder, never set in this
-                        build
+7    READOUT_DONE       The last parity beat of a readout was handed to the
+                        output. This is an event, not an error, so that you
+                        can take an interrupt per readout.
+8    READOUT_LIMIT      A lane stopped a readout at the readout limit
 ===  =================  ========================================================
 
 Loading a code
@@ -302,17 +328,18 @@ A code is loaded in a fixed sequence:
    round already buffered.
 2. When no frame is partly received, both round buffers are empty and both
    lanes are idle, LOAD_PENDING falls, CODE_VALID is cleared and CLEAR_BUSY
-   is set. The clear zeroes every table entry of both lanes, the Pauli
-   frame, both syndromes, every record of which entries were written, and
-   the VIOLATION register. ``s_axi_awready`` is low while it runs and
+   is set. The clear zeroes every table entry of both lanes, the logical
+   mask table, the Pauli frame, both syndromes, every record of which
+   entries were written, and the VIOLATION register. ``s_axi_awready`` is low while it runs and
    until LOAD_MODE is set. It takes ``max(MAX_QUBITS, MAX_GENS)`` cycles and
    a few more.
 3. CLEAR_BUSY falls and LOAD_MODE is set in the same cycle. Software
    writes the geometry registers, then the tables through the AXI4 port.
 4. Software writes LOAD_COMMIT. The block then refuses the commit if a
-   geometry register is zero or above the build maximum (BAD_GEOMETRY), if
-   a violation is recorded, or if any entry below the geometry, in any of
-   the three tables of either lane, was never written (UNWRITTEN). In a
+   geometry register is zero or above the build maximum, or NUM_LOGICALS is
+   above ``MAX_LOGICALS`` in a build with readout (BAD_GEOMETRY), if a
+   violation is recorded, or if any entry below the geometry, in any of the
+   three tables of either lane, was never written (UNWRITTEN). In a
    build with BP it also runs the BP commit checks of both lanes, and a
    violation they find is recorded and refuses the commit. A refused
    commit sets COMMIT_REFUSED and ERRORS bit 3 and leaves the block in load
@@ -344,8 +371,8 @@ dropped, and the burst's response is SLVERR, when:
 - ``wstrb`` is not 0xFF,
 - the address falls at an entry index at or above the build maximum, or at
   a word index past the entry's last word,
-- the address falls in the extended table in a build without BP, or in its
-  sub-table 2 or 3.
+- the address falls in the extended table outside the build, as its
+  sub-table list says (section "Extended table").
 
 Otherwise the response is OKAY. A beat with bad data, such as an index out
 of range, still gets OKAY and is reported through VIOLATION instead.
@@ -439,23 +466,27 @@ tables, but its corrections are then unspecified.
 Extended table
 ~~~~~~~~~~~~~~
 
-Table 3 holds the BP placement and schedule of each lane, one 64-bit word
-per entry at byte address ``lane << 20 | 3 << 18 | sub << 16 | entry << 3``.
-A word is written as it arrives and needs no assembly, so it is never
-"unwritten": an entry that was not written reads as zero, which is an empty
-placement slot or an idle schedule beat. The load clear zeroes both
-sub-tables. A word of the extended table between two words of another
-table's entry breaks that entry like any other word (WORD_ORDER).
+Table 3 holds the BP placement and schedule and the logical masks of each
+lane, one 64-bit word per entry at byte address ``lane << 20 | 3 << 18 |
+sub << 16 | entry << 3``. A word is written as it arrives and needs no
+assembly, so it is never "unwritten": an entry that was not written reads
+as zero, which is an empty placement slot, an idle schedule beat or a qubit
+in no logical operator. The load clear zeroes every sub-table. A word of
+the extended table between two words of another table's entry breaks that
+entry like any other word (WORD_ORDER).
 
-===  ===============  ==============================  =========================
+===  ===============  ==============================  ===============================
 Sub  Content          Entries                         SLVERR
-===  ===============  ==============================  =========================
-0    BP placement     Slot ``0`` to ``MAX_QUBITS-1``  Entry ``>= MAX_QUBITS``
-1    BP schedule      ``processor * 256 + beat``      Never (8,192 entries)
-2    Logical masks    Reserved for the readout        Always
-                      decoder
+===  ===============  ==============================  ===============================
+0    BP placement     Slot ``0`` to ``MAX_QUBITS-1``  Without BP, or entry
+                                                      ``>= MAX_QUBITS``
+1    BP schedule      ``processor * 256 + beat``      Without BP, otherwise never
+                                                      (8,192 entries)
+2    Logical masks    ``qubit * 4 + word``            Without readout, or ``word >=
+                                                      MAX_LOGICALS / 64``, or
+                                                      ``qubit >= MAX_QUBITS``
 3    Reserved                                         Always
-===  ===============  ==============================  =========================
+===  ===============  ==============================  ===============================
 
 The posterior store has 128 banks of ``MAX_QUBITS / 128`` rows. Slot ``s`` is
 row ``s div 128`` of bank ``s mod 128``. The placement word of a slot names
@@ -470,22 +501,31 @@ Bits    Field
 
 The schedule word of processor ``p`` at beat ``b`` gives the posterior
 slot that each of its four ports reads, and the check that the processor
-starts or ends. Port ``k`` reaches banks ``32k`` to ``32k + 31``.
+starts or ends. Port ``t`` reaches banks ``32t`` to ``32t + 31``.
 
 ==============  ==========================================================
 Bits            Field
 ==============  ==========================================================
-12k+11          Port ``k`` valid, for ``k`` = 0 to 3
-12k+8:12k+5     Port ``k`` row
-12k+4:12k       Port ``k`` bank offset (bank ``32k + offset``)
+12t+11          Port ``t`` valid, for ``t`` = 0 to 3
+12t+8:12t+5     Port ``t`` row
+12t+4:12t       Port ``t`` bank offset (bank ``32t + offset``)
 57:48           Check index, used on a first beat
 60              First: this beat starts a check
 61              Last: this beat ends the check (may be the first beat)
 ==============  ==========================================================
 
-Bits not named are ignored and are stored as zero. Each word is checked
-when it arrives, and a word that breaks a rule is recorded in VIOLATION
-(TABLE 3, SUB, ENTRY) and not written:
+The logical mask table of a lane holds, for each qubit, the set of that
+lane's logical operators that contain the qubit, as four words of 64
+operators. Bit ``i`` of word ``w`` of qubit ``q`` is set when qubit ``q`` is
+in operator ``64w + i``. The mask row of the X lane names the operators
+whose parity the X lane returns, and likewise for the Z lane. A build holds
+words 0 to ``MAX_LOGICALS / 64 - 1`` of each qubit, and every bit of a word
+is stored.
+
+Bits not named in the placement and schedule formats are ignored and are
+stored as zero. Each word is checked when it arrives, and a word that
+breaks a rule is recorded in VIOLATION (TABLE 3, SUB, ENTRY) and not
+written. When a word breaks several rules, the lowest kind is recorded.
 
 ======================================================  =============  ======
 Rule broken                                             KIND           DETAIL
@@ -494,6 +534,9 @@ Placement word valid with a qubit ``>= n``              QUBIT_INDEX    0
 Schedule word with first set and a check ``>=`` the     CHECK_INDEX    0
 lane's check count
 Valid port with a row ``>= MAX_QUBITS / 128``           SCHEDULE       9
+Logical mask word of a qubit ``>= n``                   ENTRY_RANGE    0
+Logical mask word with a bit set at an operator         LOGICAL        0
+``>= k``
 ======================================================  =============  ======
 
 BP commit checks
@@ -552,23 +595,24 @@ apart by ``tuser`` on the first beat.
 A syndrome frame (``tuser`` 0) carries the X lane's syndrome, which is the
 ``mZ`` Z-check bits, and then the Z lane's syndrome, the ``mX`` X-check bits.
 Each part starts on a new beat and is padded to whole beats, so the frame
-has ``ceil(mZ/64) + ceil(mX/64)`` beats. Check ``k`` of a part is bit ``k
-mod 64`` of the part's beat ``k div 64``. Pad bits are ignored.
+has ``ceil(mZ/64) + ceil(mX/64)`` beats. Check ``c`` of a part is bit ``c
+mod 64`` of the part's beat ``c div 64``. Pad bits are ignored.
 
-A final-readout frame (``tuser`` 1) carries the data-qubit measurement of
-each lane in the same layout, ``2 * ceil(n/64)`` beats. This build has no
-readout decoder, so a final-readout frame is always answered as a framing
-error (when a code is valid).
+A final-readout frame (``tuser`` 1) carries the data-qubit measurement for
+each lane in the same layout: the X lane's ``n`` bits, then the Z lane's
+``n`` bits, each part padded to whole beats, so the frame has ``2 *
+ceil(n/64)`` beats. Qubit ``q`` of a part is bit ``q mod 64`` of the part's
+beat ``q div 64``. It is answered as described in section "Final readout".
 
 The frame is checked as it arrives:
 
 - With no valid code, the frame is received up to its ``tlast`` whatever its
   length, and answered with two status beats with stop code NO_CODE.
-- A frame whose ``tlast`` comes before or after the expected beat, or any
-  final-readout frame in this build, is received up to its ``tlast`` and
-  answered with two status beats with stop code FRAMING. Its bits are not
-  used and the frame state does not change.
-- Otherwise the round is decoded.
+- A frame whose ``tlast`` comes before or after the expected beat of its
+  kind, or any final-readout frame in a build without readout, is received
+  up to its ``tlast`` and answered with two status beats with stop code
+  FRAMING. Its bits are not used and the frame state does not change.
+- Otherwise the round is decoded, or the readout is run.
 
 Every frame, whatever its kind, takes a round buffer and its turn in the
 order of rounds, gets the next round number and is counted in ROUNDS. Round
@@ -601,8 +645,8 @@ Beats
 ~~~~~
 
 Every beat belongs to one lane, given by ``tuser[2]`` (0 X lane, 1 Z lane).
-``tuser[1:0]`` gives its kind: 0 correction, 1 status, 2 readout (never sent
-by this build).
+``tuser[1:0]`` gives its kind: 0 correction, 1 status, 2 readout (a parity
+beat of a final readout). Kind 3 is never sent.
 
 A correction beat has four 16-bit slots. Slot ``s`` is bits ``16s+15:16s``.
 Bit 15 of a slot is its valid bit, and bits 10:0 are a qubit index. Slots
@@ -617,8 +661,8 @@ Bits    Field
 26:16   SSF flips, the number of subsets committed
 31:27   BP iterations run, 0 when BP did not run
 43:32   Qubits seeded by BP
-59:44   Cycles used, from the round's last syndrome beat to the lane's stop,
-        saturating at 65,535
+59:44   Cycles used, from the round's last syndrome beat (for a readout, the
+        readout frame's last beat) to the lane's stop, saturating at 65,535
 63:60   Stop code
 ======  =====================================================================
 
@@ -628,17 +672,23 @@ Stop code   Name                     Meaning
 0           ZERO                     The live syndrome was zero at round start
 1           CONVERGED                No candidate has positive gain
 2           FLIP_CAP                 FLIP_CAP subsets were committed
-3           DEADLINE                 The deadline stopped the round
+3           DEADLINE                 The deadline stopped the round (never in
+                                     a readout)
 4           FRAMING                  The frame was malformed
 5           NO_CODE                  No valid code when the frame arrived
 6           BP_FAULT                 BP read a posterior whose write-back
                                      was pending, so the schedule is faulty
-7           READOUT_LIMIT            Reserved, never sent by this build
+7           READOUT_LIMIT            The readout limit stopped the decode of a
+                                     final readout
 ==========  =======================  ==========================================
 
 For FRAMING and NO_CODE rounds the flip and seeded counts are zero. A
 BP_FAULT round reports the iterations completed before the faulty one, no
 seeded qubit and no flip.
+
+A parity beat carries 64 logical parities of its lane. Bit ``i`` of parity
+beat ``j`` is the parity of operator ``64j + i`` (section "Final readout").
+Bits at operators ``>= k`` are zero.
 
 Packing and order
 ~~~~~~~~~~~~~~~~~
@@ -656,6 +706,18 @@ The correction beats of the two lanes may interleave in any order. After
 the last correction beat of both lanes for a round, the X lane's status beat
 comes, then the Z lane's status beat with ``tlast``. Every beat of a round
 comes before any beat of the next round.
+
+A final readout is answered in the same way, followed by its parity beats:
+
+1. the correction beats of both lanes, interleaved as in a round,
+2. the X lane's status beat,
+3. the Z lane's status beat,
+4. ``ceil(k/64)`` parity beats of the X lane, beat 0 first,
+5. ``ceil(k/64)`` parity beats of the Z lane, beat 0 first.
+
+The last of these beats carries ``tlast``. With ``k = 0`` there are no
+parity beats and the Z status beat carries ``tlast``. Nothing else is sent
+between the Z status beat and the last parity beat.
 
 Backpressure
 ~~~~~~~~~~~~
@@ -695,6 +757,48 @@ ZERO. When the block is idle and the correction port is not stalled, the Z
 status beat of such a round is presented within 40 cycles of the round's
 last syndrome beat.
 
+Final readout
+-------------
+
+A final readout ends a shot. In a build with readout and with a valid code,
+a final-readout frame of the right length (section "Frames") takes a round
+buffer and its turn like a round, gets the next round number and is
+counted in ROUNDS. Its parameters, READOUT_LIMIT among them, are latched at
+its first beat.
+
+Each lane then works on ``d``, its part of the frame XOR its Pauli frame. It
+decodes the syndrome of ``d`` on the lane's checks exactly as it decodes a
+round, with BP as the BP registers say and then SSF, and with the readout
+limit in place of the deadline ``D`` of section "Timing", in BP's reserve
+rule as well. A zero syndrome ends the decode at once with stop code ZERO.
+Every qubit that this decode seeds or commits is sent as a correction beat,
+as in a round.
+
+When the lane stops, its parities are ``P = L (data XOR frame)``, where
+``data`` is the lane's part of the frame, ``frame`` is the lane's Pauli
+frame after the decode, and row ``q`` of ``L`` is qubit ``q``'s logical mask
+row. Parity ``o`` is therefore the XOR, over the qubits ``q`` whose mask row
+has bit ``o`` set, of the corrected measurement of ``q``. The parities leave
+as the parity beats of the lane (section "Packing and order").
+
+The readout limit starts from the readout frame's last beat, like a
+deadline. A lane that reaches it stops its decode with stop code
+READOUT_LIMIT, in place of DEADLINE, and reports the parities of the frame
+it has reached. The stop is counted per lane in READOUT_LIMIT_STOPS and sets
+ERRORS bit 8. Before its decode starts, each lane walks all ``n`` qubits
+of ``d`` through its qubit-to-check and logical mask tables, and the walk
+always completes. A limit shorter than the walk therefore stops the lane
+with READOUT_LIMIT as soon as the walk ends, with no decode and ``P = L
+d``.
+
+Once the last parity beat has been handed to the output, the Pauli frame
+and the frame syndrome of both lanes are cleared, READOUTS counts the
+readout and ERRORS bit 7 is set. The next round then starts from an empty
+frame. A frame that arrives during a readout waits in its buffer, and its
+deadline runs from its own last beat. The time a readout takes, and the gap
+that you must leave after a readout so that the next round keeps its whole
+deadline, are given in the specification, section "Readout".
+
 Requests that meet
 ------------------
 
@@ -719,6 +823,12 @@ Deadline against a selection and commit     A commit in progress completes. A
                                             discarded.
 Frame clear or load against a round being   Cannot happen: both wait for idle.
 decoded
+FRAME_CLEAR or LOAD_REQUEST against a       The command waits until the readout
+readout                                     has sent its parity beats and
+                                            cleared the frame.
+Round against a readout ahead of it         The round waits in its buffer
+                                            until the readout has cleared the
+                                            frame. Its deadline keeps running.
 Reset against any traffic                   Everything in flight is dropped,
                                             see "Reset".
 ==========================================  ===================================
@@ -731,4 +841,5 @@ request. When no frame is partly received, both buffers are empty and both
 lanes are idle, the Pauli frame and the frame syndrome of both lanes are
 zeroed in one cycle, FRAME_CLEAR_BUSY falls and frames are accepted again.
 Rounds accepted before the command therefore see the old frame, and rounds
-after it the cleared frame.
+after it the cleared frame. A final readout clears the frame in the same
+way when it ends (section "Final readout").

@@ -19,6 +19,7 @@
 #define BOL_REG_BP_PRIOR 0x30u
 #define BOL_REG_BP_RESERVE 0x34u
 #define BOL_REG_READOUT_LIMIT 0x38u
+#define BOL_REG_NUM_LOGICALS 0x3Cu
 #define BOL_REG_NUM_QUBITS 0x40u
 #define BOL_REG_X_GENERATORS 0x44u
 #define BOL_REG_Z_GENERATORS 0x48u
@@ -28,6 +29,8 @@
 #define BOL_REG_DEADLINE_STOPS 0x58u
 #define BOL_REG_FRAMING_ERRORS 0x5Cu
 #define BOL_REG_NO_CODE_ROUNDS 0x60u
+#define BOL_REG_READOUTS 0x64u
+#define BOL_REG_READOUT_LIMIT_STOPS 0x68u
 #define BOL_REG_ERRORS 0x70u
 #define BOL_REG_IRQ_ENABLE 0x74u
 
@@ -38,6 +41,7 @@
 #define BOL_FEATURES_READOUT (1u << 1)
 #define BOL_FEATURES_ENGINES(v) (((v) >> 4) & 0x7u)
 #define BOL_FEATURES_GUARD(v) (((v) >> 8) & 0xFFu)
+#define BOL_FEATURES_LOGICALS(v) (((v) >> 16) & 0x1FFu)
 
 /* SIZE fields */
 #define BOL_SIZE_MAX_QUBITS(v) ((v) & 0xFFFu)
@@ -91,6 +95,7 @@
 #define BOL_VIOL_ADJ_ORDER 12u
 #define BOL_VIOL_PLACEMENT 13u
 #define BOL_VIOL_SCHEDULE 14u
+#define BOL_VIOL_LOGICAL 15u
 
 /* PLACEMENT details */
 #define BOL_PLACE_DUPLICATE 0u
@@ -117,6 +122,7 @@
 #define BOL_ERR_NO_CODE (1u << 5)
 #define BOL_ERR_BP_FAULT (1u << 6)
 #define BOL_ERR_READOUT_DONE (1u << 7)
+#define BOL_ERR_READOUT_LIMIT (1u << 8)
 
 /* Table address map on the AXI4 port */
 #define BOL_LANE_X 0u
@@ -143,9 +149,15 @@
 
 #define BOL_SUB_PLACEMENT 0u
 #define BOL_SUB_SCHEDULE 1u
+#define BOL_SUB_LOGICAL 2u
 #define BOL_PLACEMENT_ADDR(lane, slot) BOL_EXT_ADDR(lane, BOL_SUB_PLACEMENT, slot)
 #define BOL_SCHEDULE_ADDR(lane, proc, beat) \
   BOL_EXT_ADDR(lane, BOL_SUB_SCHEDULE, ((uint32_t)(proc) << 8) | (uint32_t)(beat))
+
+/* Logical mask word: bit i of word w is operator 64 * w + i */
+#define BOL_LOGICAL_WORDS 4u
+#define BOL_LOGICAL_ADDR(lane, qubit, word) \
+  BOL_EXT_ADDR(lane, BOL_SUB_LOGICAL, ((uint32_t)(qubit) << 2) | ((uint32_t)(word) & 0x3u))
 
 /* BP placement word: the qubit held in a slot */
 #define BOL_PLACEMENT_WORD(qubit) ((uint64_t)0x8000u | ((uint64_t)(qubit) & 0x7FFu))
@@ -171,6 +183,10 @@
 
 #define BOL_SLOT_VALID(beat, s) ((((beat) >> (16u * (s))) >> 15) & 0x1u)
 #define BOL_SLOT_QUBIT(beat, s) (((beat) >> (16u * (s))) & 0x7FFu)
+
+/* Parity beat j of a lane: bit i is the parity of operator 64 * j + i */
+#define BOL_PARITY_BEATS(k) (((uint32_t)(k) + 63u) / 64u)
+#define BOL_PARITY_BIT(beat, i) ((uint32_t)(((beat) >> (i)) & 0x1u))
 
 /* Status beat fields */
 #define BOL_STATUS_ROUND(b) ((uint32_t)((b) & 0xFFFFu))
