@@ -2,7 +2,7 @@
 
 # The verdict is read only in the cycle of its strobe, so neither is compared
 [gold]
-read_verilog -I @GOLD@ @GOLD@/bol_host_regs.v @GOLD@/bol_table_loader.v @PROOFS@/host_loader_pair.v
+read_verilog -I @GOLD@ @GOLD@/bol_host_regs.v @GOLD@/bol_table_loader.v @GOLD@/bol_ext_word_check.v @PROOFS@/host_loader_pair.v
 chparam -set MAX_QUBITS @MAX_QUBITS@ -set MAX_GENS @MAX_GENS@ -set NUM_ENGINES @NUM_ENGINES@ host_loader_pair
 prep -top host_loader_pair
 flatten
@@ -10,7 +10,7 @@ memory_map
 opt_clean
 
 [gate]
-read_verilog -I @GATE@ @GATE@/bol_host_regs.v @GATE@/bol_table_loader.v @PROOFS@/host_loader_pair.v
+read_verilog -I @GATE@ @GATE@/bol_host_regs.v @GATE@/bol_table_loader.v @GATE@/bol_ext_word_check.v @PROOFS@/host_loader_pair.v
 chparam -set MAX_QUBITS @MAX_QUBITS@ -set MAX_GENS @MAX_GENS@ -set NUM_ENGINES @NUM_ENGINES@ host_loader_pair
 prep -top host_loader_pair
 flatten

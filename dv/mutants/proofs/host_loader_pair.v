@@ -31,6 +31,9 @@ module host_loader_pair (
     ev_no_code,
     ev_deadline_x,
     ev_deadline_z,
+    ev_readout_done,
+    ev_readout_limit_x,
+    ev_readout_limit_z,
     s_axil_awready,
     s_axil_wready,
     s_axil_bresp,
@@ -48,6 +51,7 @@ module host_loader_pair (
     num_qubits,
     x_gens,
     z_gens,
+    num_logicals,
     ingest_hold,
     clear_start,
     load_mode,
@@ -104,6 +108,9 @@ module host_loader_pair (
   input wire ev_no_code;
   input wire ev_deadline_x;
   input wire ev_deadline_z;
+  input wire ev_readout_done;
+  input wire ev_readout_limit_x;
+  input wire ev_readout_limit_z;
   output wire s_axil_awready;
   output wire s_axil_wready;
   output wire [2-1:0] s_axil_bresp;
@@ -121,6 +128,7 @@ module host_loader_pair (
   output wire [BOL_NQ_W-1:0] num_qubits;
   output wire [BOL_NG_W-1:0] x_gens;
   output wire [BOL_NG_W-1:0] z_gens;
+  output wire [BOL_LOGICALS_W-1:0] num_logicals;
   output wire ingest_hold;
   output wire clear_start;
   output wire load_mode;
@@ -172,6 +180,7 @@ module host_loader_pair (
       .num_qubits(num_qubits),
       .x_gens(x_gens),
       .z_gens(z_gens),
+      .num_logicals(num_logicals),
       .ingest_hold(ingest_hold),
       .quiet(quiet),
       .clear_start(clear_start),
@@ -192,6 +201,9 @@ module host_loader_pair (
       .ev_no_code(ev_no_code),
       .ev_deadline_x(ev_deadline_x),
       .ev_deadline_z(ev_deadline_z),
+      .ev_readout_done(ev_readout_done),
+      .ev_readout_limit_x(ev_readout_limit_x),
+      .ev_readout_limit_z(ev_readout_limit_z),
       .irq(irq)
   );
 
@@ -224,6 +236,7 @@ module host_loader_pair (
       .num_qubits(num_qubits),
       .x_gens(x_gens),
       .z_gens(z_gens),
+      .num_logicals(num_logicals),
       .tables_touched(tables_touched),
       .commit_request(commit_request),
       .commit_done(commit_done),
