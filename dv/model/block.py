@@ -6,12 +6,13 @@ import numpy as np
 
 from . import bp
 from .ssf import (STOP_BP_FAULT, STOP_CONVERGED, STOP_DEADLINE, STOP_FLIP_CAP, STOP_FRAMING, STOP_NO_CODE,
-                  STOP_ZERO, ssf_plan)
+                  STOP_READOUT_LIMIT, STOP_ZERO, ssf_plan)
 from .tables import lane_tables
 
 KIND_DECODE = "decode"
 KIND_FRAMING = "framing"
 KIND_NO_CODE = "no_code"
+KIND_READOUT = "readout"
 
 # Output beat kinds in tuser[1:0], lane in tuser[2]
 BEAT_CORRECTION = 0
@@ -43,6 +44,9 @@ BP_ITERATIONS_RESET = 8
 BP_SCALE_RESET = 12
 BP_PRIOR_RESET = 16
 BP_RESERVE_RESET = 300
+READOUT_LIMIT_RESET = 8000
+LOGICAL_WORD_BITS = 64
+LOGICAL_WORDS = 4
 ROUND_MODULUS = 1 << 16
 DEADLINE_GUARD = 24
 
@@ -102,6 +106,8 @@ class LanePrediction:
     bp_result: object = None
     seed: list = field(default_factory=list)
     flip_cap: int = FLIP_CAP_RESET
+    parity_start: np.ndarray = None
+    logicals: np.ndarray = None
 
     @property
     def flips(self):
@@ -139,6 +145,24 @@ class LanePrediction:
             beats += correction_beats(commit.qubits)
         return beats
 
+    def parity(self, k=None, seeded=None):
+        # Readout parity L d, then every frame toggle of the decode toggles
+        # it by the qubit's column of the operator matrix
+        if self.parity_start is None:
+            raise ValueError(f"lane {self.lane} round {self.number} is not a readout")
+        parity = self.parity_start.copy()
+        for q in self.qubits(k, seeded):
+            parity ^= self.logicals[:, q]
+        return parity
+
+    def parity_beats(self, k=None, seeded=None):
+        parity = self.parity(k, seeded)
+        count = -(-len(parity) // LOGICAL_WORD_BITS)
+        padded = np.zeros(count * LOGICAL_WORD_BITS, dtype=np.uint8)
+        padded[:len(parity)] = parity
+        data = np.packbits(padded, bitorder="little").tobytes()
+        return [int.from_bytes(data[start:start + 8], "little") for start in range(0, len(data), 8)]
+
     def status_fields(self, k=None, stop=None, seeded=None):
         k = self._check_k(k)
         return {
@@ -150,7 +174,7 @@ class LanePrediction:
         }
 
     def deadline_cut_allowed(self, k, seeded=None):
-        # A deadline stop is only possible before a seeded qubit, or where a
+        # A deadline (or readout limit) stop is only possible before a seeded qubit, or where a
         # selection would start: at SSF start or after a flip that left the
         # syndrome nonzero and the flip cap unreached. The last flip of a
         # CONVERGED plan qualifies only when it left a nonzero syndrome.
@@ -180,6 +204,20 @@ class RoundPrediction:
     measured: list = None
 
     bp_parameters: dict = field(default_factory=dict)
+    data: list = None
+
+    @property
+    def readout(self):
+        return self.kind == KIND_READOUT
+
+    @property
+    def cut_stop(self):
+        return STOP_READOUT_LIMIT if self.readout else STOP_DEADLINE
+
+    def parity_beats(self, lane, k=None, seeded=None):
+        if not self.readout:
+            return []
+        return self.lanes[lane].parity_beats(k, seeded)
 
     def status_fields(self, lane, k=None, stop=None, seeded=None):
         return self.lanes[lane].status_fields(k, stop, seeded)
@@ -207,10 +245,13 @@ def reserve_cut_allowed(iterations_run, beats, deadline, reserve, start_max):
 
 
 class BlockModel:
-    def __init__(self, max_qubits=2048, max_gens=1024, guard=DEADLINE_GUARD):
+    def __init__(self, max_qubits=2048, max_gens=1024, guard=DEADLINE_GUARD, readout=False, max_logicals=0):
         self.max_qubits = max_qubits
         self.max_gens = max_gens
         self.guard = guard
+        self.has_readout = bool(readout)
+        self.max_logicals = max_logicals
+        self.logicals = [None, None]
         self.code = None
         self.tables = [None, None]
         self.code_valid = False
@@ -229,8 +270,13 @@ class BlockModel:
         self.tables = [None, None]
         self.frame = [np.zeros(0, dtype=np.uint8), np.zeros(0, dtype=np.uint8)]
         self.bp_tables = [None, None]
+        self.logicals = [None, None]
 
-    def load_code(self, code, bp_tables=None):
+    @property
+    def num_logicals(self):
+        return 0 if self.logicals[0] is None else self.logicals[0].shape[0]
+
+    def load_code(self, code, bp_tables=None, logicals=None):
         if code.n > self.max_qubits or max(code.mx, code.mz) > self.max_gens:
             raise ValueError(f"code {code.name} ({code.n} qubits, {code.mx}/{code.mz} generators) "
                              f"exceeds the build ({self.max_qubits} qubits, {self.max_gens} generators)")
@@ -250,6 +296,13 @@ class BlockModel:
                     if found is not None:
                         raise ValueError(f"lane {lane} BP tables break a loader rule: {found}")
                     self.bp_tables[lane] = lane_bp
+        self.logicals = [np.zeros((0, code.n), dtype=np.uint8) for _ in (0, 1)]
+        if logicals is not None:
+            self.logicals = [np.asarray(matrix, dtype=np.uint8).reshape(-1, code.n) & 1 for matrix in logicals]
+            if self.logicals[0].shape[0] != self.logicals[1].shape[0]:
+                raise ValueError(f"lanes have {self.logicals[0].shape[0]} and {self.logicals[1].shape[0]} operators")
+            if self.has_readout and self.num_logicals > self.max_logicals:
+                raise ValueError(f"{self.num_logicals} operators exceed the build's {self.max_logicals}")
         self.code_valid = True
 
     def clear_frame(self):
@@ -260,7 +313,10 @@ class BlockModel:
         return self.tables[lane].checks
 
     def frame_syndrome(self, lane):
-        frame = np.packbits(self.frame[lane], bitorder="little")
+        return self.lane_syndrome(lane, self.frame[lane])
+
+    def lane_syndrome(self, lane, vector):
+        frame = np.packbits(np.asarray(vector, dtype=np.uint8), bitorder="little")
         counts = np.bitwise_count(self._checks_packed[lane] & frame).sum(axis=1, dtype=np.int64)
         return (counts & 1).astype(np.uint8)
 
@@ -294,6 +350,22 @@ class BlockModel:
                              f"expected {self.code.mz} and {self.code.mx}")
         return self.pack_bits(syn_x) + self.pack_bits(syn_z)
 
+    def readout_beats(self, data_x, data_z):
+        if len(data_x) != self.code.n or len(data_z) != self.code.n:
+            raise ValueError(f"readouts of {len(data_x)} and {len(data_z)} bits, expected {self.code.n}")
+        return self.pack_bits(data_x) + self.pack_bits(data_z)
+
+    def unpack_readout(self, beats):
+        split = self._part_beats(self.code.n)
+        return self.unpack_bits(beats[:split], self.code.n), self.unpack_bits(beats[split:], self.code.n)
+
+    def frame_kind(self, beats, tuser=0):
+        if not self.code_valid:
+            return KIND_NO_CODE
+        if tuser:
+            return KIND_READOUT if self.has_readout and len(beats) == self.expected_beats(1) else KIND_FRAMING
+        return KIND_DECODE if len(beats) == self.expected_beats(0) else KIND_FRAMING
+
     def unpack_syndrome(self, beats):
         split = self._part_beats(self.code.mz)
         return self.unpack_bits(beats[:split], self.code.mz), self.unpack_bits(beats[split:], self.code.mx)
@@ -310,15 +382,21 @@ class BlockModel:
             "reserve": params.get("bp_reserve", BP_RESERVE_RESET) & DEADLINE_MASK,
         }
         beats = [int(beat) for beat in beats]
-        if not self.code_valid:
-            kind = KIND_NO_CODE
-        elif tuser or len(beats) != self.expected_beats(0):
-            kind = KIND_FRAMING
-        else:
-            kind = KIND_DECODE
+        kind = self.frame_kind(beats, tuser)
+        if kind == KIND_READOUT:
+            # A readout runs under its own limit, BP's reserve rule included
+            deadline = params.get("readout_limit", READOUT_LIMIT_RESET) & DEADLINE_MASK
         prediction = RoundPrediction(number=self.round_number, kind=kind, tuser=tuser,
                                      flip_cap=flip_cap, deadline=deadline, guard=self.guard,
                                      bp_parameters=bp_parameters)
+
+        if kind == KIND_READOUT:
+            prediction.data = list(self.unpack_readout(beats))
+            for lane in (0, 1):
+                cap = None if bp_caps is None else bp_caps[lane]
+                prediction.lanes.append(self.predict_readout_lane(lane, prediction.data[lane], flip_cap,
+                                                                  bp_parameters, cap))
+            return prediction
 
         if kind != KIND_DECODE:
             stop = STOP_NO_CODE if kind == KIND_NO_CODE else STOP_FRAMING
@@ -357,6 +435,16 @@ class BlockModel:
         stop = STOP_CONVERGED if plan.stop == STOP_ZERO else plan.stop
         return LanePrediction(lane, self.round_number, plan, stop, result, list(result.seed), flip_cap)
 
+    def predict_readout_lane(self, lane, data, flip_cap, bp_parameters, bp_cap=None):
+        # Decode the residual syndrome of d = data XOR frame like a round
+        d = (np.asarray(data, dtype=np.uint8) & 1) ^ self.frame[lane]
+        residual = self.lane_syndrome(lane, d)
+        logicals = self.logicals[lane]
+        prediction = self.predict_lane(lane, residual, flip_cap, bp_parameters, bp_cap)
+        prediction.logicals = logicals
+        prediction.parity_start = ((logicals.astype(np.int64) @ d.astype(np.int64)) & 1).astype(np.uint8)
+        return prediction
+
     def apply(self, prediction, flips=None, seeded=None):
         if prediction.number != self.round_number:
             raise ValueError(f"prediction for round {prediction.number} applied at round {self.round_number}")
@@ -364,10 +452,12 @@ class BlockModel:
             flips = (prediction.lanes[0].flips, prediction.lanes[1].flips)
         if seeded is None:
             seeded = (None, None)
-        if prediction.kind == KIND_DECODE:
+        if prediction.kind in (KIND_DECODE, KIND_READOUT):
             for lane, k in enumerate(flips):
                 for q in prediction.lanes[lane].qubits(k, seeded[lane]):
                     self.frame[lane][q] ^= 1
+            if prediction.kind == KIND_READOUT:
+                self.clear_frame()
         elif any(flips) or any(seeded):
             raise ValueError(f"round {prediction.number} is {prediction.kind} and has no flips, got {flips}")
         self.round_number = (self.round_number + 1) % ROUND_MODULUS

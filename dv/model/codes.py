@@ -5,6 +5,8 @@ from dataclasses import dataclass
 
 import numpy as np
 
+from .gf2 import RowSpace
+
 # Named codes and their seeds
 NAMED_CODES = {
     "surface3": ("repetition", 3, None),
@@ -12,6 +14,7 @@ NAMED_CODES = {
     "hgp12": ("regular", 12, 12),
     "hgp16": ("regular", 16, 16),
     "hgp32": ("regular", 32, 32),
+    "hgp35": ("full_rank", 35, 35),
 }
 
 MAX_DRAWS = 10000
@@ -71,6 +74,29 @@ def regular_ldpc(n, col_weight=3, row_weight=4, seed=1):
     raise RuntimeError(f"no ({col_weight},{row_weight}) code of length {n} without repeated columns")
 
 
+def full_rank_ldpc(n, col_weight=3, row_weight=5, seed=1):
+    # Configuration model: col_weight sockets per column, shuffled by
+    # np.random.default_rng(seed) and cut into rows of row_weight. A draw with
+    # a column twice in one row, or with dependent rows, is drawn again. The
+    # bands of Gallager's construction each sum to the all-ones row, so they
+    # are never of full rank, and the product code of a full-rank parity
+    # check has exactly (n - m)**2 logical qubits.
+    if (n * col_weight) % row_weight:
+        raise ValueError(f"{n} columns of weight {col_weight} do not fill rows of weight {row_weight}")
+    rows = n * col_weight // row_weight
+    rng = np.random.default_rng(seed)
+    for _ in range(MAX_DRAWS):
+        sockets = rng.permutation(np.repeat(np.arange(n), col_weight)).reshape(rows, row_weight)
+        if any(len(set(row.tolist())) < row_weight for row in sockets):
+            continue
+        h = np.zeros((rows, n), dtype=np.uint8)
+        for row, columns in enumerate(sockets):
+            h[row, columns] = 1
+        if RowSpace(h).rank == rows:
+            return h
+    raise RuntimeError(f"no full-rank ({col_weight},{row_weight}) code of length {n} in {MAX_DRAWS} draws")
+
+
 def repetition(n):
     h = np.zeros((n - 1, n), dtype=np.uint8)
     for row in range(n - 1):
@@ -107,6 +133,8 @@ def _named_matrices(name):
     kind, length, seed = NAMED_CODES[name]
     if kind == "repetition":
         h1 = repetition(length)
+    elif kind == "full_rank":
+        h1 = full_rank_ldpc(length, 3, 5, seed=seed)
     else:
         h1 = regular_ldpc(length, 3, 4, seed=seed)
     hx, hz = hypergraph_product(h1)
