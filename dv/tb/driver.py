@@ -1,8 +1,19 @@
 # Host driver for the Bollard-SSF register and table ports
 
 import random
+import sys
+from pathlib import Path
+
+import numpy as np
 
 from bfm import RESP_OKAY
+
+# Make the model package importable from dv/
+DV_DIR = Path(__file__).resolve().parent.parent
+if str(DV_DIR) not in sys.path:
+    sys.path.insert(0, str(DV_DIR))
+
+from model import gf2  # noqa: E402
 
 # Register map (name: address, access)
 REGISTERS = {
@@ -86,6 +97,7 @@ ERROR_BITS = {
     "NO_CODE": 5,
     "BP_FAULT": 6,
     "READOUT_DONE": 7,
+    "READOUT_LIMIT": 8,
 }
 
 # Per-round parameters and their register fields (name: register, width)
@@ -106,6 +118,18 @@ TABLE_WORDS = {0: 11, 1: 5, 2: 3}
 BP_BEATS_ADDRESS = 0x4C
 EXTENDED_TABLE = 3
 EXTENDED_SUBS = {0: "BP placement", 1: "BP schedule", 2: "logical masks", 3: "reserved"}
+
+# Readout registers, also kept out of REGISTERS while the register tests
+# list their addresses as unmapped
+READOUT_REGISTERS = {
+    "NUM_LOGICALS": (0x3C, "RW"),
+    "READOUTS": (0x64, "RO"),
+    "READOUT_LIMIT_STOPS": (0x68, "RO"),
+}
+SUB_LOGICAL = 2
+LOGICAL_WORD_BITS = 64
+LOGICAL_WORDS = 4
+MASK_RUN_WORDS = 64
 
 
 def default_parameters():
@@ -141,6 +165,45 @@ def split_table_address(address):
     return lane, table, entry, word
 
 
+def logical_mask_address(lane, qubit, word):
+    return extended_address(lane, SUB_LOGICAL, qubit * LOGICAL_WORDS + word)
+
+
+def logical_operators(code):
+    # Each lane's parities are those of the operators of the other type:
+    # the X lane reports the Z logical operators, a basis of ker(HX) modulo
+    # rowspace(HZ), and the Z lane the X logical operators
+    return gf2.logical_operators(code)
+
+
+def mask_words(operators):
+    # Word w of qubit q holds operators 64w to 64w+63 that contain q
+    operators = np.asarray(operators, dtype=np.uint8) & 1
+    count, n = operators.shape
+    words = -(-count // LOGICAL_WORD_BITS)
+    padded = np.zeros((words * LOGICAL_WORD_BITS, n), dtype=np.uint8)
+    padded[:count] = operators
+    packed = np.packbits(padded.T.reshape(n, words, LOGICAL_WORD_BITS), axis=2, bitorder="little")
+    return [[int.from_bytes(packed[q, w].tobytes(), "little") for w in range(words)] for q in range(n)]
+
+
+def logical_mask_writes(operators, lane, skip_zero=False):
+    # Runs of consecutive entries, one word per entry. With skip_zero the
+    # zero words are left to the load clear.
+    entries = []
+    for qubit, words in enumerate(mask_words(operators)):
+        for word, value in enumerate(words):
+            if value or not skip_zero:
+                entries.append((logical_mask_address(lane, qubit, word), value))
+    writes = []
+    for address, value in entries:
+        if writes and address == writes[-1][0] + 8 * len(writes[-1][1]) and len(writes[-1][1]) < MASK_RUN_WORDS:
+            writes[-1][1].append(value)
+        else:
+            writes.append((address, [value]))
+    return writes
+
+
 class DriverError(AssertionError):
     pass
 
@@ -169,15 +232,19 @@ class HostDriver:
 
     # Register access by name
 
+    @staticmethod
+    def address_of(name):
+        return REGISTERS[name][0] if name in REGISTERS else READOUT_REGISTERS[name][0]
+
     async def read(self, name, expect_response=RESP_OKAY):
-        address = REGISTERS[name][0]
+        address = self.address_of(name)
         data, response = await self.lite.read(address)
         if expect_response is not None and response != expect_response:
             raise DriverError(f"read {name} answered {response}, expected {expect_response}")
         return data
 
     async def write(self, name, value, strobe=0xF, expect_response=RESP_OKAY):
-        address = REGISTERS[name][0]
+        address = self.address_of(name)
         response = await self.lite.write(address, value, strobe)
         if expect_response is not None and response != expect_response:
             raise DriverError(f"write {name} answered {response}, expected {expect_response}")
@@ -213,6 +280,7 @@ class HostDriver:
             "readout": (features >> 1) & 1,
             "engines": (features >> 4) & 7,
             "guard": (features >> 8) & 0xFF,
+            "max_logicals": (features >> 16) & 0x1FF,
         }
         self.size = {"max_qubits": size & 0xFFF, "max_gens": (size >> 16) & 0xFFF}
         return self.features, self.size
@@ -258,10 +326,12 @@ class HostDriver:
         await self.command("LOAD_REQUEST")
         await self.wait_status("LOAD_MODE", 1, timeout_cycles)
 
-    async def write_geometry(self, num_qubits, x_generators, z_generators, bp_beats=None):
+    async def write_geometry(self, num_qubits, x_generators, z_generators, bp_beats=None, num_logicals=None):
         await self.write("NUM_QUBITS", num_qubits)
         await self.write("X_GENERATORS", x_generators)
         await self.write("Z_GENERATORS", z_generators)
+        if num_logicals is not None:
+            await self.write("NUM_LOGICALS", num_logicals)
         if bp_beats is not None:
             response = await self.lite.write(BP_BEATS_ADDRESS, int(bp_beats[0]) | int(bp_beats[1]) << 16, 0xF)
             if response != RESP_OKAY:
@@ -283,10 +353,11 @@ class HostDriver:
             raise DriverError("LOAD_MODE still set after an accepted commit")
         return status
 
-    async def load_code(self, num_qubits, x_generators, z_generators, writes, max_burst=16, bp_beats=None):
+    async def load_code(self, num_qubits, x_generators, z_generators, writes, max_burst=16, bp_beats=None,
+                        num_logicals=None):
         start = self.clock.cycle()
         await self.request_load()
-        await self.write_geometry(num_qubits, x_generators, z_generators, bp_beats)
+        await self.write_geometry(num_qubits, x_generators, z_generators, bp_beats, num_logicals)
         entries = self.shuffled_entries(writes)
         for index, (address, words) in enumerate(entries):
             await self.write_entry(address, words, max_burst)
@@ -297,11 +368,12 @@ class HostDriver:
         if violation != 0:
             raise DriverError(f"VIOLATION 0x{violation:08x} after a clean load")
         self.log.info(
-            "code loaded: n=%d mX=%d mZ=%d, BP beats %s, %d entries in %d cycles",
+            "code loaded: n=%d mX=%d mZ=%d, BP beats %s, %s logical operators, %d entries in %d cycles",
             num_qubits,
             x_generators,
             z_generators,
             "none" if bp_beats is None else f"X {bp_beats[0]} Z {bp_beats[1]}",
+            "no" if num_logicals is None else num_logicals,
             len(entries),
             self.clock.cycle() - start,
         )

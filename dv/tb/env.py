@@ -4,11 +4,13 @@ import os
 import sys
 from pathlib import Path
 
+import numpy as np
+
 import cocotb
 from cocotb.clock import Clock
 
 from bfm import AxiLiteMaster, AxiWriteMaster, ClockDomain, FrameRecord, StreamSink, StreamSource
-from driver import HostDriver
+from driver import HostDriver, logical_mask_writes, logical_operators
 from scoreboard import Scoreboard, SentFrame
 
 # Make the model package importable from dv/
@@ -74,7 +76,8 @@ class Testbench:
         await self.driver.reset(cycles)
 
     def new_model(self):
-        return block.BlockModel(self.size["max_qubits"], self.size["max_gens"], self.features["guard"])
+        return block.BlockModel(self.size["max_qubits"], self.size["max_gens"], self.features["guard"],
+                                readout=self.features["readout"], max_logicals=self.features["max_logicals"])
 
     def attach_scoreboard(self, model=None, shadow=None):
         self.model = model if model is not None else self.new_model()
@@ -96,10 +99,19 @@ class Testbench:
 
     # Code load, into the block and every given model
 
-    async def load_code(self, code, models=(), max_burst=16, brisk=False, with_bp=False):
+    async def load_code(self, code, models=(), max_burst=16, brisk=False, with_bp=False, logicals=None):
         # BP tables are loaded only when asked, so that a build without BP and
-        # a model with BP off see the same code
+        # a model with BP off see the same code. The logical operators are
+        # written with NUM_LOGICALS when given, as two k x n matrices or True
+        # for the code's own operators.
         writes = code_table_writes(code)
+        if logicals is True:
+            logicals = logical_operators(code)
+        num_logicals = None
+        if logicals is not None:
+            num_logicals = int(np.asarray(logicals[0]).shape[0])
+            for lane in (0, 1):
+                writes.extend(logical_mask_writes(logicals[lane], lane))
         bp_tables = None
         bp_beats = None
         if with_bp:
@@ -117,11 +129,12 @@ class Testbench:
             port.data_gap_probability = 0.05
             port.ready_probability = 0.9
         try:
-            await self.driver.load_code(code.n, code.mx, code.mz, writes, max_burst=max_burst, bp_beats=bp_beats)
+            await self.driver.load_code(code.n, code.mx, code.mz, writes, max_burst=max_burst, bp_beats=bp_beats,
+                                        num_logicals=num_logicals)
         finally:
             port.address_delay_probability, port.data_gap_probability, port.ready_probability = saved
         for model in models:
-            model.load_code(code, bp_tables)
+            model.load_code(code, bp_tables, logicals)
 
     # Rounds
 

@@ -42,6 +42,14 @@ STOP_NAMES = {
 LANE_NAMES = ("X", "Z")
 ZERO_ANSWER_LIMIT = 40
 
+# Readout timing: the walk reads eight qubits a cycle after a short
+# pipeline, and the last parity beat of a readout on an idle, unstalled
+# block is handed over within READOUT_LIMIT + READOUT_TAIL cycles of its
+# last input beat
+READOUT_BANKS = 8
+READOUT_WALK_PIPELINE = 16
+READOUT_TAIL = 300
+
 
 def stop_name(code):
     return STOP_NAMES.get(code, f"stop {code}")
@@ -103,6 +111,9 @@ class RoundResult:
     latency: int = None
     stall_cycles: int = 0
     errors: list = field(default_factory=list)
+    parity: list = field(default_factory=lambda: [[], []])
+    end_presented: int = None
+    end_latency: int = None
 
 
 class ScoreboardError(AssertionError):
@@ -123,6 +134,9 @@ class Scoreboard:
         self.results = []
         self.errors = []
         self.deadline_stops = [0, 0]
+        self.readout_limit_stops = [0, 0]
+        self.readouts = 0
+        self.readout_tail = READOUT_TAIL
         self.round_event = Event()
         self.last_round_end = -1
         self.last_window_start = 0
@@ -174,22 +188,38 @@ class Scoreboard:
 
     # Round checks
 
-    def check_order(self, result, beats):
+    def check_order(self, result, beats, parity_count=0):
+        # A readout ends with parity_count parity beats of the X lane, then
+        # as many of the Z lane, after the two status beats
         kinds = [beat_kind(beat.user) for beat in beats]
+        allowed = (KIND_CORRECTION, KIND_STATUS, KIND_READOUT) if parity_count else (KIND_CORRECTION, KIND_STATUS)
         for position, beat in enumerate(beats):
-            if kinds[position] not in (KIND_CORRECTION, KIND_STATUS):
+            if kinds[position] not in allowed:
                 self.error(result, f"beat {position} has kind {kinds[position]} (tuser {beat.user})")
             if beat.user >> 3:
                 self.error(result, f"beat {position} has tuser 0x{beat.user:x} above bit 2")
+        tail = 2 * parity_count
+        end = len(beats) - tail
+        parity_positions = [index for index, kind in enumerate(kinds) if kind == KIND_READOUT]
+        if parity_count and parity_positions != list(range(max(end, 0), len(beats))):
+            self.error(
+                result,
+                f"parity beats at {parity_positions} of {len(beats)} beats, expected {parity_count} per lane"
+                " after the status beats",
+            )
+        elif parity_count:
+            lanes = [beat_lane(beat.user) for beat in beats[end:]]
+            if lanes != [0] * parity_count + [1] * parity_count:
+                self.error(result, f"parity beats of lanes {lanes}, expected the X lane's then the Z lane's")
         status_positions = [index for index, kind in enumerate(kinds) if kind == KIND_STATUS]
-        if len(beats) < 2 or status_positions != [len(beats) - 2, len(beats) - 1]:
+        if end < 2 or status_positions != [end - 2, end - 1]:
             self.error(
                 result,
                 f"status beats at {status_positions} of {len(beats)} beats,"
-                " expected the X status then the Z status at the end",
+                f" expected the X status then the Z status{' before the parity beats' if tail else ' at the end'}",
             )
         else:
-            if beat_lane(beats[-2].user) != 0 or beat_lane(beats[-1].user) != 1:
+            if beat_lane(beats[end - 2].user) != 0 or beat_lane(beats[end - 1].user) != 1:
                 self.error(result, "status beats not in X then Z order")
 
         # Split by lane, status beat last
@@ -207,6 +237,8 @@ class Scoreboard:
                 if result.status[lane] is not None:
                     self.error(result, f"{LANE_NAMES[lane]} correction beat after its status")
                 result.lane_beats[lane].append(beat.data)
+            elif kind == KIND_READOUT:
+                result.parity[lane].append(beat.data)
 
     def check_slots(self, result, lane, beats):
         for position, data in enumerate(beats):
@@ -233,7 +265,10 @@ class Scoreboard:
         frame = self.pending.popleft()
         result.frame = frame
         self.results.append(result)
-        self.check_order(result, beats)
+        readout = self.model.frame_kind(frame.beats, frame.tuser) == "readout"
+        parity_count = -(-self.model.num_logicals // 64) if readout else 0
+        self.check_order(result, beats, parity_count)
+        result.end_presented = beats[-1].presented
         if None in result.status:
             self.apply_without_prediction(result)
             return
@@ -243,13 +278,14 @@ class Scoreboard:
         window_start = record.first_offer_cycle if record and record.first_offer_cycle is not None else 0
         if self.last_round_end >= window_start:
             window_start = min(window_start, self.last_window_start)
-        window_end = max(result.status_cycles)
+        window_end = beats[-1].cycle
         result.stall_cycles = self.sink.ready_low_count(window_start, window_end)
         idle_before = self.last_round_end < window_start and len(self.pending) == 0
         self.last_round_end = window_end
         self.last_window_start = window_start
         if record is not None and record.last_cycle is not None:
             result.latency = result.status_presented[1] - record.last_cycle
+            result.end_latency = result.end_presented - record.last_cycle
 
         prediction = self.model.predict(frame.beats, frame.tuser, frame.parameters)
         prediction = self.replay_reserve_cuts(result, prediction, idle_before)
@@ -259,6 +295,8 @@ class Scoreboard:
         for lane in (0, 1):
             flips[lane], seeded[lane] = self.check_lane(result, prediction, lane)
         self.check_timing(result, idle_before)
+        if prediction.readout:
+            self.readouts += 1
         self.model.apply(prediction, flips=tuple(flips), seeded=tuple(seeded))
         if self.shadow is not None:
             self.advance_shadow(frame)
@@ -267,7 +305,7 @@ class Scoreboard:
         # Fewer BP iterations than the model runs is a reserve cut. Check
         # that the next iteration could not have started, then predict the
         # round again with BP capped there.
-        if prediction.kind != "decode":
+        if prediction.kind not in ("decode", "readout"):
             return prediction
         caps = [None, None]
         for lane in (0, 1):
@@ -280,6 +318,9 @@ class Scoreboard:
             parameters = prediction.bp_parameters
             beats = self.model.bp_tables[lane].beats
             start_max = self.guard if idle_before else prediction.deadline
+            if prediction.readout:
+                # BP of a readout starts after the walk
+                start_max = self.walk_bound() + self.guard if idle_before else prediction.deadline
             if not reserve_cut_allowed(reported, beats, prediction.deadline, parameters["reserve"], start_max):
                 self.error(
                     result,
@@ -301,7 +342,7 @@ class Scoreboard:
             self.error(result, f"{name} status round {status.round_number}, expected {expected_round}")
 
         # Rounds that are not decoded
-        if prediction.kind != "decode":
+        if prediction.kind not in ("decode", "readout"):
             expected_stop = STOP_FRAMING if prediction.kind == "framing" else STOP_NO_CODE
             if status.stop != expected_stop or status.flips != 0 or status.seeded or status.bp_iterations or beats:
                 self.error(
@@ -325,14 +366,19 @@ class Scoreboard:
         model_seed = len(lane_prediction.seed)
         model_stop = lane_prediction.stop
         deadline = prediction.deadline
-        if status.stop == STOP_DEADLINE:
-            self.deadline_stops[lane] += 1
+        cut_stop = prediction.cut_stop
+        cut_name = stop_name(cut_stop)
+        if status.stop == cut_stop:
+            if prediction.readout:
+                self.readout_limit_stops[lane] += 1
+            else:
+                self.deadline_stops[lane] += 1
             taken = status.flips
             seeded = status.seeded
             if taken > planned or seeded > model_seed:
                 self.error(
                     result,
-                    f"{name} DEADLINE after {seeded} seeded and {taken} flips, model plans only"
+                    f"{name} {cut_name} after {seeded} seeded and {taken} flips, model plans only"
                     f" {model_seed} and {planned} ({stop_name(model_stop)})",
                 )
                 taken = min(taken, planned)
@@ -340,7 +386,7 @@ class Scoreboard:
             elif not prediction.cut(lane, taken, seeded):
                 self.error(
                     result,
-                    f"{name} DEADLINE after {seeded} seeded and {taken} flips where the model"
+                    f"{name} {cut_name} after {seeded} seeded and {taken} flips where the model"
                     f" ({stop_name(model_stop)} after {model_seed} seeded and {planned} flips) allows no cut",
                 )
                 if seeded < model_seed:
@@ -349,12 +395,18 @@ class Scoreboard:
             self.compare_beats(result, lane, beats, expected_beats)
             slack = result.stall_cycles
             low = deadline - self.guard
-            if not (low <= status.cycles <= deadline + slack):
+            high = deadline
+            if prediction.readout:
+                # A limit that ends inside the walk stops the decode at once
+                high = max(deadline, self.walk_bound())
+            if not (low <= status.cycles <= high + slack):
                 self.error(
                     result,
-                    f"{name} DEADLINE cut at {status.cycles} cycles, allowed {low} to"
-                    f" {deadline + slack} (D {deadline}, G {self.guard}, stalled {slack})",
+                    f"{name} {cut_name} cut at {status.cycles} cycles, allowed {low} to"
+                    f" {high + slack} (limit {deadline}, G {self.guard}, stalled {slack})",
                 )
+            if prediction.readout:
+                self.compare_parity(result, lane, prediction.parity_beats(lane, taken, seeded))
             return taken, seeded
 
         if status.stop != model_stop or status.flips != planned or status.seeded != model_seed:
@@ -369,7 +421,31 @@ class Scoreboard:
             taken = seeded = 0
         expected_beats = lane_prediction.correction_beats(planned)
         self.compare_beats(result, lane, beats, expected_beats)
+        if prediction.readout:
+            self.compare_parity(result, lane, prediction.parity_beats(lane, taken, seeded))
         return taken, seeded
+
+    def walk_bound(self):
+        return -(-self.model.code.n // READOUT_BANKS) + READOUT_WALK_PIPELINE
+
+    def compare_parity(self, result, lane, expected):
+        seen = result.parity[lane]
+        expected = [int(value) for value in expected]
+        if seen == expected:
+            return
+        name = LANE_NAMES[lane]
+        for position in range(max(len(seen), len(expected))):
+            got = seen[position] if position < len(seen) else None
+            wanted = expected[position] if position < len(expected) else None
+            if got != wanted:
+                got_text = "none" if got is None else f"0x{got:016x}"
+                wanted_text = "none" if wanted is None else f"0x{wanted:016x}"
+                self.error(
+                    result,
+                    f"{name} parity beat {position} of {len(seen)} is {got_text}, expected {wanted_text}"
+                    f" (model {len(expected)} beats)",
+                )
+                return
 
     def compare_beats(self, result, lane, beats, expected):
         self.check_slots(result, lane, beats)
@@ -391,6 +467,15 @@ class Scoreboard:
                 return
 
     def check_timing(self, result, idle_before):
+        if result.kind == "readout" and result.end_latency is not None and not result.stall_cycles and idle_before:
+            limit = result.frame.parameters.get("readout_limit", 8000)
+            if result.end_latency > limit + self.readout_tail:
+                self.error(
+                    result,
+                    f"last readout beat presented {result.end_latency} cycles after the last input beat,"
+                    f" limit {limit} + {self.readout_tail}",
+                )
+            return
         if result.kind != "decode" or result.latency is None or result.stall_cycles:
             return
         deadline = result.frame.parameters.get("deadline", 1000)
@@ -432,11 +517,15 @@ class Scoreboard:
         if self.pending:
             problems.append(f"{len(self.pending)} frames sent but never answered")
         self.log.info(
-            "scoreboard: %d rounds checked, %d mismatches, deadline stops X %d Z %d",
+            "scoreboard: %d rounds checked (%d readouts), %d mismatches, deadline stops X %d Z %d,"
+            " readout limit stops X %d Z %d",
             self.rounds_checked,
+            self.readouts,
             len(self.errors),
             self.deadline_stops[0],
             self.deadline_stops[1],
+            self.readout_limit_stops[0],
+            self.readout_limit_stops[1],
         )
         if problems:
             raise ScoreboardError(
