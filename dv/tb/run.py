@@ -26,8 +26,15 @@ DEFAULT_BUILD_DIR = "/work/build/v2"
 BUILDS = {
     "full": {"MAX_QUBITS": 2048, "MAX_GENS": 1024, "NUM_ENGINES": 4, "HAS_BP": 0, "HAS_READOUT": 0},
     "test": {"MAX_QUBITS": 512, "MAX_GENS": 256, "NUM_ENGINES": 2, "HAS_BP": 0, "HAS_READOUT": 0},
-    "bp": {"MAX_QUBITS": 512, "MAX_GENS": 256, "NUM_ENGINES": 2, "HAS_BP": 1, "HAS_READOUT": 0},
-    "full_bp": {"MAX_QUBITS": 2048, "MAX_GENS": 1024, "NUM_ENGINES": 4, "HAS_BP": 1, "HAS_READOUT": 0},
+    "bp": {"MAX_QUBITS": 512, "MAX_GENS": 256, "NUM_ENGINES": 2, "HAS_BP": 1, "HAS_READOUT": 1, "MAX_LOGICALS": 64},
+    "full_bp": {
+        "MAX_QUBITS": 2048,
+        "MAX_GENS": 1024,
+        "NUM_ENGINES": 4,
+        "HAS_BP": 1,
+        "HAS_READOUT": 1,
+        "MAX_LOGICALS": 256,
+    },
 }
 
 # Builds with BP take the full file list and the BP checkers
