@@ -21,7 +21,7 @@ SYNTH_BUILD := full
 
 include tools/flow.mk
 
-.PHONY: all lint test test-bp-full test-case4-full elab coverage mutants mutants-ci mutants-prove formal synth synth-units rank-table model-figures clean
+.PHONY: all lint test test-bp-full test-case4-full test-case3-full elab coverage mutants mutants-ci mutants-prove formal synth synth-units rank-table model-figures clean
 
 all: lint test elab
 
@@ -57,6 +57,13 @@ test-bp-full:
 test-case4-full:
 	BUILD_DIR=$(abspath $(BUILD))/tb BOL_CASE4_PATTERNS=2000 $(PYTHON) dv/tb/run.py --module test_bp \
 	  --testcase test_case4_bp_matches_model
+
+# Use case 3 on the full-size BP build with more shots than CI runs
+# (outside CI)
+CASE3_SHOTS ?= 50
+test-case3-full:
+	BUILD_DIR=$(abspath $(BUILD))/tb BOL_CASE3_SHOTS=$(CASE3_SHOTS) $(PYTHON) dv/tb/run.py --module test_readout \
+	  --testcase test_case3_logical_outcomes
 
 # Line and branch coverage of the top-level tests on the test-size build
 coverage:

@@ -21,6 +21,9 @@ SUITES = [
     # The BP tests on the small BP build; the full-size BP tests run outside CI
     ("top_bp", [PYTHON, str(DV_DIR / "tb" / "run.py"), "--suite", "ci", "--only-build", "bp"]),
     ("top_full", [PYTHON, str(DV_DIR / "tb" / "run.py"), "--suite", "ci", "--only-build", "full"]),
+    # The readout tests of the 1,600- and 1,666-qubit codes, with few shots
+    ("top_readout_full", [PYTHON, str(DV_DIR / "tb" / "run.py"), "--module", "test_readout",
+                          "--only-build", "full_bp"]),
     ("top", [PYTHON, str(DV_DIR / "tb" / "run.py"), "--suite", "ci", "--only-build", "test"]),
     # A short set of the top-level tests on the team simulator (tools/)
     ("top_sim", ["make", "-s", "-C", str(ROOT), "tool-sim-top", "BUILD={build}"]),
