@@ -42,13 +42,16 @@ STOP_NAMES = {
 LANE_NAMES = ("X", "Z")
 ZERO_ANSWER_LIMIT = 40
 
-# Readout timing: the walk reads eight qubits a cycle after a short
-# pipeline, and the last parity beat of a readout on an idle, unstalled
-# block is handed over within READOUT_LIMIT + READOUT_TAIL cycles of its
-# last input beat
+# Readout timing: the lanes start ceil(n/8) + 4 cycles after the readout
+# leaves its buffer, and with an unstalled output the last parity beat is
+# handed over within READOUT_LIMIT + 16 cycles of the readout's last beat,
+# when the lanes start before READOUT_LIMIT - G. TAKE_MARGIN bounds the
+# cycles from the later of the readout's last beat and the previous round's
+# last beat to the take.
 READOUT_BANKS = 8
-READOUT_WALK_PIPELINE = 16
-READOUT_TAIL = 300
+READOUT_WALK_PIPELINE = 4
+READOUT_TAIL = 16
+TAKE_MARGIN = 8
 
 
 def stop_name(code):
@@ -281,6 +284,7 @@ class Scoreboard:
         window_end = beats[-1].cycle
         result.stall_cycles = self.sink.ready_low_count(window_start, window_end)
         idle_before = self.last_round_end < window_start and len(self.pending) == 0
+        previous_end = self.last_round_end
         self.last_round_end = window_end
         self.last_window_start = window_start
         if record is not None and record.last_cycle is not None:
@@ -294,7 +298,7 @@ class Scoreboard:
         seeded = [0, 0]
         for lane in (0, 1):
             flips[lane], seeded[lane] = self.check_lane(result, prediction, lane)
-        self.check_timing(result, idle_before)
+        self.check_timing(result, idle_before, previous_end)
         if prediction.readout:
             self.readouts += 1
         self.model.apply(prediction, flips=tuple(flips), seeded=tuple(seeded))
@@ -397,8 +401,8 @@ class Scoreboard:
             low = deadline - self.guard
             high = deadline
             if prediction.readout:
-                # A limit that ends inside the walk stops the decode at once
-                high = max(deadline, self.walk_bound())
+                # A limit that ends inside the walk stops the lanes as soon as they start
+                high = max(deadline, self.walk_bound() + self.guard)
             if not (low <= status.cycles <= high + slack):
                 self.error(
                     result,
@@ -466,9 +470,16 @@ class Scoreboard:
                 )
                 return
 
-    def check_timing(self, result, idle_before):
-        if result.kind == "readout" and result.end_latency is not None and not result.stall_cycles and idle_before:
+    def check_timing(self, result, idle_before, previous_end=-1):
+        if result.kind == "readout":
+            # The tail bound holds when the lanes start before the limit less the guard
+            record = result.frame.record
+            if result.end_latency is None or result.stall_cycles or record is None:
+                return
             limit = result.frame.parameters.get("readout_limit", 8000)
+            wait = max(0, previous_end - record.last_cycle)
+            if wait + TAKE_MARGIN + self.walk_bound() >= limit - self.guard:
+                return
             if result.end_latency > limit + self.readout_tail:
                 self.error(
                     result,

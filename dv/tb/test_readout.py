@@ -407,6 +407,39 @@ async def test_readout_matches_model(dut):
         result = await readout(tb, dense_data(tb.code, rng), f"dense readout {index}")
         readouts += 1
         tb.log.info("dense readout %d: %s", index, describe(result))
+    # Zero residuals, from empty and from dense data, take the same time
+    cycles = []
+    for label in ("empty data", "dense stabilizer"):
+        shot = Shot(tb.code, rng)
+        shot.add_errors(0.02)
+        await answer(tb, shot.round_beats(tb.model), f"{label}: round before")
+        stabilizers = [np.zeros(tb.code.n, np.uint8)] * 2
+        if label == "dense stabilizer":
+            stabilizers = [random_stabilizer(tb.code.hx, rng), random_stabilizer(tb.code.hz, rng)]
+        data = [stabilizers[lane] ^ tb.model.frame[lane] for lane in (0, 1)]
+        result = await readout(tb, data, f"{label} readout")
+        readouts += 1
+        cycles.append([status.cycles for status in result.status])
+        tb.log.info("%s readout, d of weight %d and %d: %s", label, int(stabilizers[0].sum()),
+                    int(stabilizers[1].sum()), describe(result))
+        if stops(result) != [STOP_ZERO, STOP_ZERO] or any(word for lane in (0, 1) for word in result.parity[lane]):
+            problems.append(f"{label} readout: {describe(result)}, expected ZERO and zero parities")
+    if cycles[0] != cycles[1]:
+        problems.append(f"zero-residual readouts took {cycles[0]} and {cycles[1]} cycles, the walk depends on the data")
+
+    # Data bits at or above n are ignored
+    pad = tb.code.n % 64
+    if pad:
+        shot = Shot(tb.code, rng)
+        shot.add_errors(0.02)
+        await answer(tb, shot.round_beats(tb.model), "padded readout: round before")
+        beats = tb.model.readout_beats(*shot.readout_data())
+        part = -(-tb.code.n // 64)
+        for last in (part - 1, 2 * part - 1):
+            beats[last] |= int(rng.integers(1, 1 << (64 - pad), dtype=np.uint64)) << pad
+        result = await answer(tb, beats, "readout with pad bits set", tuser=1, timeout=READOUT_TIMEOUT)
+        readouts += 1
+        tb.log.info("readout with pad bits set: %s", describe(result))
     await probe(tb, "the readouts", problems)
     after = await counters(tb)
     seeded = sum(result.status[lane].seeded for result in tb.scoreboard.results for lane in (0, 1)
