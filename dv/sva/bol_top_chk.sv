@@ -40,6 +40,7 @@ module bol_top_chk #(
     input logic m_axis_cor_tready,
 
     input logic round_valid,
+    input logic readout_start,
     input logic x_round_start,
     input logic z_round_start,
     input logic x_idle,
@@ -170,8 +171,10 @@ module bol_top_chk #(
   assert property (@(posedge clk) disable iff (!rst_n) x_round_start |-> x_idle && z_idle)
   else $error("%m: round started on a busy lane");
 
+  // The readout decoder starts the lanes after its walk, when the ingest
+  // may hold no round
   start_only_with_round :
-  assert property (@(posedge clk) disable iff (!rst_n) x_round_start |-> round_valid)
+  assert property (@(posedge clk) disable iff (!rst_n) x_round_start |-> round_valid || readout_start)
   else $error("%m: round started with no round waiting");
 
   // A lane still idle after a start would take the next buffered round too
@@ -217,6 +220,7 @@ bind bol_top bol_top_chk #(
     .m_axis_cor_tvalid(m_axis_cor_tvalid),
     .m_axis_cor_tready(m_axis_cor_tready),
     .round_valid(round_valid),
+    .readout_start(ro_lane_start),
     .x_round_start(u_x_lane.round_start),
     .z_round_start(u_z_lane.round_start),
     .x_idle(x_idle),
