@@ -6,6 +6,10 @@ from cocotb.triggers import ReadOnly, RisingEdge
 RESP_OKAY = 0
 RESP_SLVERR = 2
 
+# Cycles a handshake may wait before the test fails. The register file
+# answers within a few cycles, so this only ends a hung port.
+WAIT_LIMIT = 1000
+
 
 class AxilMaster:
     """Drives one write and one read at a time, with random channel order and ready gaps."""
@@ -33,7 +37,7 @@ class AxilMaster:
     async def _handshake(self, valid, ready):
         """Hold valid until ready; return the cycle of the transfer."""
         valid.value = 1
-        while True:
+        for _ in range(WAIT_LIMIT):
             await ReadOnly()
             done = int(ready.value) == 1
             cycle = self.clock.cycle
@@ -41,6 +45,7 @@ class AxilMaster:
             if done:
                 valid.value = 0
                 return cycle
+        raise AssertionError(f"{ready._name} not high within {WAIT_LIMIT} cycles of {valid._name}")
 
     async def _send_aw(self, address, delay):
         await self._idle(delay)
@@ -54,7 +59,7 @@ class AxilMaster:
         return await self._handshake(self.dut.s_axil_wvalid, self.dut.s_axil_wready)
 
     async def _accept(self, valid, ready, payload):
-        while True:
+        for _ in range(WAIT_LIMIT):
             ready.value = int(self.rng.random() < self.ready_probability)
             await ReadOnly()
             done = int(valid.value) and int(ready.value)
@@ -64,6 +69,7 @@ class AxilMaster:
             if done:
                 ready.value = 0
                 return cycle, values
+        raise AssertionError(f"{valid._name} not seen with {ready._name} within {WAIT_LIMIT} cycles")
 
     async def write(self, address, data, strobes=0xF, order=None):
         """Write with AW and W in random order; return (bresp, timing).

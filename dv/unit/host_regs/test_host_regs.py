@@ -984,13 +984,14 @@ async def test_same_cycle_rules(dut):
     # Find the cycle a write takes effect from the params output
     first_new = []
 
-    async def watch_params(value):
-        while True:
+    async def watch_params(value, limit=200):
+        for _ in range(limit):
             await RisingEdge(dut.clk)
             await ReadOnly()
             if (int(dut.params.value) >> flip_cap_lsb) & 0x7FF == value:
                 first_new.append(bench.env.cycle)
                 return
+        raise AssertionError(f"flip cap {value} not on params within {limit} cycles of the write")
 
     watcher = cocotb.start_soon(watch_params(77))
     base, reference = await aligned_write(bench, FLIP_CAP, 77)
