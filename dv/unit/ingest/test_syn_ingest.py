@@ -15,6 +15,10 @@ ROUND_MODULO = 1 << 16
 ELAPSED_LIMIT = 0xFFFF
 EVENT_LAG = 2
 
+# Cycles a beat may wait for tready. The longest hold in these tests is a few
+# hundred cycles, so this only ends a port that never takes the beat.
+BEAT_LIMIT = 5000
+
 KIND_DECODE = 0
 KIND_FRAMING = 1
 KIND_NO_CODE = 2
@@ -304,12 +308,14 @@ class Bench:
             dut.s_axis_syn_tlast.value = last
             dut.s_axis_syn_tuser.value = user
             dut.s_axis_syn_tvalid.value = 1
-            while True:
+            for _ in range(BEAT_LIMIT):
                 await ReadOnly()
                 accepted = int(dut.s_axis_syn_tready.value) and int(dut.rst_n.value)
                 await RisingEdge(dut.clk)
                 if accepted:
                     break
+            else:
+                raise AssertionError(f"syndrome beat not taken within {BEAT_LIMIT} cycles")
         dut.s_axis_syn_tvalid.value = 0
 
     async def send_frames(self, frames):
