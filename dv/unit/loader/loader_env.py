@@ -5,11 +5,34 @@ from collections import deque
 
 from cocotb import start_soon
 from cocotb.clock import Clock
-from cocotb.triggers import Event, ReadOnly, RisingEdge
+from cocotb.triggers import Event, ReadOnly, RisingEdge, SimTimeoutError, with_timeout
 
 import loader_model as lm
 
 CLOCK_NS = 2
+
+# Cycles a handshake or a burst may wait before the test fails. A clear or a
+# commit check holds the port for a few cycles per qubit, so this only ends a
+# port that never answers.
+WAIT_LIMIT = 20000
+
+
+async def wait_high(dut, signal, what, limit=WAIT_LIMIT):
+    """Wait in the read-only phase until a signal is high, ending the test after limit cycles."""
+    for _ in range(limit):
+        await ReadOnly()
+        if signal.value == 1:
+            return
+        await RisingEdge(dut.clk)
+    raise AssertionError(f"{what}: {signal._name} not high within {limit} cycles")
+
+
+async def wait_event(event, what, limit=WAIT_LIMIT):
+    """Wait for an event, ending the test after limit cycles."""
+    try:
+        await with_timeout(event.wait(), limit * CLOCK_NS, "ns")
+    except SimTimeoutError:
+        raise AssertionError(f"{what} not seen within {limit} cycles") from None
 
 
 class Burst:
@@ -78,7 +101,7 @@ class AxiMaster:
 
     async def write(self, burst):
         self.submit(burst)
-        await burst.done.wait()
+        await wait_event(burst.done, f"write response to burst {burst.awid} at {burst.addr:#x}")
         return burst.bresp
 
     async def _aw(self):
@@ -96,11 +119,7 @@ class AxiMaster:
             dut.s_axi_awsize.value = burst.size
             dut.s_axi_awburst.value = burst.kind
             dut.s_axi_awvalid.value = 1
-            while True:
-                await ReadOnly()
-                if dut.s_axi_awready.value == 1:
-                    break
-                await RisingEdge(dut.clk)
+            await wait_high(dut, dut.s_axi_awready, f"address of burst {burst.awid} at {burst.addr:#x}")
             await RisingEdge(dut.clk)
             dut.s_axi_awvalid.value = 0
             burst.aw_done.set()
@@ -123,11 +142,7 @@ class AxiMaster:
                 dut.s_axi_wstrb.value = burst.strobes[beat]
                 dut.s_axi_wlast.value = int(beat == len(burst.words) - 1)
                 dut.s_axi_wvalid.value = 1
-                while True:
-                    await ReadOnly()
-                    if dut.s_axi_wready.value == 1:
-                        break
-                    await RisingEdge(dut.clk)
+                await wait_high(dut, dut.s_axi_wready, f"beat {beat} of burst {burst.awid} at {burst.addr:#x}")
                 await RisingEdge(dut.clk)
             dut.s_axi_wvalid.value = 0
             dut.s_axi_wlast.value = 0
@@ -383,9 +398,9 @@ class LoaderEnv:
         while dut.clear_busy.value == 1:
             assert dut.s_axi_awready.value == 0, "awready high while the clear runs"
             busy += 1
+            assert busy <= self.max_qubits + 16, f"clear still busy after {busy} cycles"
             await RisingEdge(dut.clk)
             await ReadOnly()
-        assert busy <= self.max_qubits + 16, f"clear took {busy} cycles"
         await RisingEdge(dut.clk)
         dut.load_mode.value = 1
         return busy

@@ -7,12 +7,15 @@ from cocotb.triggers import ReadOnly, RisingEdge
 
 import loader_model as lm
 from loader_env import (
+    WAIT_LIMIT,
     Burst,
     LoaderEnv,
     all_entries,
     random_entry,
     random_gen,
     random_list,
+    wait_event,
+    wait_high,
 )
 
 
@@ -22,6 +25,15 @@ def make_env(dut):
     engines = int(os.environ.get("LOADER_ENGINES", "4"))
     has_bp = int(os.environ.get("LOADER_HAS_BP", "0")) != 0
     return LoaderEnv(dut, max_qubits, max_gens, engines, cocotb.RANDOM_SEED, has_bp)
+
+
+async def beats_seen(env, count, limit=WAIT_LIMIT):
+    """Wait until the monitor has seen a number of write beats."""
+    for _ in range(limit):
+        if env.monitor.beats >= count:
+            return
+        await RisingEdge(env.dut.clk)
+    raise AssertionError(f"{env.monitor.beats} write beats seen after {limit} cycles, waited for {count}")
 
 
 def default_geometry(env):
@@ -536,6 +548,7 @@ async def test_first_cycle_after_clear(dut):
     accepted_at = None
     cycle = 0
     while accepted_at is None:
+        assert cycle < WAIT_LIMIT, f"no burst taken within {WAIT_LIMIT} cycles of the clear"
         await ReadOnly()
         if first_ready is None and dut.s_axi_awready.value == 1:
             first_ready = cycle
@@ -548,7 +561,7 @@ async def test_first_cycle_after_clear(dut):
     assert load_mode == 1, "address accepted before load mode"
     await clear_task
     for burst in bursts:
-        await burst.done.wait()
+        await wait_event(burst.done, f"write response to burst {burst.awid}")
         assert burst.bresp == lm.OKAY, f"burst {burst.awid} answered {burst.bresp}"
     env.log.info(f"burst taken in the first ready cycle ({first_ready} cycles after the clear started)")
     await env.check_rams("entries written right after the clear")
@@ -594,8 +607,7 @@ async def test_reset_mid_burst(dut):
     env.master.w_gap = 0.3
     entry = good_gen(env, 1)
     env.master.submit(Burst(lm.address(1, lm.GEN, 4), entry.words(), awid=6))
-    while env.monitor.beats < 5:
-        await RisingEdge(dut.clk)
+    await beats_seen(env, 5)
 
     # Hold reset for a few cycles
     env.master.stop()
@@ -624,19 +636,11 @@ async def test_reset_mid_burst(dut):
         dut.s_axi_wstrb.value = 0xFF
         dut.s_axi_wlast.value = int(beat == 2)
         dut.s_axi_wvalid.value = 1
-        while True:
-            await ReadOnly()
-            if dut.s_axi_wready.value == 1:
-                break
-            await RisingEdge(dut.clk)
+        await wait_high(dut, dut.s_axi_wready, f"beat {beat} after reset")
         await RisingEdge(dut.clk)
     dut.s_axi_wvalid.value = 0
     dut.s_axi_bready.value = 1
-    while True:
-        await ReadOnly()
-        if dut.s_axi_bvalid.value == 1:
-            break
-        await RisingEdge(dut.clk)
+    await wait_high(dut, dut.s_axi_bvalid, "response to the burst after reset")
     bid = int(dut.s_axi_bid.value)
     bresp = int(dut.s_axi_bresp.value)
     await RisingEdge(dut.clk)
@@ -735,12 +739,10 @@ async def test_commit_during_burst(dut):
     lane, table, index = late[0]
     burst = env.master.submit(Burst(lm.address(lane, table, index),
                                     random_gen(env.rng, env.model.geometry, lane).words(), awid=5))
-    start = env.monitor.beats
-    while env.monitor.beats < start + 4:
-        await RisingEdge(dut.clk)
+    await beats_seen(env, env.monitor.beats + 4)
     violation, unwritten, accepted = await env.commit()
     assert (violation, unwritten, accepted) == (0, 1, False), "commit in mid-burst not refused as unwritten"
-    await burst.done.wait()
+    await wait_event(burst.done, "write response to the burst in mid-commit")
     assert burst.bresp == lm.OKAY
     env.log.info("commit in mid-burst refused and the burst completed")
 
@@ -754,11 +756,7 @@ async def test_commit_during_burst(dut):
     dut.s_axi_awsize.value = 3
     dut.s_axi_awburst.value = lm.BURST_INCR
     dut.s_axi_awvalid.value = 1
-    while True:
-        await ReadOnly()
-        if dut.s_axi_awready.value == 1:
-            break
-        await RisingEdge(dut.clk)
+    await wait_high(dut, dut.s_axi_awready, "address of the last entry")
     await RisingEdge(dut.clk)
     dut.s_axi_awvalid.value = 0
     for beat, word in enumerate(words):
