@@ -25,6 +25,7 @@ CLOCK_NS = 2
 QUICK_DONE_CYCLES = 8
 CLEAR_TIMEOUT = 20000
 CHECK_TIMEOUT = 200000
+DRAIN_TIMEOUT = 4 * FIFO_DEPTH
 
 # A seeded qubit whose decision was taken just before the deadline limit may
 # still toggle a few cycles after it. A later toggle means the seed ignored
@@ -452,8 +453,11 @@ class BpBench:
     async def drain_fifo(self):
         # Let the output FIFO empty between runs
         self.params.drain = "free"
-        while self.occupancy:
+        for _ in range(DRAIN_TIMEOUT):
+            if not self.occupancy:
+                return
             await RisingEdge(self.dut.clk)
+        raise AssertionError(f"output FIFO still holds {self.occupancy} beats {DRAIN_TIMEOUT} cycles after done")
 
     def timeout_for(self, case, params):
         iteration = case.beats + bt.DELAY + bt.ITER_OVERHEAD

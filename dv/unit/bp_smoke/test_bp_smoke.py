@@ -16,6 +16,9 @@ OVERHEAD = 3
 SUB_PLACEMENT = 0
 SUB_SCHEDULE = 1
 
+# Cycles a table clear may take before the test fails
+CLEAR_LIMIT = 20000
+
 
 def sat(value):
     return max(-127, min(127, value))
@@ -197,8 +200,11 @@ class Harness:
         self.dut.tbl_clear.value = 1
         await self.step()
         self.dut.tbl_clear.value = 0
-        while int(self.dut.tbl_clear_busy.value):
+        for _ in range(CLEAR_LIMIT):
+            if not int(self.dut.tbl_clear_busy.value):
+                return
             await self.step()
+        raise AssertionError(f"tbl_clear_busy still high after {CLEAR_LIMIT} cycles")
 
     async def write(self, sub, index, data):
         dut = self.dut
