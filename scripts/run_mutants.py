@@ -35,7 +35,14 @@ import run as tb_run  # noqa: E402
 # Assertions stay on; coverage is left out and the C++ is built without
 # optimization, because a build per mutant dominates the run time.
 FLAGS = [flag for flag in tb_run.VERILATOR_FLAGS if not flag.startswith("--coverage")]
-MAKE_OPTIONS = ["OPT_FAST=-O0", "OPT_SLOW=-O0", "OPT_GLOBAL=-O0"]
+SLOW_OPTIONS = ["OPT_SLOW=-O0", "OPT_GLOBAL=-O0"]
+
+# Optimize the per-cycle code of models that hold the BP pre-decoder. At -O0
+# it simulates about 30 cycles a second, so the BP unit tests outlast their
+# time limit, while -O1 on that code alone adds well under a minute to the
+# build.
+UNIT_FAST = {"bp": "-O1", "bp_smoke": "-O1"}
+TOP_FAST = {"bp": "-O1", "full_bp": "-O1"}
 
 TEST_SCRIPT = """
 import json, sys
@@ -274,8 +281,11 @@ def build_top(folder, rtl, build_name, jobs, timeout):
 
     import cocotb_tools.config as cocotb_config
 
+    # Top-level ports and the lane probes, as the testbench's own builds have them
     control = obj / "ports.vlt"
-    control.write_text('`verilator_config\npublic_flat_rw -module "bol_top" -var "*"\n')
+    control_lines = ["`verilator_config", 'public_flat_rw -module "bol_top" -var "*"']
+    control_lines += [f'public_flat_rw -module "bol_lane" -var "{name}"' for name in tb_run.LANE_PROBES]
+    control.write_text("\n".join(control_lines) + "\n")
     command = (
         ["verilator", "-cc", "--exe", "-Mdir", str(obj), "--top-module", "bol_top", "--vpi", "--prefix", "Vtop",
          "-o", "bol_top", "-LDFLAGS",
@@ -292,8 +302,14 @@ def build_top(folder, rtl, build_name, jobs, timeout):
     with open(folder / log_name, "w") as log:
         code = execute(command, timeout, stdout=log, stderr=subprocess.STDOUT)
         if code == 0:
-            code = execute(["make", "-j", str(jobs), "-C", str(obj), "-f", "Vtop.mk"] + MAKE_OPTIONS,
+            options = [f"OPT_FAST={TOP_FAST.get(build_name, '-O0')}"] + SLOW_OPTIONS
+            code = execute(["make", "-j", str(jobs), "-C", str(obj), "-f", "Vtop.mk"] + options,
                            timeout - (time.time() - start), stdout=log, stderr=subprocess.STDOUT)
+
+    # A build cut off by its time limit decides nothing, so it is told apart
+    # from one that fails
+    if code is None:
+        return "timeout", time.time() - start
     return (obj if code == 0 else None), time.time() - start
 
 
@@ -354,9 +370,12 @@ def run_unit(folder, tree, parsed, timeout, optimize):
                for word in command_template]
     environment = dict(os.environ, BUILD_DIR=str(run_dir), PYTHONDONTWRITEBYTECODE="1")
 
-    # Compile the model's C++ at the given level, through make's own flags,
-    # because the bench runners do not pass it on
-    if optimize:
+    # Compile the model's C++ at the given level, or the bench's own, through
+    # make's own flags, because the bench runners do not pass it on
+    if optimize is None:
+        fast = UNIT_FAST.get(parsed["bench"], "-O0")
+        environment["MAKEFLAGS"] = f"-- OPT_FAST={fast} " + " ".join(SLOW_OPTIONS)
+    elif optimize:
         environment["MAKEFLAGS"] = f"-- OPT_FAST={optimize} OPT_SLOW={optimize} OPT_GLOBAL={optimize}"
     else:
         environment.pop("MAKEFLAGS", None)
@@ -422,6 +441,8 @@ def run_spec(folder, tree, spec, args, top, timeout):
         build_name = top_build_of(parsed, args.build)
         obj, build_time = top.get(folder, tree, build_name, timeout)
         note = f"top-level {build_name} build {build_time:.0f} s"
+        if obj == "timeout":
+            return {name: "timeout" for name in parsed["tests"]}, {}, time.time() - start, note + " timed out"
         if obj is None:
             return {name: "no-build" for name in parsed["tests"]}, {}, time.time() - start, note
         results = run_top(folder, obj, parsed, build_name, args.seed, max(1, timeout - (time.time() - start)))
@@ -761,7 +782,8 @@ def main():
     parser.add_argument("--ci", action="store_true",
                         help="CI mode: two at a time, a 900 s budget, recorded proofs only")
     parser.add_argument("--optimize", default=None,
-                        help="C++ optimization of unit bench models, default -O0 (none with --search)")
+                        help="C++ optimization of unit bench models, default -O0 and -O1 for the"
+                             " per-cycle code of the BP benches (none with --search)")
     parser.add_argument("--keep", action="store_true", help="keep each mutant's tree and build")
     parser.add_argument("--tests", default=None,
                         help="test specs separated by ';', run instead of each row's test")
@@ -777,8 +799,8 @@ def main():
     parser.add_argument("--prune", action="store_true",
                         help="drop table rows that do not build or whose line is gone")
     args = parser.parse_args()
-    if args.optimize is None:
-        args.optimize = "" if args.search else "-O0"
+    if args.optimize is None and args.search:
+        args.optimize = ""
     if args.ci:
         args.jobs = 2
         args.make_jobs = 1
