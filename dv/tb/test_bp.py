@@ -12,7 +12,7 @@ from cocotb.triggers import FallingEdge
 from driver import BP_BEATS_ADDRESS
 from env import Testbench, code_table_writes
 from model import bp, bp_schedule, codes, errors
-from scoreboard import STOP_BP_FAULT, STOP_DEADLINE, STOP_ZERO
+from scoreboard import STOP_BP_FAULT, STOP_CONVERGED, STOP_DEADLINE, STOP_FLIP_CAP, STOP_ZERO
 
 # The unit bench's schedule helpers build the faulty schedules
 UNIT_BP_DIR = Path(__file__).resolve().parents[1] / "unit" / "bp"
@@ -40,9 +40,11 @@ TEST_BUILDS = {
     "test_reload_smaller_code_with_bp": "bp",
     "test_loader_refuses_bad_schedules": "bp",
     "test_reserve_written_mid_round": "bp",
+    "test_flip_cap_after_seed": "bp",
 }
 
 NO_DEADLINE = 0xFFFF
+UNCAPPED = 1024
 ROUND_TIMEOUT = 40000
 PROGRESS_EVERY = 25
 ITERATION_TARGET = 60
@@ -512,6 +514,81 @@ async def test_bp_off_by_register(dut):
     if not seeded:
         problems.append("no qubit seeded after BP was turned back on")
     finish(tb, problems, "BP off by register")
+
+
+# Flip cap after the seed
+
+
+def seeded_lanes(tb, rng, wanted, rate, tries=400):
+    # A pattern whose lanes meet a rule on the uncapped model prediction
+    for _ in range(tries):
+        live = error_pattern(tb.code, rng, rate)
+        lanes = predict_lanes(tb, live, {"flip_cap": UNCAPPED})
+        if wanted(lanes):
+            return live, lanes
+    raise AssertionError(f"no pattern at {rate} in {tries} draws has the wanted seed and SSF flips")
+
+
+def seed_clears(lane):
+    return bool(lane.seed) and lane.plan.stop == STOP_ZERO
+
+
+def check_capped(result, lanes, cap, label, problems):
+    # A seed that clears the syndrome ends the round CONVERGED whatever the
+    # cap. Otherwise the cap counts SSF flips only: a cap of 0 stops the round
+    # right after the seed, a cap below the uncapped count stops it after
+    # exactly that many flips, and a larger one changes nothing. At the count
+    # itself the stop depends on the last flip, which the scoreboard checks.
+    for lane in (0, 1):
+        status = result.status[lane]
+        planned = lanes[lane].flips
+        if seed_clears(lanes[lane]):
+            wanted = (STOP_CONVERGED, 0)
+        elif cap < planned or cap == 0:
+            wanted = (STOP_FLIP_CAP, cap)
+        elif cap > planned:
+            wanted = (lanes[lane].stop, planned)
+        else:
+            continue
+        seen = (status.stop, status.flips) if status is not None else None
+        if seen != wanted or status.seeded != len(lanes[lane].seed):
+            problems.append(f"{label} {LANES[lane]}: {status.describe() if status else 'no status'},"
+                            f" expected stop {wanted[0]} after {len(lanes[lane].seed)} seeded and {wanted[1]} flips")
+
+
+@cocotb.test()
+async def test_flip_cap_after_seed(dut):
+    tb = await open_code(dut, "hgp16")
+    rng = np.random.default_rng(1400 + tb.seed)
+    problems = []
+
+    # Two BP iterations leave part of the error to SSF
+    await tb.driver.set_parameters(deadline=NO_DEADLINE, bp_iterations=2)
+    for index in range(3):
+        live, lanes = seeded_lanes(tb, rng, lambda lanes: all(len(lane.seed) and lane.flips >= 2 for lane in lanes),
+                                   0.03)
+        planned = [lane.flips for lane in lanes]
+        tb.log.info("pattern %d: seeds of %d and %d qubits, then %s SSF flips", index, len(lanes[0].seed),
+                    len(lanes[1].seed), planned)
+        for cap in sorted({0, 1, min(planned) - 1, min(planned), max(planned) + 1}):
+            await tb.driver.set_parameters(flip_cap=cap)
+            label = f"pattern {index} FLIP_CAP {cap}"
+            result = await decode(tb, live, label)
+            tb.log.info("%s: %s", label, describe(result))
+            check_capped(result, lanes, cap, label, problems)
+
+    # A seed that clears the syndrome ends the round CONVERGED, even with a cap of 0
+    await tb.driver.set_parameters(bp_iterations=8)
+    live, lanes = seeded_lanes(tb, rng, lambda lanes: any(seed_clears(lane) for lane in lanes), 0.01)
+    for cap in (0, 1):
+        await tb.driver.set_parameters(flip_cap=cap)
+        label = f"seed alone, FLIP_CAP {cap}"
+        result = await decode(tb, live, label)
+        tb.log.info("%s: %s", label, describe(result))
+        check_capped(result, lanes, cap, label, problems)
+    await tb.driver.set_parameters(flip_cap=UNCAPPED)
+    await probe(tb, "the capped rounds", problems)
+    finish(tb, problems, "flip cap after the seed")
 
 
 # Reload and loader
