@@ -255,7 +255,12 @@ async def send_paused_frame(tb, beats, pause_after, resume, label, paused=None, 
     record = frame.record
     async with source.lock:
         beat = 0
+        waited = 0
         while beat < len(beats):
+            waited += 1
+            if waited > source.timeout_cycles:
+                raise TimeoutError(f"{label}: frame stuck at beat {beat} of {len(beats)}"
+                                   f" for {source.timeout_cycles} cycles")
             if beat == pause_after and resume is not None and not resume.is_set():
                 source.tvalid.value = 0
                 if paused is not None:
