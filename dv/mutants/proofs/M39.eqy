@@ -15,6 +15,13 @@ prep -top bol_collector
 memory_map
 opt_clean
 
+# Hand a partition that SAT induction does not settle in ten seconds, such as
+# the hash set's storage, to PDR, which proves those in seconds
 [strategy sat]
 use sat
 depth 4
+timeout 10
+
+[strategy pdr]
+use sby
+engine abc pdr
