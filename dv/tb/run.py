@@ -21,7 +21,7 @@ FULL_LIST = ROOT / "rtl" / "bol_full.f"
 MACRO_LIST = ROOT / "rtl" / "bol_sim.f"
 CHECKER_LIST = DV_DIR / "sva" / "checkers.f"
 BP_CHECKER_LIST = DV_DIR / "sva" / "checkers_bp.f"
-DEFAULT_BUILD_DIR = "/work/build/v2"
+DEFAULT_BUILD_DIR = str(ROOT / "build" / "tb")
 
 BUILDS = {
     "full": {"MAX_QUBITS": 2048, "MAX_GENS": 1024, "NUM_ENGINES": 4, "HAS_BP": 0, "HAS_READOUT": 0},

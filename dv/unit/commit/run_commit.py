@@ -14,7 +14,7 @@ TESTS = 4
 
 
 def main():
-    build_dir = Path(os.environ.get("BUILD_DIR", "/work/build/d4")) / "commit"
+    build_dir = Path(os.environ.get("BUILD_DIR", str(Path(__file__).resolve().parents[3] / "build" / "unit"))) / "commit"
     runner = get_runner("verilator")
     print(f"[commit] building in {build_dir}", flush=True)
     runner.build(

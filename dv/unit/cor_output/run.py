@@ -22,7 +22,7 @@ TESTS = [
 
 
 def run_cor_output():
-    build_dir = Path(os.environ.get("BUILD_DIR", "/work/build/d6")) / "cor_output"
+    build_dir = Path(os.environ.get("BUILD_DIR", str(Path(__file__).resolve().parents[3] / "build" / "unit"))) / "cor_output"
     sys.path.insert(0, str(HERE))
     runner = get_runner("verilator")
 

@@ -1,6 +1,7 @@
 # Host register unit tests
 
-BUILD_DIR ?= /work/build/d1
+BENCH_DIR := $(dir $(lastword $(MAKEFILE_LIST)))
+BUILD_DIR ?= $(abspath $(BENCH_DIR)../../../build/unit)
 CONFIGS ?= full small readout
 
 .PHONY: all

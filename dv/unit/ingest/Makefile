@@ -1,6 +1,7 @@
 # Syndrome ingest unit tests
 
-BUILD_DIR ?= /work/build/d1
+BENCH_DIR := $(dir $(lastword $(MAKEFILE_LIST)))
+BUILD_DIR ?= $(abspath $(BENCH_DIR)../../../build/unit)
 CONFIGS ?= full lean small
 
 .PHONY: all

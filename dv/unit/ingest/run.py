@@ -29,7 +29,7 @@ def count_results(results_xml):
 
 
 def main():
-    build_root = Path(os.environ.get("BUILD_DIR", "/work/build/d1"))
+    build_root = Path(os.environ.get("BUILD_DIR", str(Path(__file__).resolve().parents[3] / "build" / "unit")))
     selected = sys.argv[1:] or list(CONFIGS)
     total = 0
     failures = []

@@ -76,7 +76,7 @@ def memory_models():
 
 
 def main():
-    build_root = Path(os.environ.get("BUILD_DIR", "/work/build/d5"))
+    build_root = Path(os.environ.get("BUILD_DIR", str(Path(__file__).resolve().parents[3] / "build" / "unit")))
     selected = sys.argv[1:] or DEFAULT_CONFIGS
     total = 0
     failures = []

@@ -36,7 +36,7 @@ def count_results(results_xml):
 
 def run(name, seed, testcase=None):
     max_qubits, max_gens, engines, rounds, has_bp, has_readout, max_logicals = CONFIGS[name]
-    build_root = Path(os.environ.get("BUILD_DIR", "/work/build/d2"))
+    build_root = Path(os.environ.get("BUILD_DIR", str(Path(__file__).resolve().parents[3] / "build" / "unit")))
     build_dir = build_root / f"loader_{name}"
     sources = [
         HERE / "bol_loader_tb.v",

@@ -1,7 +1,8 @@
 # Scoring engine unit test
 
 RTL_DIR := $(abspath $(CURDIR)/../../../rtl)
-BUILD_DIR ?= /work/build/d3
+BENCH_DIR := $(dir $(lastword $(MAKEFILE_LIST)))
+BUILD_DIR ?= $(abspath $(BENCH_DIR)../../../build/unit)
 MAX_GENS ?= 1024
 
 SIM ?= verilator

@@ -32,7 +32,7 @@ def main():
         if not configs:
             parser.error("no such configuration")
 
-    build_root = Path(os.environ.get("BUILD_DIR", "/work/build/d4")) / "selector"
+    build_root = Path(os.environ.get("BUILD_DIR", str(Path(__file__).resolve().parents[3] / "build" / "unit"))) / "selector"
     runner = get_runner("verilator")
     total_tests = 0
     failures = []
