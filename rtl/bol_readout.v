@@ -70,6 +70,11 @@ module bol_readout (
   localparam integer QUBITS_W = BOL_MAX_WEIGHT * BOL_QUBIT_W;
   localparam [BOL_CYCLES_W-1:0] CYCLES_MAX = {BOL_CYCLES_W{1'b1}};
 
+  // Cycles from the last walk row to the lane start, the walk pipeline of
+  // each lane's datapath
+  localparam integer FLUSH_W = 2;
+  localparam [FLUSH_W-1:0] FLUSH_CYCLES = 2'd3;
+
   // Readout states
   localparam [2:0] STATE_IDLE = 3'd0;
   localparam [2:0] STATE_WALK = 3'd1;
@@ -133,6 +138,7 @@ module bol_readout (
   reg [2:0] state_next;
   reg [ROW_IN_W-1:0] row_reg;
   reg [ROW_IN_W-1:0] last_row_reg;
+  reg [FLUSH_W-1:0] flush_reg;
   reg [BEATS_W-1:0] beats_reg;
   reg [BOL_LOGICAL_WORD_SEL_W-1:0] word_reg;
   reg lane_reg;
@@ -162,8 +168,12 @@ module bol_readout (
   wire [BEATS_W-1:0] beats_next = beats_wanted > WORDS_LIMIT ? WORDS_LIMIT : beats_wanted;
 
   // Step through the readout
-  wire lanes_quiet = !x_busy && !z_busy;
-  wire lanes_done = x_idle && z_idle && lanes_quiet;
+  // The lanes start a fixed number of cycles after the last walk row, from
+  // a counter rather than the datapath's busy flags, because the start
+  // selects the lanes' round inputs at the top level. The bound checker
+  // confirms that the walk pipeline is empty by then.
+  wire lanes_done = x_idle && z_idle && !x_busy && !z_busy;
+  wire start_now = state_reg == STATE_FLUSH && flush_reg == {FLUSH_W{1'b0}};
   wire beat_fire = state_reg == STATE_BEATS && ro_ready;
   wire last_word = {{(BEATS_W - BOL_LOGICAL_WORD_SEL_W) {1'b0}}, word_reg} == beats_reg - 1'b1;
 
@@ -181,7 +191,7 @@ module bol_readout (
         end
       end
       STATE_FLUSH: begin
-        if (lanes_quiet) begin
+        if (start_now) begin
           state_next = STATE_DECODE;
         end
       end
@@ -210,12 +220,20 @@ module bol_readout (
       state_reg <= STATE_IDLE;
       row_reg <= {ROW_IN_W{1'b0}};
       last_row_reg <= {ROW_IN_W{1'b0}};
+      flush_reg <= {FLUSH_W{1'b0}};
       beats_reg <= {BEATS_W{1'b0}};
       word_reg <= {BOL_LOGICAL_WORD_SEL_W{1'b0}};
       lane_reg <= 1'b0;
       elapsed_reg <= {BOL_CYCLES_W{1'b0}};
     end else begin
       state_reg <= state_next;
+
+      // Count the flush cycles after the walk
+      if (state_reg == STATE_WALK) begin
+        flush_reg <= FLUSH_CYCLES;
+      end else if (state_reg == STATE_FLUSH) begin
+        flush_reg <= flush_reg - 1'b1;
+      end
 
       // Latch the walk length and count rows
       if (state_reg == STATE_IDLE) begin
@@ -329,7 +347,7 @@ module bol_readout (
   assign x_walk_rd_row = row_reg;
   assign z_walk_rd_en = walk_en;
   assign z_walk_rd_row = row_reg;
-  assign lane_start = state_reg == STATE_FLUSH && lanes_quiet;
+  assign lane_start = start_now;
   assign lane_round_number = number_reg;
   assign lane_round_params = params_reg;
   assign lane_round_elapsed = elapsed_reg;
