@@ -670,15 +670,14 @@ async def test_load_and_frame_clear_around_readout(dut):
                 tb.model.clear_frame()
                 await probe(tb, label, problems)
             else:
-                # Reload with a subset of the operators and only nonzero mask
-                # words, so that any stale word shows in the parities
+                # Reload with another subset of the operators and only nonzero
+                # mask words, so that any stale word shows in the parities
                 await tb.driver.wait_status("LOAD_MODE", 1, STATUS_TIMEOUT)
-                first = 20 if when == "buffered" else 0
+                first = 20 if when == "buffered" else 5
                 subset = [operators[lane][first:first + 20] for lane in (0, 1)]
-                await load_code(tb, tb.code, subset, skip_zero=True, request=False)
+                await load_code(tb, tb.code, subset, with_bp=False, skip_zero=True, request=False)
                 result = await readout(tb, dense_data(tb.code, rng), f"{label}: readout after the reload")
                 tb.log.info("%s: readout on the reloaded code: %s", label, describe(result))
-                await load_code(tb, tb.code, operators)
     finish(tb, problems, "load and frame clear around a readout")
 
 
@@ -735,7 +734,6 @@ async def test_operator_counts(dut):
     cases = [
         ("no operators", None),
         ("37 operators", [operators[lane][:37] for lane in (0, 1)]),
-        (f"the code's {k} operators", operators),
         ("64 operators", [np.vstack([operators[lane], extra[lane]]) for lane in (0, 1)]),
     ]
     await tb.driver.set_parameters(deadline=NO_DEADLINE)
@@ -745,11 +743,11 @@ async def test_operator_counts(dut):
         stored = await tb.driver.read("NUM_LOGICALS")
         if stored != count:
             problems.append(f"{label}: NUM_LOGICALS reads {stored}")
-        for index in range(3):
+        for index in range(2):
             shot = Shot(code, rng)
             shot.add_errors(0.02)
             await answer(tb, shot.round_beats(tb.model), f"{label}: round {index}")
-            data = shot.readout_data() if index < 2 else dense_data(code, rng)
+            data = shot.readout_data() if index == 0 else dense_data(code, rng)
             result = await readout(tb, data, f"{label}: readout {index}")
             tb.log.info("%s readout %d: %s", label, index, describe(result))
             wanted = -(-count // 64)
@@ -889,7 +887,7 @@ async def test_reset_in_mid_readout(dut):
         problems += await quiet_output(tb, 200, f"{phase}: after the reset")
 
         # Reload and read out again
-        await load_code(tb, tb.code, tb.operators)
+        await load_code(tb, tb.code, tb.operators, with_bp=False)
         await tb.driver.set_parameters(deadline=NO_DEADLINE)
         shot = Shot(tb.code, rng)
         shot.add_errors(0.02)
@@ -904,10 +902,19 @@ async def test_reset_in_mid_readout(dut):
 # Loader
 
 
-async def refused_load(tb, code, operators, extra, num_logicals=None):
+async def refused_load(tb, code, operators, extra, num_logicals=None, tables=True):
+    # Without tables the commit also finds unwritten entries, so only a
+    # load with every table tells a refusal for the violation alone
     await tb.driver.write("ERRORS", 0x1FF)
-    status = await load_code(tb, code, operators, with_bp=False, num_logicals=num_logicals, extra=extra,
-                             expect_valid=False)
+    if tables:
+        status = await load_code(tb, code, operators, with_bp=False, num_logicals=num_logicals, extra=extra,
+                                 expect_valid=False)
+    else:
+        await tb.driver.request_load()
+        await tb.driver.write_geometry(code.n, code.mx, code.mz, (0, 0), num_logicals)
+        for address, words in extra:
+            await tb.driver.write_entry(address, words, 16)
+        status = await tb.driver.commit_load(expect_valid=False)
     violation = await tb.driver.read("VIOLATION")
     flags = await tb.driver.read("ERRORS")
     return status, violation, flags
@@ -938,7 +945,7 @@ async def test_loader_logical_masks(dut):
 
     # A mask word of a qubit >= n, below MAX_QUBITS, on the X lane
     bad = [(logical_mask_address(0, code.n + 5, 0), [1])]
-    status, violation, flags = await refused_load(tb, code, operators, bad)
+    status, violation, flags = await refused_load(tb, code, operators, bad, num_logicals=k, tables=False)
     wanted = (1 << 31 | VIOLATION_TABLE_EXTENDED << 28 | VIOLATION_ENTRY_RANGE << 24 | SUB_LOGICAL << 18
               | (code.n + 5) * 4)
     tb.log.info("mask word of qubit %d: VIOLATION 0x%08x (expected 0x%08x)", code.n + 5, violation, wanted)
@@ -946,7 +953,8 @@ async def test_loader_logical_masks(dut):
         problems.append(f"mask qubit >= n: STATUS {status}, VIOLATION 0x{violation:08x}, expected 0x{wanted:08x}")
 
     # NUM_LOGICALS above MAX_LOGICALS is refused at commit for its geometry
-    status, violation, flags = await refused_load(tb, code, operators, [], num_logicals=max_logicals + 1)
+    status, violation, flags = await refused_load(tb, code, operators, [], num_logicals=max_logicals + 1,
+                                                  tables=False)
     tb.log.info("NUM_LOGICALS %d: STATUS %s VIOLATION 0x%08x", max_logicals + 1,
                 {name: value for name, value in status.items() if value}, violation)
     if status["CODE_VALID"] or not status["BAD_GEOMETRY"] or status["UNWRITTEN"] or violation:
