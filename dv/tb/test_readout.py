@@ -307,6 +307,9 @@ async def test_case3_logical_outcomes(dut):
         for number in range(CASE3_ROUNDS):
             shot.add_errors(CASE3_ERROR_RATE)
             await answer(tb, shot.round_beats(tb.model), f"shot {index} round {number}")
+
+        # Add the errors of the last period, which no round has corrected
+        shot.add_errors(CASE3_ERROR_RATE)
         frame_before = [frame.copy() for frame in tb.model.frame]
         result = await readout(tb, shot.readout_data(), f"shot {index} readout")
         latencies.append(result.end_latency)
@@ -347,6 +350,7 @@ async def test_readout_of_196_operators(dut):
     for number in range(2):
         shot.add_errors(CASE3_ERROR_RATE)
         await answer(tb, shot.round_beats(tb.model), f"round {number}")
+    shot.add_errors(CASE3_ERROR_RATE)
     frame_before = [frame.copy() for frame in tb.model.frame]
     result = await readout(tb, shot.readout_data(), "realistic readout")
     tb.log.info("realistic readout: %s", describe(result))
@@ -386,6 +390,7 @@ async def test_readout_matches_model(dut):
         for number in range(3):
             shot.add_errors(0.01)
             await answer(tb, shot.round_beats(tb.model), f"shot {index} round {number}")
+        shot.add_errors(0.01)
         frame_before = [frame.copy() for frame in tb.model.frame]
         result = await readout(tb, shot.readout_data(), f"shot {index} readout")
         readouts += 1
