@@ -82,6 +82,7 @@ module bol_collector (
   localparam integer QUEUE_PTR_W = (MAX_GENS < 64) ? 2 : 3;
   localparam integer QUEUE_COUNT_W = QUEUE_PTR_W + 1;
   localparam integer WINDOW = 2 * PROBES;
+  localparam integer PAIRS = WINDOW * (WINDOW - 1) / 2;
   localparam integer RANK_W = 5;
   localparam [QUEUE_COUNT_W-1:0] QUEUE_FULL = QUEUE_DEPTH[QUEUE_COUNT_W-1:0];
   localparam [QUEUE_COUNT_W-1:0] COUNT_ONE = 1;
@@ -495,87 +496,132 @@ module bol_collector (
   reg [QUEUE_PTR_W-1:0] tail_reg;
   wire [QUEUE_PTR_W-1:0] head_second = head_reg + 1'b1;
   wire push_accept = queue_push && probing;
-  wire [QUEUE_DEPTH*PROBES-1:0] slot_valid;
+  wire [QUEUE_DEPTH*PROBES-1:0] slot_lanes;
   wire [QUEUE_DEPTH*PROBES*BOL_GEN_W-1:0] slot_gen;
-  wire [QUEUE_DEPTH*PROBES*BOL_ADJ_BANK_W-1:0] slot_bank;
-  reg [WINDOW-1:0] take;
 
   // Queue slots, each a vector of one probe cycle
+  // A slot's lanes are read only while the queue count covers it, so they
+  // need no reset.
   genvar slot;
   generate
     for (slot = 0; slot < QUEUE_DEPTH; slot = slot + 1) begin : g_queue_slot
-      reg [PROBES-1:0] valid_reg;
+      reg [PROBES-1:0] lanes_reg;
       reg [PROBES*BOL_GEN_W-1:0] gen_reg;
-      reg [PROBES*BOL_ADJ_BANK_W-1:0] bank_reg;
-      wire written = push_accept && tail_reg == slot;
-      wire [PROBES-1:0] taken = (head_reg == slot ? take[PROBES-1:0] : {PROBES{1'b0}}) |
-          (head_second == slot ? take[WINDOW-1:PROBES] : {PROBES{1'b0}});
 
       always @(posedge clk) begin
-        if (!rst_n || restart) begin
-          valid_reg <= {PROBES{1'b0}};
-        end else if (written) begin
-          valid_reg <= queue_lanes;
-        end else begin
-          valid_reg <= valid_reg & ~taken;
+        if (push_accept && tail_reg == slot) begin
+          lanes_reg <= queue_lanes;
+          gen_reg   <= probe_gen;
         end
       end
 
-      always @(posedge clk) begin : p_slot_data
-        integer p;
-        if (written) begin
-          gen_reg <= probe_gen;
-          for (p = 0; p < PROBES; p = p + 1) begin
-            bank_reg[p*BOL_ADJ_BANK_W+:BOL_ADJ_BANK_W] <=
-                adj_bank(probe_gen[p*BOL_GEN_W+:BOL_GEN_W]);
-          end
-        end
-      end
-
-      assign slot_valid[slot*PROBES+:PROBES] = valid_reg;
+      assign slot_lanes[slot*PROBES+:PROBES] = lanes_reg;
       assign slot_gen[slot*PROBES*BOL_GEN_W+:PROBES*BOL_GEN_W] = gen_reg;
-      assign slot_bank[slot*PROBES*BOL_ADJ_BANK_W+:PROBES*BOL_ADJ_BANK_W] = bank_reg;
     end
   endgenerate
 
-  // Dispatch window: the head vector and the one behind it
-  reg [PROBES-1:0] head_valid;
-  reg [PROBES-1:0] second_valid;
-  reg [PROBES*BOL_GEN_W-1:0] head_gen;
-  reg [PROBES*BOL_GEN_W-1:0] second_gen;
-  reg [PROBES*BOL_ADJ_BANK_W-1:0] head_bank;
-  reg [PROBES*BOL_ADJ_BANK_W-1:0] second_bank;
+  // Read the two oldest vectors of the queue
+  reg [PROBES-1:0] queue_first_lanes;
+  reg [PROBES-1:0] queue_second_lanes;
+  reg [PROBES*BOL_GEN_W-1:0] queue_first_gen;
+  reg [PROBES*BOL_GEN_W-1:0] queue_second_gen;
+  wire queue_one = queue_count_reg != {QUEUE_COUNT_W{1'b0}};
+  wire queue_two = queue_count_reg > COUNT_ONE;
 
-  always @(*) begin : p_window
+  always @(*) begin : p_queue_read
     integer q;
-    reg head_hit;
+    reg first_hit;
     reg second_hit;
-    head_valid = {PROBES{1'b0}};
-    second_valid = {PROBES{1'b0}};
-    head_gen = {PROBES * BOL_GEN_W{1'b0}};
-    second_gen = {PROBES * BOL_GEN_W{1'b0}};
-    head_bank = {PROBES * BOL_ADJ_BANK_W{1'b0}};
-    second_bank = {PROBES * BOL_ADJ_BANK_W{1'b0}};
+    queue_first_lanes = {PROBES{1'b0}};
+    queue_second_lanes = {PROBES{1'b0}};
+    queue_first_gen = {PROBES * BOL_GEN_W{1'b0}};
+    queue_second_gen = {PROBES * BOL_GEN_W{1'b0}};
     for (q = 0; q < QUEUE_DEPTH; q = q + 1) begin
-      head_hit = head_reg == q[QUEUE_PTR_W-1:0];
+      first_hit = head_reg == q[QUEUE_PTR_W-1:0];
       second_hit = head_second == q[QUEUE_PTR_W-1:0];
-      head_valid = head_valid | ({PROBES{head_hit}} & slot_valid[q*PROBES+:PROBES]);
-      second_valid = second_valid | ({PROBES{second_hit}} & slot_valid[q*PROBES+:PROBES]);
-      head_gen = head_gen | ({PROBES * BOL_GEN_W{head_hit}} &
+      queue_first_lanes = queue_first_lanes | ({PROBES{first_hit}} & slot_lanes[q*PROBES+:PROBES]);
+      queue_second_lanes = queue_second_lanes |
+          ({PROBES{second_hit}} & slot_lanes[q*PROBES+:PROBES]);
+      queue_first_gen = queue_first_gen | ({PROBES * BOL_GEN_W{first_hit}} &
           slot_gen[q*PROBES*BOL_GEN_W+:PROBES*BOL_GEN_W]);
-      second_gen = second_gen | ({PROBES * BOL_GEN_W{second_hit}} &
+      queue_second_gen = queue_second_gen | ({PROBES * BOL_GEN_W{second_hit}} &
           slot_gen[q*PROBES*BOL_GEN_W+:PROBES*BOL_GEN_W]);
-      head_bank = head_bank | ({PROBES * BOL_ADJ_BANK_W{head_hit}} &
-          slot_bank[q*PROBES*BOL_ADJ_BANK_W+:PROBES*BOL_ADJ_BANK_W]);
-      second_bank = second_bank | ({PROBES * BOL_ADJ_BANK_W{second_hit}} &
-          slot_bank[q*PROBES*BOL_ADJ_BANK_W+:PROBES*BOL_ADJ_BANK_W]);
     end
   end
 
-  wire second_used = queue_count_reg > COUNT_ONE;
-  wire [WINDOW-1:0] window_valid = {second_valid & {PROBES{second_used}}, head_valid};
-  wire [WINDOW*BOL_GEN_W-1:0] window_gen = {second_gen, head_gen};
-  wire [WINDOW*BOL_ADJ_BANK_W-1:0] window_bank = {second_bank, head_bank};
+  // Dispatch window: the head vector and the one behind it, off the queue
+  // The window also holds whether each pair of its elements shares a bank,
+  // so the pick starts from flops and does no queue read or bank compare.
+  reg [WINDOW-1:0] window_valid_reg;
+  reg [WINDOW*BOL_GEN_W-1:0] window_gen_reg;
+  reg [PAIRS-1:0] window_same_reg;
+  reg [WINDOW-1:0] take;
+  wire [WINDOW-1:0] window_kept = window_valid_reg & ~take;
+  wire head_left = |window_valid_reg[PROBES-1:0];
+  wire second_left = |window_valid_reg[WINDOW-1:PROBES];
+
+  // Refill the emptied half of the window
+  // Emptiness is read from the flops rather than from this cycle's pick, so
+  // a vector leaves the window in the cycle after its last element goes.
+  reg [PROBES-1:0] head_next_valid;
+  reg [PROBES-1:0] second_next_valid;
+  reg [PROBES*BOL_GEN_W-1:0] head_next_gen;
+  reg [PROBES*BOL_GEN_W-1:0] second_next_gen;
+  reg [1:0] queue_pops;
+
+  always @(*) begin : p_window_next
+    if (head_left) begin
+      head_next_valid = window_kept[PROBES-1:0];
+      head_next_gen   = window_gen_reg[PROBES*BOL_GEN_W-1:0];
+    end else if (second_left) begin
+      head_next_valid = window_kept[WINDOW-1:PROBES];
+      head_next_gen   = window_gen_reg[WINDOW*BOL_GEN_W-1:PROBES*BOL_GEN_W];
+    end else begin
+      head_next_valid = queue_first_lanes & {PROBES{queue_one}};
+      head_next_gen   = queue_first_gen;
+    end
+    if (head_left && second_left) begin
+      second_next_valid = window_kept[WINDOW-1:PROBES];
+      second_next_gen   = window_gen_reg[WINDOW*BOL_GEN_W-1:PROBES*BOL_GEN_W];
+      queue_pops        = 2'd0;
+    end else if (head_left || second_left) begin
+      second_next_valid = queue_first_lanes & {PROBES{queue_one}};
+      second_next_gen   = queue_first_gen;
+      queue_pops        = {1'b0, queue_one};
+    end else begin
+      second_next_valid = queue_second_lanes & {PROBES{queue_two}};
+      second_next_gen   = queue_second_gen;
+      queue_pops        = queue_two ? 2'd2 : {1'b0, queue_one};
+    end
+  end
+
+  // Bank relation of the next window
+  wire [WINDOW*BOL_GEN_W-1:0] window_next_gen = {second_next_gen, head_next_gen};
+  reg [PAIRS-1:0] window_next_same;
+
+  always @(*) begin : p_window_same
+    integer i;
+    integer j;
+    for (i = 1; i < WINDOW; i = i + 1) begin
+      for (j = 0; j < i; j = j + 1) begin
+        window_next_same[i*(i-1)/2+j] = adj_bank(window_next_gen[i*BOL_GEN_W+:BOL_GEN_W]) ==
+            adj_bank(window_next_gen[j*BOL_GEN_W+:BOL_GEN_W]);
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    if (!rst_n || restart) begin
+      window_valid_reg <= {WINDOW{1'b0}};
+    end else begin
+      window_valid_reg <= {second_next_valid, head_next_valid};
+    end
+  end
+
+  always @(posedge clk) begin
+    window_gen_reg  <= window_next_gen;
+    window_same_reg <= window_next_same;
+  end
 
   // Pick up to one generator per engine from distinct banks
   // An element is eligible when no earlier valid element shares its bank,
@@ -591,12 +637,11 @@ module bol_collector (
   always @(*) begin : p_eligible
     integer i;
     integer j;
-    for (i = 0; i < WINDOW; i = i + 1) begin
-      eligible[i] = window_valid[i];
+    eligible[0] = window_valid_reg[0];
+    for (i = 1; i < WINDOW; i = i + 1) begin
+      eligible[i] = window_valid_reg[i];
       for (j = 0; j < i; j = j + 1) begin
-        if (window_valid[j] &&
-            window_bank[j*BOL_ADJ_BANK_W+:BOL_ADJ_BANK_W] ==
-            window_bank[i*BOL_ADJ_BANK_W+:BOL_ADJ_BANK_W]) begin
+        if (window_valid_reg[j] && window_same_reg[i*(i-1)/2+j]) begin
           eligible[i] = 1'b0;
         end
       end
@@ -629,16 +674,12 @@ module bol_collector (
         end
         pick_gen[e*BOL_GEN_W+:BOL_GEN_W] = pick_gen[e*BOL_GEN_W+:BOL_GEN_W] |
             ({BOL_GEN_W{take[i] && rank[i*RANK_W+:RANK_W] == e[RANK_W-1:0]}} &
-            window_gen[i*BOL_GEN_W+:BOL_GEN_W]);
+            window_gen_reg[i*BOL_GEN_W+:BOL_GEN_W]);
       end
     end
   end
 
-  // Retire empty vectors at the head
-  wire head_empty = queue_count_reg != {QUEUE_COUNT_W{1'b0}} && head_valid == {PROBES{1'b0}};
-  wire second_empty = second_used && second_valid == {PROBES{1'b0}};
-  wire [1:0] queue_pops = head_empty ? (second_empty ? 2'd2 : 2'd1) : 2'd0;
-
+  // Move the queue pointers
   always @(posedge clk) begin
     if (!rst_n || restart) begin
       head_reg <= {QUEUE_PTR_W{1'b0}};
@@ -691,7 +732,8 @@ module bol_collector (
   wire walk_idle = !check_ready && !fetch_reg && !held_valid_reg && !active_valid_reg &&
       !(first_reg && |live_pending_reg);
   wire finish = epoch_active_reg && !epoch_start && (sweep_reg ? !sweeping : walk_idle) &&
-      queue_count_reg == {QUEUE_COUNT_W{1'b0}} && request_valid_reg == {NUM_ENGINES{1'b0}};
+      queue_count_reg == {QUEUE_COUNT_W{1'b0}} && window_valid_reg == {WINDOW{1'b0}} &&
+      request_valid_reg == {NUM_ENGINES{1'b0}};
 
   always @(posedge clk) begin
     if (!rst_n || abort) begin

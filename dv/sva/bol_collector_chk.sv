@@ -2,7 +2,8 @@
 
 module bol_collector_chk #(
     parameter integer MAX_GENS = 1024,
-    parameter integer NUM_ENGINES = 4
+    parameter integer NUM_ENGINES = 4,
+    parameter integer WINDOW = 16
 ) (
     input logic clk,
     input logic rst_n,
@@ -26,13 +27,20 @@ module bol_collector_chk #(
     input logic busy,
     input logic done,
     input logic overflow,
-    input logic set_empty
+    input logic set_empty,
+    input logic [WINDOW-1:0] window_valid,
+    input logic [WINDOW*10-1:0] window_gen,
+    input logic [WINDOW*(WINDOW-1)/2-1:0] window_same
 );
 
   localparam int GenW = 10;
 
   function automatic logic [2:0] bank_of(logic [GenW-1:0] gen);
     return gen[2:0] ^ gen[5:3] ^ gen[8:6] ^ {2'b00, gen[9]};
+  endfunction
+
+  function automatic logic same_bank(logic [GenW-1:0] first, logic [GenW-1:0] second);
+    return bank_of(first) == bank_of(second);
   endfunction
 
   // Epoch starts only on an idle collector
@@ -88,6 +96,30 @@ module bol_collector_chk #(
       end
     end
   end
+
+  // Held bank relation matches the window's generators
+  // The relation is compared when a vector enters the window and kept while
+  // it waits, so a stale bit would pass two reads to one bank.
+  always @(posedge clk) begin
+    if (rst_n) begin
+      for (int i = 1; i < WINDOW; i++) begin
+        for (int j = 0; j < i; j++) begin
+          if (window_valid[i] && window_valid[j]) begin
+            a_window_same :
+            assert (window_same[i*(i-1)/2+j] == same_bank(
+                window_gen[i*GenW+:GenW], window_gen[j*GenW+:GenW]
+            ))
+            else $error("window elements %0d and %0d hold a stale bank relation", i, j);
+          end
+        end
+      end
+    end
+  end
+
+  // The window is empty in the cycle that finishes the epoch
+  a_window_drained :
+  assert property (@(posedge clk) disable iff (!rst_n) done |-> $past(window_valid == '0))
+  else $error("done with generators left in the dispatch window");
 
   // No read while another reader owns the adjacency banks
   a_hold_respected :
@@ -288,7 +320,8 @@ endmodule
 
 bind bol_collector bol_collector_chk #(
     .MAX_GENS(MAX_GENS),
-    .NUM_ENGINES(NUM_ENGINES)
+    .NUM_ENGINES(NUM_ENGINES),
+    .WINDOW(WINDOW)
 ) u_collector_chk (
     .clk(clk),
     .rst_n(rst_n),
@@ -312,5 +345,8 @@ bind bol_collector bol_collector_chk #(
     .busy(busy),
     .done(done),
     .overflow(overflow),
-    .set_empty(set_empty)
+    .set_empty(set_empty),
+    .window_valid(window_valid_reg),
+    .window_gen(window_gen_reg),
+    .window_same(window_same_reg)
 );
