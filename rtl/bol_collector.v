@@ -83,11 +83,9 @@ module bol_collector (
   localparam integer QUEUE_COUNT_W = QUEUE_PTR_W + 1;
   localparam integer WINDOW = 2 * PROBES;
   localparam integer PAIRS = WINDOW * (WINDOW - 1) / 2;
-  localparam integer RANK_W = 5;
   localparam [QUEUE_COUNT_W-1:0] QUEUE_FULL = QUEUE_DEPTH[QUEUE_COUNT_W-1:0];
   localparam [QUEUE_COUNT_W-1:0] COUNT_ONE = 1;
   localparam [QUEUE_PTR_W-1:0] PTR_TWO = 2;
-  localparam [RANK_W-1:0] ENGINES = NUM_ENGINES[RANK_W-1:0];
 
   // Generator limit of the lane, no larger than the build
   localparam [BOL_NG_W-1:0] BUILD_GENS = MAX_GENS[BOL_NG_W-1:0];
@@ -560,7 +558,7 @@ module bol_collector (
   wire head_left = |window_valid_reg[PROBES-1:0];
   wire second_left = |window_valid_reg[WINDOW-1:PROBES];
 
-  // Refill the emptied half of the window
+  // Refill the empty halves of the window
   // Emptiness is read from the flops rather than from this cycle's pick, so
   // a vector leaves the window in the cycle after its last element goes.
   reg [PROBES-1:0] head_next_valid;
@@ -595,7 +593,7 @@ module bol_collector (
     end
   end
 
-  // Bank relation of the next window
+  // Compare the banks of the next window
   wire [WINDOW*BOL_GEN_W-1:0] window_next_gen = {second_next_gen, head_next_gen};
   reg [PAIRS-1:0] window_next_same;
 
@@ -625,14 +623,31 @@ module bol_collector (
 
   // Pick up to one generator per engine from distinct banks
   // An element is eligible when no earlier valid element shares its bank,
-  // so the first NUM_ENGINES eligible elements never collide. Each element
-  // counts the eligible ones before it in a tree of its own rather than a
-  // running sum, which would ripple through the window.
+  // so the first NUM_ENGINES eligible elements never collide. The eligible
+  // elements ahead of each one are counted by a parallel prefix of
+  // thermometer codes that saturate at NUM_ENGINES, because a binary count
+  // over the window did not fit in the cycle.
   wire request_free = !adj_hold;
   reg [WINDOW-1:0] eligible;
-  reg [WINDOW*RANK_W-1:0] rank;
+  reg [WINDOW*NUM_ENGINES-1:0] ahead;
   reg [NUM_ENGINES-1:0] pick_valid;
   reg [NUM_ENGINES*BOL_GEN_W-1:0] pick_gen;
+
+  // Sum of two saturating counts, bit k set for a count above k
+  function [NUM_ENGINES-1:0] count_join;
+    input [NUM_ENGINES-1:0] low;
+    input [NUM_ENGINES-1:0] high;
+    integer k;
+    integer m;
+    begin
+      for (k = 0; k < NUM_ENGINES; k = k + 1) begin
+        count_join[k] = low[k] | high[k];
+        for (m = 0; m < k; m = m + 1) begin
+          count_join[k] = count_join[k] | low[m] & high[k-1-m];
+        end
+      end
+    end
+  endfunction
 
   always @(*) begin : p_eligible
     integer i;
@@ -650,31 +665,39 @@ module bol_collector (
 
   always @(*) begin : p_rank
     integer i;
-    integer j;
-    reg [RANK_W-1:0] count;
+    integer span;
+    reg [WINDOW*NUM_ENGINES-1:0] scan;
+    reg [WINDOW*NUM_ENGINES-1:0] scan_next;
+    scan = {WINDOW * NUM_ENGINES{1'b0}};
     for (i = 0; i < WINDOW; i = i + 1) begin
-      count = {RANK_W{1'b0}};
-      for (j = 0; j < i; j = j + 1) begin
-        count = count + {{(RANK_W - 1) {1'b0}}, eligible[j]};
-      end
-      rank[i*RANK_W+:RANK_W] = count;
+      scan[i*NUM_ENGINES] = eligible[i];
     end
+    for (span = 1; span < WINDOW; span = span * 2) begin
+      scan_next = scan;
+      for (i = span; i < WINDOW; i = i + 1) begin
+        scan_next[i*NUM_ENGINES+:NUM_ENGINES] =
+            count_join(scan[(i-span)*NUM_ENGINES+:NUM_ENGINES], scan[i*NUM_ENGINES+:NUM_ENGINES]);
+      end
+      scan = scan_next;
+    end
+    ahead = {scan[(WINDOW-1)*NUM_ENGINES-1:0], {NUM_ENGINES{1'b0}}};
   end
 
   always @(*) begin : p_dispatch_pick
     integer i;
     integer e;
+    reg [NUM_ENGINES:0] at_least;
+    reg chosen;
     pick_valid = {NUM_ENGINES{1'b0}};
     pick_gen   = {NUM_ENGINES * BOL_GEN_W{1'b0}};
     for (i = 0; i < WINDOW; i = i + 1) begin
-      take[i] = eligible[i] && rank[i*RANK_W+:RANK_W] < ENGINES && request_free && epoch_active_reg;
+      at_least = {ahead[i*NUM_ENGINES+:NUM_ENGINES], 1'b1};
+      take[i]  = eligible[i] && !at_least[NUM_ENGINES] && request_free && epoch_active_reg;
       for (e = 0; e < NUM_ENGINES; e = e + 1) begin
-        if (take[i] && rank[i*RANK_W+:RANK_W] == e[RANK_W-1:0]) begin
-          pick_valid[e] = 1'b1;
-        end
+        chosen = take[i] && at_least[e] && !at_least[e+1];
+        pick_valid[e] = pick_valid[e] || chosen;
         pick_gen[e*BOL_GEN_W+:BOL_GEN_W] = pick_gen[e*BOL_GEN_W+:BOL_GEN_W] |
-            ({BOL_GEN_W{take[i] && rank[i*RANK_W+:RANK_W] == e[RANK_W-1:0]}} &
-            window_gen_reg[i*BOL_GEN_W+:BOL_GEN_W]);
+            ({BOL_GEN_W{chosen}} & window_gen_reg[i*BOL_GEN_W+:BOL_GEN_W]);
       end
     end
   end
