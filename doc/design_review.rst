@@ -9,9 +9,7 @@ faults that could be shown with a failing case were reported. The plan was
 then fixed. A second review of the fixed plan added the cases S1 to S4.
 
 Each row gives the failing case, its severity, the fix or the reason for
-none, and the test or run that covers it. A fix that belongs to a unit not
-built in this release is marked "Not built" and is kept as a rule in the
-specification where the unit's formats are already fixed. The tests are
+none, and the test or run that covers it. The tests are
 described in the Bollard-SSF verification plan (section "Tests"), which also
 says how you run them. A finding whose test does not exist yet says so.
 
@@ -35,10 +33,9 @@ Architecture review
        zero-syndrome round, a deadline stop with engine results in flight
        and a load of a smaller code leave the same state.
      - Serious
-     - Every stop clears the selector, ends the collector's work and drops
-       the engine results in flight (SPEC-RND-7). A round starts only on a
-       clean lane (SPEC-RND-4). The hash set of the original fix belongs to
-       the hash collector, which is not built.
+     - Every stop clears the selector, the collector and its hash set, and
+       drops the engine results in flight (SPEC-RND-7). A round starts only
+       on a clean lane (SPEC-RND-4).
      - ``test_corners::test_r1_after_flip_cap`` (also with a zero round
        between), ``test_r1_after_deadline`` and ``test_r1_after_reload``.
        Each requires the isolated error that follows to end CONVERGED and
@@ -83,11 +80,16 @@ Architecture review
        residual is never decoded. Readouts that carry only the error never
        show this.
      - Serious
-     - Not built. A readout runs under its own limit register
-       (READOUT_LIMIT) instead of the round deadline (SPEC-PLAN-3), and its
-       latency is to be stated.
-     - No test yet. A readout of that code, returning every parity beat,
-       is planned with the readout decoder.
+     - A readout runs under READOUT_LIMIT (reset value 8,000) instead of
+       DEADLINE, counted from its last beat (SPEC-RO-3). The walk reads
+       eight qubits per cycle whatever the data, so the decode starts 204
+       cycles after the take on this code (SPEC-RO-2), and the latency and
+       the gap after a readout are stated (SPEC-RO-7).
+     - ``test_readout::test_case3_logical_outcomes`` (use case 3 with
+       realistic readouts, a random stabilizer plus the errors, on the
+       1,600-qubit code with BP, two shots in CI and 50 by ``make
+       test-case3-full``), ``test_readout_limit_reached`` and the
+       scoreboard's tail bound in every readout.
    * - R6
      - Eight BP iterations that do not converge, at 80 cycles each, leave
        about 135 cycles for SSF. Sixteen iterations pass the deadline, and
@@ -187,10 +189,15 @@ Architecture review
        within the limits. The hypergraph product of a (3,5)-regular code of
        length 35 has 1,666 qubits and at least 196 logical qubits.
      - Serious
-     - Not built. The mask width is a build parameter of at least 256 bits
-       at full size, with a loaded operator count (SPEC-PLAN-2).
-     - No test yet. A readout of that code, returning every parity beat,
-       is planned with the readout decoder.
+     - ``MAX_LOGICALS`` is a build parameter, 256 in the full build, and
+       NUM_LOGICALS loads the operator count ``k``. Each lane returns
+       ``ceil(k/64)`` parity beats (SPEC-RO-4, SPEC-RO-5).
+     - ``test_readout::test_readout_of_196_operators`` reads out the
+       1,666-qubit code with at least 196 operators per lane and requires
+       four parity beats per lane, each equal to the model's, and the
+       parities of a realistic readout equal to the operators on the
+       residual. The readout unit test ``test_walk_and_parity`` runs 1, 63,
+       64, 65 and 256 operators.
    * - S3
      - FRAME_CLEAR is written while one round decodes and another is
        buffered. Without a defined order the buffered round could decode on
@@ -269,23 +276,41 @@ the pipelined epoch, BP with a loaded placement and the readout decoder.
        the commit succeeds. A toggle of frame syndrome bit 700 is then never
        cleared.
      - Serious
-     - The geometry registers, BP_BEATS among them, take writes only in
-       load mode before the first table word of the load.
+     - The geometry registers, BP_BEATS and NUM_LOGICALS among them, take
+       writes only in load mode before the first table word of the load,
+       and never while a commit is evaluated (SPEC-RO-5 for NUM_LOGICALS).
      - ``test_ports::test_register_access`` and the register unit test
        ``test_slverr``, which write the geometry after a table word and
-       require SLVERR with the value unchanged.
+       require SLVERR with the value unchanged. The register unit test
+       ``test_num_logicals`` does the same for NUM_LOGICALS outside load
+       mode, after a table word and during a commit, and
+       ``test_readout::test_loader_logical_masks`` at the top level after a
+       table word and outside load mode.
    * - R17
      - A BP_RESERVE or READOUT_LIMIT write during a round changes that
        round's BP or readout.
      - Moderate
-     - Both are latched with the round at its first beat (SPEC-RND-3).
+     - Both are latched with the round at its first beat (SPEC-RND-3), and
+       a readout decodes under its latched READOUT_LIMIT (SPEC-RO-3).
      - ``test_bp::test_reserve_written_mid_round`` writes BP_RESERVE during
-       reception and during decoding. The readout limit has no test, since
-       the readout decoder is not built.
+       reception and during decoding.
+       ``test_readout::test_readout_limit_written_in_reception`` writes
+       READOUT_LIMIT between the first and last beat of readout frames and
+       requires the latched value to decide, and the register unit test
+       ``test_readout_limit_timing`` checks when the write reaches the
+       parameters.
    * - R18
      - A readout walk of one set bit per cycle takes about 1,000 cycles on
        the 1,600-qubit code, so the rounds of the next shot overrun.
      - Serious
-     - Not built. The readout walk is to read eight qubits per cycle from
-       eight banks of the qubit-to-check and logical-mask tables.
-     - No test yet. The readout decoder is not built.
+     - The walk reads eight qubits per cycle from eight banks of the
+       qubit-to-check and logical-mask tables and starts the lanes
+       ``ceil(n/8) + P_WALK`` cycles after the take (SPEC-RO-2). A round
+       whose last beat comes ``READOUT_LIMIT + R + 1`` cycles after the
+       readout's starts with its whole deadline (SPEC-RO-7).
+     - ``test_readout::test_rounds_after_readout_gap`` sends twelve rounds at
+       the 533-cycle period after a dense and after a realistic readout,
+       the first at that gap, and requires no round held off, no deadline
+       stop and no overrun. The readout unit tests require the walk length
+       in every readout, and ``test_readout_matches_model`` requires it not
+       to depend on the data.

@@ -11,9 +11,10 @@ reach from the ports have a testbench of their own.
 Testbench
 ---------
 
-The testbench runs ``bol_top`` from ``rtl/bol_lean.f`` on Verilator with
-``--assert``, so the bound checkers of ``dv/sva`` run in every top-level test
-and fail it on the first violated property. It is made of these parts:
+The testbench runs ``bol_top`` on Verilator with ``--assert``, from
+``rtl/bol_lean.f`` for the builds without BP and readout and from
+``rtl/bol_full.f`` for the others, so the bound checkers of ``dv/sva`` run in
+every top-level test and fail it on the first violated property. It is made of these parts:
 
 - Port models drive the AXI4-Lite register port, the AXI4 table port and the
   syndrome stream, and take the correction stream. Each one can insert
@@ -42,11 +43,30 @@ frame whose measured syndrome equals the syndrome of the model's frame, is
 answered ZERO on both lanes only when the block's frame syndrome equals the
 model's. Several tests send one after a critical step.
 
-Two builds are tested. The full-size lean build has ``MAX_QUBITS`` 2048,
-``MAX_GENS`` 1024 and four engines per lane. The test-size build has 512,
-256 and two engines, builds faster and runs every code up to the 400-qubit
-product code. A test that needs one of the builds reads SIZE and fails on the
+Four builds are tested. Each test module names the build of each of its
+tests, and a test that needs a build reads SIZE and FEATURES and fails on any
 other.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 12 20 68
+
+   * - Build
+     - Size
+     - Content
+   * - ``full``
+     - 2,048 qubits, 1,024 generators, four engines
+     - The lean build, without BP and readout
+   * - ``test``
+     - 512, 256, two engines
+     - The lean build at test size, for every code up to the 400-qubit
+       product code
+   * - ``bp``
+     - 512, 256, two engines
+     - The layout build: BP and the readout decoder with ``MAX_LOGICALS`` 64
+   * - ``full_bp``
+     - 2,048, 1,024, four engines
+     - The full build: BP and the readout decoder with ``MAX_LOGICALS`` 256
 
 Running the tests
 -----------------
@@ -92,17 +112,30 @@ known failure and does not fail the run. You run one suite alone with
      - One build, from random initial flop values
    * - host_regs
      - ``dv/unit/host_regs/run.py``
-     - Full size, and 400 qubits and 192 generators with the BP and readout
-       flags set, which the register file alone can take
+     - full (lean), small (400 qubits and 192 generators with BP and
+       readout, ``MAX_LOGICALS`` 64, which the register file alone can take)
+       and readout (full size with BP and readout, ``MAX_LOGICALS`` 256)
    * - ingest
      - ``dv/unit/ingest/run.py``
-     - Full size, and ``MAX_GENS`` 100 so that the last word of a part is
-       partial
+     - full (with readout), lean (without) and small (256 qubits and
+       ``MAX_GENS`` 100 with readout, so that the last word of a part is
+       partial)
    * - loader
      - ``dv/unit/loader/run.py``
-     - small4, small2 and odd1 (the full-size loader runs only when named)
+     - small4, small2, odd1 and bp (256 qubits with BP and readout,
+       ``MAX_LOGICALS`` 128). The full-size loader runs only when named.
    * - cor_output
      - ``dv/unit/cor_output/run.py``
+     - One build, with readout
+   * - readout
+     - ``dv/unit/readout/run.py``
+     - small (128 qubits, 64 checks, ``MAX_LOGICALS`` 256) and layout (512,
+       256 and 64). full (2,048, 1,024 and 256) runs only when named.
+   * - bp_check
+     - ``dv/unit/bp_check/run.py``
+     - small
+   * - bp_smoke
+     - ``dv/unit/bp_smoke/run.py``
      - One build
    * - lane
      - ``dv/unit/lane/run.py``
@@ -116,15 +149,21 @@ known failure and does not fail the run. You run one suite alone with
    * - top_bp
      - ``dv/tb/run.py --suite ci --only-build bp``
      - Every top-level test that its module puts on the ``bp`` build: the
-       BP wiring smoke and nine of the eleven ``test_bp`` tests, use case 4
-       at 100 patterns among them
+       BP wiring smoke, ten of the twelve ``test_bp`` tests (use case 4 at
+       100 patterns among them) and ten of the thirteen ``test_readout``
+       tests
+   * - top_readout_full
+     - ``dv/tb/run.py --module test_readout --only-build full_bp``
+     - ``test_case3_logical_outcomes`` at two shots and
+       ``test_readout_of_196_operators``
    * - top
      - ``dv/tb/run.py --suite ci --only-build test``
      - Every top-level test that its module puts on the test-size build
    * - top_full
      - ``dv/tb/run.py --suite ci --only-build full``
      - The top-level tests on the full-size build (``test_case1_latency``,
-       ``test_case5_reload`` and ``test_hash_set_burst``)
+       ``test_case5_reload``, ``test_hash_set_burst`` and
+       ``test_readout_on_lean_build``)
    * - top_sim
      - ``make tool-sim-top``
      - Six top-level tests on the team simulator (see ``tools/README.rst``):
@@ -165,8 +204,8 @@ CI and full set
 ~~~~~~~~~~~~~~~
 
 ``make test`` is the CI set and runs every suite above. The suites run side
-by side, half as many at once as the machine has cores. The longest is
-``top_bp``, about fifteen minutes: in runs of ``dv/tb/run.py`` on a shared
+by side, half as many at once as the machine has cores. Before the readout
+tests were added, the longest was ``top_bp``, about fifteen minutes: in runs of ``dv/tb/run.py`` on a shared
 machine the ``bp`` build took 202 s, ``test_bp`` 614 s and
 ``test_bp_wiring`` 51 s. ``top_full``, which builds the full-size design,
 takes about five minutes.
@@ -179,8 +218,10 @@ Outside CI you run the configurations that ``make test`` leaves out:
    python3 dv/unit/loader/run.py
    python3 dv/unit/lane/run.py
    python3 dv/unit/bp/run.py rows2 full
+   python3 dv/unit/readout/run.py full
    make test-bp-full
    make test-case4-full
+   make test-case3-full CASE3_SHOTS=50
    python3 dv/tb/run.py --suite ci --coverage
    python3 scripts/run_mutants.py
 
@@ -191,8 +232,10 @@ first loads the 1,600-qubit code (70,000 cycles, 130 s of simulation):
 ``test_iteration_length_hgp32`` took 180 s and ``test_case1_with_bp``
 259 s, so the suite would take about 14 minutes. ``make test-case4-full``
 runs use case 4 at all 2,000 patterns on the ``bp`` build, which took
-1,445 s. Both targets run ``dv/tb/run.py`` directly, so a known failure is
-reported there as a failure.
+1,445 s. ``make test-case3-full`` runs use case 3 on the ``full_bp`` build
+with ``CASE3_SHOTS`` shots (50 unless set), where CI runs two. The three
+targets run ``dv/tb/run.py`` directly, so a known failure is reported there
+as a failure. For their measured figures, see the README's Measured results.
 
 What is not run
 ~~~~~~~~~~~~~~~
@@ -203,10 +246,14 @@ What is not run
 - Equivalence checking of a netlist against the RTL.
 - Gate-level simulation of the synthesized netlist, including the start
   from X.
-- Use case 3, which needs the readout decoder.
-- Use case 1 with BP, the BP iteration length on the 1,600-qubit code and
-  use case 4 at 2,000 patterns in CI. They run by ``make test-bp-full`` and
-  ``make test-case4-full``.
+- Use case 1 with BP, the BP iteration length on the 1,600-qubit code,
+  use case 4 at 2,000 patterns and use case 3 beyond two shots in CI. They
+  run by ``make test-bp-full``, ``make test-case4-full`` and
+  ``make test-case3-full``.
+- A readout at the reset value of READOUT_LIMIT (8,000) followed by rounds
+  at the stated gap. The gap test uses a limit of 1,200.
+- The readout unit bench at full size in CI (``dv/unit/readout/run.py
+  full``).
 
 Tests
 -----
@@ -494,10 +541,178 @@ Use cases (``test_usecases``)
        load of the 400-qubit code. A zero round must be answered ZERO and 50
        rounds must match a fresh model.
 
-Use case 3 (final readout) has no test, because the readout decoder is not
-built. Use case 4 and use case 1 with BP are run at the top level by
-``test_bp`` below, and their model figures are given in "BP model and
-figures".
+Use case 3 is run by ``test_readout`` below. Use case 4 and use case 1 with
+BP are run at the top level by ``test_bp``, and their model figures are given
+in "BP model and figures".
+
+Final readout (``test_readout``)
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+A readout test sends a final-readout frame (``tuser`` set on the first beat)
+that carries the measured data of both lanes, and the scoreboard checks the
+answer against the block model. The model walks ``d``, the data XOR the
+model's frame, to the residual syndrome, decodes it as a round under
+READOUT_LIMIT, and predicts the correction beats, both status beats and the
+parity beats of each lane from the loaded operator masks. The scoreboard
+checks the order of the beats (X status, Z status, the X lane's parity
+beats, then the Z lane's, ``tlast`` on the last), every parity word, and the
+clear of the model's frame after the readout. With an unstalled output, and
+when the lanes can start before ``READOUT_LIMIT - G``, it requires the last
+parity beat within ``READOUT_LIMIT + R`` cycles of the readout's last beat.
+
+A realistic readout is built from a shot: a few rounds of i.i.d. errors, each
+answered against the model, then the errors of one more period, which no
+round has corrected, on top of a random stabilizer of each type. About half
+the bits of ``d`` are then set, as on the chip. The residual error of a shot
+is the accumulated error XOR the frame before the readout XOR the readout's
+corrections. The test requires the block's parities to equal the operators
+applied to that residual, and it tests with galois, apart from the model's
+own GF(2) code, whether the residual lies in the row space of the lane's
+generators. A residual outside it is counted as a logical failure and
+reported. A residual of zero syndrome must show a nonzero parity exactly
+when it lies outside that space.
+
+Most tests run on the ``bp`` build, the layout build with BP and readout.
+The two tests of the 1,600-qubit and 1,666-qubit codes run on ``full_bp``,
+in the suite ``top_readout_full``, and the lean-build test on ``full``.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 32 8 60
+
+   * - Test
+     - Build
+     - What it checks
+   * - ``test_case3_logical_outcomes``
+     - full_bp
+     - Use case 3 on the 1,600-qubit code with all its operators and BP:
+       shots of four rounds at 0.5% and a realistic readout, DEADLINE
+       1000. Every beat against the model, every parity against the residual,
+       the galois check and READOUTS. It logs the logical failures per lane
+       and the latency from the last input beat to the last parity beat. CI
+       runs two shots, and ``make test-case3-full`` runs 50
+       (``BOL_CASE3_SHOTS``).
+   * - ``test_readout_of_196_operators``
+     - full_bp
+     - The 1,666-qubit product of the (3,5)-regular code of length 35, with at
+       least 196 operators per lane and four parity beats per lane, loaded
+       without BP tables. A shot with a realistic readout, checked as in use case 3, then random data
+       with FLIP_CAP 20, which must set a bit in every full word and none
+       above ``k``. Then a probe round.
+   * - ``test_readout_matches_model``
+     - bp
+     - Six shots at 1% with realistic readouts on the 400-qubit code, dense
+       random readouts that seed BP and need many flips, and READOUT_DONE
+       with its interrupt. Two readouts of zero residual, one from empty data
+       and one from a dense stabilizer, must answer ZERO with zero parities
+       in the same number of cycles, so the walk does not depend on the data.
+       A readout with the pad bits above ``n`` set. READOUTS and ROUNDS, and
+       at least one seeded qubit in a readout.
+   * - ``test_rounds_after_readout_gap``
+     - bp
+     - After a dense and after a realistic readout with READOUT_LIMIT 1200
+       and DEADLINE 1000, twelve rounds at the 533-cycle period, the first
+       ending ``READOUT_LIMIT + R + 1`` cycles after the readout. No round may
+       be held off, stop at the deadline or pass 1,000 cycles, and OVERRUNS
+       and DEADLINE_STOPS must not rise (design review R18).
+   * - ``test_readout_limit_reached``
+     - bp
+     - READOUT_LIMIT from 1 and half the walk to 900 cycles past it, each
+       with BP_RESERVE 300 and 0. A limit inside the walk must stop both
+       lanes with READOUT_LIMIT. READOUT_LIMIT_STOPS against the scoreboard,
+       no DEADLINE stop or flag, ERRORS bit 8 with the interrupt and its
+       clear, COUNTER_CLEAR of the readout counters, then a probe round.
+   * - ``test_readout_under_output_stall``
+     - bp
+     - Three rounds, a readout and two more rounds sent back to back, once
+       with an open output and once with random stalls, each from a cleared
+       frame. Both runs must give the same beats per lane.
+   * - ``test_load_and_frame_clear_around_readout``
+     - bp
+     - FRAME_CLEAR and LOAD_REQUEST while a readout waits behind a busy round
+       and while it decodes. The readout is answered on the old code and
+       frame, the probe after the clear is ZERO, and a readout after the
+       reload, with other operators and only nonzero mask words, shows no
+       stale word.
+   * - ``test_readout_limit_written_in_reception``
+     - bp
+     - READOUT_LIMIT written between the first and the last beat of readout
+       frames slowed by random gaps, once from no limit to 1 and once from a
+       limit of the walk plus 150 to none. The latched value must decide, so
+       the second case must stop with READOUT_LIMIT. The test fails when no
+       write lands inside a frame (design review R17).
+   * - ``test_operator_counts``
+     - bp
+     - Loads with no operators, 37 and 64, each followed by a realistic and
+       a dense readout. NUM_LOGICALS reads back, and each lane returns
+       ``ceil(k/64)`` parity beats, none for ``k`` = 0.
+   * - ``test_readout_frame_length``
+     - bp
+     - Readout frames one beat short, one beat long and of a syndrome frame's
+       length answered FRAMING, counted as framing errors and not as
+       readouts, the frame untouched, and a good readout after them.
+   * - ``test_reset_in_mid_readout``
+     - bp
+     - Reset while a readout decodes and while its parity beats wait on a
+       stalled output. Then a readout frame and a READOUTS read offered in
+       the first cycle after reset (NO_CODE, round 0, READOUTS 0),
+       READOUT_LIMIT at its reset value, no stray output, and a reload and a
+       readout.
+   * - ``test_loader_logical_masks``
+     - bp
+     - FEATURES reports ``MAX_LOGICALS`` 64. A mask bit at an operator at or
+       above ``k`` and a mask word of a qubit at or above ``n`` refuse the
+       commit with the VIOLATION value of the interface document.
+       NUM_LOGICALS above ``MAX_LOGICALS`` is BAD_GEOMETRY. Words outside the
+       build answer SLVERR, NUM_LOGICALS written after a table word or outside
+       load mode answers SLVERR (design review R16), and a good load then
+       decodes a readout.
+   * - ``test_readout_on_lean_build``
+     - full
+     - On the build without readout, NUM_LOGICALS 300 is stored and not
+       checked, a mask word answers SLVERR, and a readout frame is answered
+       FRAMING with no parity beat and the frame kept.
+
+Readout testbench
+~~~~~~~~~~~~~~~~~
+
+The readout unit testbench (``dv/unit/readout``) drives ``bol_readout`` with
+the code tables of two lanes, plays both lanes (idle, frame, frame toggles
+under the room output), and checks every readout against a model of its own
+in plain integers and sets. For every readout it requires the lane start
+exactly ``ceil(n/8) + P_WALK`` cycles after the take, the residual syndrome
+and the round inputs passed to the lanes, the elapsed count, the parity
+beats of both lanes, and the frame clear with the done event. The inputs
+are scrambled after the take, so a value read late fails. It runs on the
+small and layout configurations with ``bol_readout_chk``,
+``bol_fifo_chk`` and ``bol_code_tables_chk`` bound.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 32 68
+
+   * - Test
+     - What it checks
+   * - ``test_walk_and_parity``
+     - Random codes of odd size, with repeated checks, at operator counts 1,
+       63, 64, 65 and ``MAX_LOGICALS``, with seeds and commits.
+   * - ``test_full_geometry``
+     - Every qubit and check of the build at ``MAX_LOGICALS``, and a
+       saturating elapsed count.
+   * - ``test_toggle_bursts``
+     - Seeds every cycle and commits in one bank, closer than a lane makes
+       them, under output stalls. The room output must go low at least once.
+   * - ``test_small_codes``
+     - One-row walks, no operators, lanes that end far apart, and a stalled
+       output, with ``2 * ceil(k/64)`` parity beats.
+   * - ``test_toggles_outside_readout``
+     - Frame toggles of ordinary rounds never reach the parity.
+   * - ``test_reset_mid_walk``
+     - Reset in the walk, at its last row and in the decode. Outputs low and
+       idle in reset, and a readout taken in the first cycle after it.
+   * - ``test_table_clear_and_seed_port``
+     - The BP seed read port of each lane in random bank order, and a
+       readout after a load clear that finds no check and no mask.
 
 BP pre-decoder (``test_bp``)
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -516,8 +731,10 @@ syndrome beat on an idle block (or at most ``DEADLINE`` cycles after it
 when the round waited behind another). A DEADLINE stop inside the seed must
 report the model's first seeded qubits, in slot order, and no SSF flip.
 
-At seed 1 all nine ``bp`` tests (``make test``, suite ``top_bp``) and both
-``full_bp`` tests (``make test-bp-full``) pass. With the 49-beat schedules,
+At seed 1 the nine ``bp`` tests that came before
+``test_flip_cap_after_seed`` (``make test``, suite ``top_bp``) and both
+``full_bp`` tests (``make test-bp-full``) passed. For the current figures,
+see the README's Measured results. With the 49-beat schedules,
 use case 1 with BP had all 300 rounds within 800 cycles (99th percentile 334
 cycles, longest 456) and matched the model on every beat, and an iteration
 took 60 cycles in both lanes. Use case 4 at 2,000 patterns
@@ -574,6 +791,15 @@ also pass at seed 2.
      - bp
      - BP_ITERATIONS 0 gives rounds with no BP fields and the plain SSF
        result, and BP works again after it is set back to 8.
+   * - ``test_flip_cap_after_seed``
+     - bp
+     - Three patterns whose seed leaves at least two SSF flips per lane, with
+       BP_ITERATIONS 2, each at FLIP_CAP 0, 1, one below, at and one above
+       the smaller planned flip count. The cap must count SSF commits only:
+       a cap of 0 stops the round with FLIP_CAP right after the whole seed,
+       a smaller cap stops after exactly that many flips, and a larger one
+       changes nothing. Then a seed that clears the syndrome, which must end
+       CONVERGED at FLIP_CAP 0 and 1 (SPEC-BP-8). A probe round follows.
    * - ``test_reload_smaller_code_with_bp``
      - bp
      - Rounds on the 400-qubit code, then a load of the 100-qubit code with
@@ -629,13 +855,25 @@ rules of the interface document.
        ``test_load_sequence``, ``test_bad_geometry``, ``test_frame_clear``,
        ``test_random_access``, ``test_read_during_write``,
        ``test_reset_mid_transaction``, ``test_reload_during_commit``,
-       ``test_same_cycle_rules``.
+       ``test_same_cycle_rules``, ``test_bp_beats``, ``test_num_logicals``
+       (NUM_LOGICALS only in load mode and before the first table word,
+       refused during a commit, above ``MAX_LOGICALS`` refused as
+       BAD_GEOMETRY in a readout build and ignored without one, reset to
+       zero) and ``test_readout_limit_timing`` (a READOUT_LIMIT write reaches
+       the latched parameter bundle in the same cycle as a FLIP_CAP write and
+       touches no other field).
    * - Syndrome ingest
      - ``test_syn_ingest``: ``test_decode_frames``, ``test_framing_errors``,
        ``test_no_code``, ``test_overrun_counted_once``,
        ``test_two_buffers_then_hold``, ``test_hold_mid_frame``,
        ``test_elapsed_count``, ``test_reset_mid_frame``,
-       ``test_first_cycle_after_reset``, ``test_random_stream``.
+       ``test_first_cycle_after_reset``, ``test_random_stream`` (readout
+       frames among the rounds in a readout build),
+       ``test_readout_frames`` (``n`` at and around whole beats with random
+       pad bits), ``test_readout_lengths`` (short, long, one-part, one-beat
+       and syndrome-length readouts and a readout length without the flag
+       answered FRAMING) and ``test_readout_behind_round``. Without readout,
+       every readout frame must be a framing error.
    * - Table loader
      - ``test_loader``: ``test_violation_kinds``, ``test_kind_priority``,
        ``test_slverr_cases``, ``test_word_order``, ``test_entry_two_bursts``,
@@ -643,10 +881,21 @@ rules of the interface document.
        ``test_tables_touched``, ``test_clear_then_load``,
        ``test_first_cycle_after_clear``, ``test_random_traffic``,
        ``test_reset_mid_burst``, ``test_read_ports``,
-       ``test_commit_during_burst``.
+       ``test_commit_during_burst``, ``test_adjacency_order``,
+       ``test_extended_table_access``, ``test_extended_arrival_checks``,
+       ``test_commit_lane_checks``, ``test_logical_masks`` (SLVERR for words
+       outside the build or without readout, each arrival rule for mask
+       words alone, every operator count at the word boundaries, and random
+       words against the loader model).
    * - Correction output
      - ``cor_output_tests``: ``random_traffic``, ``reset_in_traffic``,
-       ``full_throughput``, ``status_waits_for_other_lane``.
+       ``full_throughput``, ``status_waits_for_other_lane``,
+       ``readout_traffic`` (readout rounds among ordinary rounds under
+       stalls, for 0 to 4 parity beats per lane) and ``readout_order``
+       (parity beats only after the Z status, back to back, holding off the
+       next round, and ``tlast`` on the Z status when there is none).
+   * - Readout decoder
+     - ``test_readout``, see "Readout testbench" above.
    * - Collector
      - ``test_collector``: ``test_walk_lengths``, ``test_first_epochs``,
        ``test_duplicates_across_checks``, ``test_out_of_range_entries``,
@@ -931,12 +1180,25 @@ Bound checkers
    * - ``bol_fifo_chk``
      - ``no_push_when_full``, ``no_pop_when_empty``, ``free_matches_count``,
        ``full_matches_count``, ``empty_matches_count``, ``head_matches``
+   * - ``bol_cor_output_chk``
+     - ``no_readout_kind_pushed``, ``no_readout_status`` (builds without
+       readout), ``status_kinds_match``, ``ready_only_for_parity``,
+       ``no_lane_beat_in_parity``, ``parity_count``, ``parity_lane_order``,
+       ``ro_valid_held``, ``ro_payload_stable``
+   * - ``bol_readout_chk``, ``bol_readout_lane_chk``,
+       ``bol_readout_tables_chk`` (builds with readout)
+     - ``a_take_when_idle``, ``a_walk_in_order``, ``a_walk_bounded``,
+       ``a_start_after_walk``, ``a_start_on_quiet_lanes``,
+       ``a_lanes_leave_idle``, ``a_beats_after_lanes``, ``a_beat_held``,
+       ``a_x_beats_first``, ``a_beats_counted``, ``a_clear_at_end``,
+       ``a_clear_then_idle``, ``a_done_with_clear``, ``a_table_clear_idle``,
+       ``a_queue_no_overflow``, ``a_walk_or_drain``, ``a_capture_quiet``,
+       ``a_no_read_writing``, ``a_walk_or_seed``, ``a_walk_not_loading``
 
-``a_scored_once`` requires every generator below the geometry to be scored
-exactly once between two selections. This is stronger than SPEC-INV-3 and
-holds for this build, whose collector sweeps every generator in each epoch.
-It must be relaxed to the generators next to changed checks when the hash
-collector is built.
+``a_scored_once`` requires every generator next to a check that changed
+since the last selection to be scored exactly once before the next one,
+every generator once after the hash set fills, any other generator at most
+once, and no generator at or above the geometry.
 
 Coverage of the requirements
 ----------------------------
@@ -1080,8 +1342,11 @@ properties are ``checker.property``.
    * - SPEC-RND-1
      - ``test_corners::test_framing_error_under_stall``,
        ``test_corners::test_no_code_rounds``,
-       ``test_corners::test_ingest_flow_rules``, ingest
-       ``test_syn_ingest::test_framing_errors``, ``test_no_code``, lane
+       ``test_corners::test_ingest_flow_rules``,
+       ``test_readout::test_readout_frame_length``,
+       ``test_readout_on_lean_build``, ingest
+       ``test_syn_ingest::test_framing_errors``, ``test_no_code``,
+       ``test_readout_lengths``, lane
        ``test_lane::test_framing_and_no_code``, model
        ``test_block::test_framing_rounds``
      -
@@ -1093,7 +1358,9 @@ properties are ``checker.property``.
        ``test_random_stream``
      - ``test_ports::test_errors_irq_counters`` bounds OVERRUNS only loosely.
    * - SPEC-RND-3
-     - ``test_corners::test_parameters_latched_at_first_beat``, model
+     - ``test_corners::test_parameters_latched_at_first_beat``,
+       ``test_readout::test_readout_limit_written_in_reception``,
+       ``test_bp::test_reserve_written_mid_round``, model
        ``test_block::test_parameters_latched_as_registers``
      - A register write in the same cycle as a first beat has no test.
    * - SPEC-RND-4
@@ -1126,8 +1393,9 @@ properties are ``checker.property``.
    * - SPEC-RND-8
      - ``test_corners::test_frame_clear_in_flight``,
        ``test_corners::test_ingest_flow_rules``,
-       ``test_ports::test_register_access``, host registers
-       ``test_host_regs::test_frame_clear``, tracker
+       ``test_ports::test_register_access``,
+       ``test_readout::test_load_and_frame_clear_around_readout``, host
+       registers ``test_host_regs::test_frame_clear``, tracker
        ``test_tracker::test_tracker_clear_in_flight``
      -
    * - SPEC-OUT-1
@@ -1165,7 +1433,9 @@ properties are ``checker.property``.
      - ``test_ports::test_errors_irq_counters``,
        ``test_corners::test_deadline_sweep``,
        ``test_corners::test_framing_error_under_stall``,
-       ``test_corners::test_no_code_rounds``, host registers
+       ``test_corners::test_no_code_rounds``,
+       ``test_readout::test_readout_matches_model`` (READOUT_DONE) and
+       ``test_readout_limit_reached`` (READOUT_LIMIT), host registers
        ``test_host_regs::test_errors_and_irq``, ``test_same_cycle_rules``
      -
    * - SPEC-HOST-3
@@ -1173,8 +1443,10 @@ properties are ``checker.property``.
        ``test_corners::test_deadline_sweep``,
        ``test_corners::test_ingest_flow_rules``,
        ``test_corners::test_framing_error_under_stall``,
-       ``test_corners::test_no_code_rounds``, the three use-case tests, host
-       registers ``test_host_regs::test_counters``,
+       ``test_corners::test_no_code_rounds``, the three use-case tests,
+       ``test_readout::test_readout_matches_model``,
+       ``test_readout_limit_reached`` (READOUTS, READOUT_LIMIT_STOPS and
+       COUNTER_CLEAR), host registers ``test_host_regs::test_counters``,
        ``test_same_cycle_rules``
      -
    * - SPEC-RST-1
@@ -1189,6 +1461,8 @@ properties are ``checker.property``.
    * - SPEC-RST-2
      - ``test_reset::test_reset_alone``, the four
        ``test_reset::test_reset_during_*`` tests,
+       ``test_readout::test_reset_in_mid_readout``, readout unit
+       ``test_reset_mid_walk``,
        ``test_reset::test_random_initial_state``,
        ``test_corners::test_no_code_rounds``, host registers
        ``test_host_regs::test_reset_mid_transaction``, commit
@@ -1199,7 +1473,9 @@ properties are ``checker.property``.
        cannot be seen at the ports, because no round decodes before the next
        load clears them.
    * - SPEC-RST-3
-     - ``test_reset::test_first_cycle_after_reset``, ingest
+     - ``test_reset::test_first_cycle_after_reset``,
+       ``test_readout::test_reset_in_mid_readout``, readout unit
+       ``test_reset_mid_walk``, ingest
        ``test_syn_ingest::test_first_cycle_after_reset``, loader
        ``test_loader::test_reset_mid_burst``, host registers
        ``test_host_regs::test_reset_mid_transaction``, commit
@@ -1247,22 +1523,82 @@ properties are ``checker.property``.
      - ``test_bp::test_schedule_fault``, BP unit ``test_schedule_fault``
      - The faulty schedule passes the commit checks and reads a pending
        posterior. ERRORS bit 6 and the interrupt are checked.
-   * - SPEC-BP-7 and SPEC-BP-8
+   * - SPEC-BP-7
      - ``test_bp::test_deadline_inside_seed`` and
        ``test_deadline_inside_seed_non_monotonic`` (with and without
-       stalls), BP unit ``test_non_monotonic_placement``,
-       ``test_bp::test_case1_with_bp`` (``make test-bp-full``)
+       stalls), BP unit ``test_deadline_inside_seed`` and
+       ``test_non_monotonic_placement``, ``bol_bp_chk`` in every BP test
      -
+   * - SPEC-BP-8
+     - ``test_bp::test_flip_cap_after_seed`` (FLIP_CAP counts SSF commits
+       only, CONVERGED after a seed that clears the syndrome at FLIP_CAP 0),
+       the scoreboard's seed beats in every BP test,
+       ``test_bp::test_case4_bp_matches_model``,
+       ``test_bp::test_case1_with_bp`` (``make test-bp-full``), model
+       ``test_bp_block``
+     -
+   * - SPEC-RO-1
+     - Readout unit ``test_readout`` (every test: the residual syndrome of
+       each lane at the lane start against the bench's model, inputs
+       scrambled after the take), ``test_readout::test_readout_matches_model``
+       (pad bits set), ``test_case3_logical_outcomes``,
+       ``test_readout_of_196_operators``, the scoreboard in every readout
+     - At the top level the residual is seen only through the beats of the
+       decode and the parities.
+   * - SPEC-RO-2
+     - Readout unit ``test_readout`` (the lane start exactly
+       ``ceil(n/8) + P_WALK`` cycles after the take in every readout),
+       ``bol_readout_chk.a_start_after_walk``, ``a_walk_in_order``,
+       ``a_walk_bounded``, ``test_readout::test_readout_matches_model`` (zero
+       residuals from empty and dense data take the same cycles)
+     - At the top level only the independence from the data is checked,
+       not the cycle count.
+   * - SPEC-RO-3
+     - ``test_readout::test_readout_limit_reached``,
+       ``test_readout_limit_written_in_reception``,
+       ``test_readout_matches_model`` (BP and seeds in readouts), the
+       scoreboard's reserve cut rule with the walk in every readout, host
+       registers ``test_host_regs::test_readout_limit_timing``
+     -
+   * - SPEC-RO-4
+     - The scoreboard's beat order and parity words in every readout,
+       ``test_readout::test_case3_logical_outcomes`` and
+       ``test_readout_of_196_operators`` (parities against the operators on
+       the residual), ``test_operator_counts`` (0, 37 and 64 operators),
+       readout unit ``test_walk_and_parity`` (1, 63, 64, 65 and 256
+       operators), ``test_small_codes``, ``test_toggle_bursts``, correction
+       output ``cor_output_tests::readout_traffic`` and ``readout_order``,
+       ``bol_cor_output_chk.parity_count`` and ``parity_lane_order``,
+       ``bol_readout_chk.a_x_beats_first`` and ``a_beats_counted``
+     -
+   * - SPEC-RO-5
+     - ``test_readout::test_loader_logical_masks``,
+       ``test_readout_on_lean_build``, loader
+       ``test_loader::test_logical_masks``, host registers
+       ``test_host_regs::test_num_logicals``
+     - ``MAX_LOGICALS`` 256 is decoded at the top level only by
+       ``test_readout_of_196_operators``.
+   * - SPEC-RO-6
+     - The scoreboard's frame clear after every readout (each later round
+       against the cleared model frame),
+       ``test_readout::test_readout_under_output_stall`` (rounds sent right
+       behind the readout), ``test_load_and_frame_clear_around_readout``,
+       ``bol_readout_chk.a_clear_at_end``, ``a_clear_then_idle``,
+       ``a_done_with_clear``, readout unit ``test_readout`` (every test)
+     -
+   * - SPEC-RO-7
+     - The scoreboard's tail bound in every unstalled readout whose lanes
+       start before ``READOUT_LIMIT - G``,
+       ``test_readout::test_rounds_after_readout_gap``
+     - The gap is run at READOUT_LIMIT 1200 only, not at the reset value.
    * - SPEC-PLAN-2
-     - None. The readout decoder is not built.
-     - Planned with the readout decoder: a final readout on the product of
-       a (3,5)-regular code of length 35 (1,666 qubits, at least 196
-       logical qubits per lane), which must return as many parity beats as
-       the loaded operator count needs, each equal to the model's.
+     - ``test_readout::test_readout_of_196_operators``,
+       ``test_operator_counts``, loader ``test_loader::test_logical_masks``
+     - Now stated as SPEC-RO-4 and SPEC-RO-5.
    * - SPEC-PLAN-3
-     - None. The readout decoder is not built.
-     - READOUT_LIMIT is checked only as a register by
-       ``test_ports::test_register_access``.
+     - ``test_readout::test_readout_limit_reached``,
+       ``test_readout_limit_written_in_reception``, and the SPEC-RO-6 tests
+     - Now stated as SPEC-RO-3 and SPEC-RO-6.
 
 The corner cases that the requirements name are covered as follows: exact
 ties across generators by ``test_exact_ties``, a zero syndrome answered
@@ -1313,13 +1649,19 @@ name), and picks each line's fault from a fixed list of operators: ``==`` and
 off by one, an inverted condition, swapped ternary arms, a stuck reset value,
 ``<`` to ``<=``, ``>=`` to ``>`` and a dropped negation. The table is
 committed before any run. A row leaves it only when it does not build or its
-line is gone, and later draws only add rows. The table holds 40 rows: M01 to
-M32 from the first draw, less M15 and M22, whose lines are gone, and M33 to
-M42 from a second draw of ten (``--add --count 10``, default seed), made
-after the BP pre-decoder and the collector landed. The second draw spans
-every unit, as the first did, and hit the termination control, syndrome
-ingest, host registers (two rows), correction output, BP processor, BP seed
-stage, BP table check and collector (two rows).
+line is gone, and later draws only add rows. The table holds 42 rows:
+
+- M01 to M32 from the first draw, less M15 and M22, whose lines are gone.
+- M33 to M39 and M41 from a second draw of ten (``--add --count 10``,
+  default seed), made after the BP pre-decoder and the collector landed. It
+  spans every unit and hit the termination control, syndrome ingest, host
+  registers, BP processor, BP seed stage, BP table check and collector.
+  M40 (collector) and M42 (correction output) left the table when their
+  lines were rewritten.
+- M43 to M46 from a third draw of four, on the readout decoder's two files
+  (``bol_readout.v`` and ``bol_readout_lane.v``), made when the readout
+  decoder landed: the lane start after the walk (M43), the row counter of
+  the table clear (M44 and M45) and the reset value of the walk row (M46).
 
 .. list-table::
    :header-rows: 1
@@ -1404,18 +1746,23 @@ CI and full runs
      - What it runs
    * - ``make mutants-ci``
      - Every row against its test, two mutants at once, within a wall-clock
-       budget of 5,400 seconds (``--budget``). Unit bench models are compiled
-       at ``-O0``. A survivor counts as equivalent only when a proof is
-       recorded for exactly the current inputs (below). It is not in CI:
-       its last run left M35 undecided and did not reach seven rows.
+       budget of 5,400 seconds (``--budget``). Models are compiled at
+       ``-O0``, except the per-cycle code of models that hold the BP
+       pre-decoder (the BP and BP smoke benches and the ``bp`` and
+       ``full_bp`` top-level builds), which is compiled at ``-O1`` because
+       at ``-O0`` the BP tests outlast their time limit. A survivor counts
+       as equivalent only when a proof is recorded for exactly the current
+       inputs (below). CI runs it after ``lint``, ``test`` and ``elab``.
    * - ``make mutants``
      - The same rows without a budget, rerunning any proof whose inputs
        changed, and writes ``dv/mutants/results.tsv`` and the proof record.
    * - ``make mutants-prove``
      - Only the equivalence proofs, and records them.
 
-Each run writes ``results.tsv`` in its build folder, with the row's status,
-the killing test, the seconds taken and the detail. The run fails on a row
+Every wait of every testbench has a cycle bound, so a mutant that stops a
+handshake fails its test instead of hanging it. Each run writes
+``results.tsv`` in its build folder, with the row's status, the killing
+test, the seconds taken and the detail. The run fails on a row
 that is not killed, proved equivalent, waived or excluded. Excluded is a row
 whose top-level test is listed in ``dv/known_failures.txt``. A row that could
 not run (a test that leaves no result, a time-out, a row not reached within
@@ -1432,10 +1779,20 @@ change to those files, CI fails on the row until ``make mutants-prove`` is
 run and its record committed.
 
 At most two rows can be waived, each in ``dv/mutants/waivers.tsv`` with its
-reason. Two are waived. M33 is reached only after a BP seed, so only a
-top-level test of a BP build can kill it, and it has not been run against
-one. M39 narrows a zero padding that is zero-extended into the same wire, so
-it is equivalent by reasoning, and its proof did not finish.
+reason. One is waived. M46 changes only the reset value of the readout
+walk's row register. The decoder leaves reset in its idle state, which
+loads row 0 in every cycle, and the lanes read the row only while the walk
+is enabled, so no test can tell the two apart. It is equivalent by this
+reasoning, and no proof was run for it.
+
+Three rows are proved equivalent by eqy at the test-size build: M21, M24
+and M39 (below). Their recorded fingerprints in ``proved.tsv`` were taken
+before the readout constants reached the shared header ``bol_defs.vh``, and
+for M39 before the collector's dispatch window was moved into registers.
+The fingerprints that the runner computes from the committed files differ
+from the recorded ones for all three, so ``make mutants-ci`` counts them as
+survivors, and fails, until ``make mutants-prove`` passes on them again and
+its record is committed.
 
 Adding rows
 ~~~~~~~~~~~
@@ -1462,22 +1819,18 @@ Results
 ~~~~~~~
 
 ``dv/mutants/results.tsv`` holds the last recorded run, written by the
-script. In CI mode, with the test-size build and seed 1, 30 rows are killed,
-M24 is equivalent by its recorded proof and M21 survives its test. M21 is
-proved equivalent by eqy at the test-size build, but its proof was rerun
-after the proof record was introduced and is recorded only once
-``make mutants-prove`` has passed on it. None is waived. Every baseline run
-passed.
+script. It was made in CI mode (test-size build, seed 1, budget 5,400 s)
+on the table of 40 rows that came before the readout draw, so it still
+lists M40 and M42 and has no row for M43 to M46. In that run 37 rows were
+killed and M21, M24 and M39 were equivalent by their recorded proofs. None
+was waived, and every baseline run passed. The run took 1,189 seconds of
+wall time with two mutants at once. A mutant on a unit bench took 10 to 75
+seconds, with the BP bench at 70 to 75, except M02 on the lane bench (148
+seconds). M33, the only row with a top-level test, took 399 seconds, of
+which the ``bp`` build took 347. M43 to M46 have no recorded run yet. For
+the current figures, see the README's Measured results.
 
-The whole table took 898 seconds of wall time with two mutants at once, on a
-shared eight-core machine under heavy load, and rows M21, M23 and M25 were
-then run again because the score engine bench had left no result (its test
-filter was not quoted for the make flow of cocotb). A mutant on a unit bench
-takes 16 to 58 seconds, with the score engine at 45 to 58 and the selector at
-33 to 37. The three rows that keep a top-level test take 132 to 212 seconds,
-because the top level builds in 111 to 125 seconds, and the top-level
-baseline adds one more build. These three and the unit baselines are most of
-the CI time.
+Every row names a test of its own unit's bench, except those below.
 
 .. list-table::
    :header-rows: 1
@@ -1486,19 +1839,6 @@ the CI time.
    * - Row
      - Test
      - Why it is there
-   * - M02, M15
-     - ``test_corners::test_deadline_sweep``
-     - The termination control has no bench of its own. The lane bench
-       (engines2) kills M02, but each of its tests then runs 200
-       microseconds of simulated time before it fails, which costs more than
-       a top-level build. M15 was not tried on the lane bench.
-   * - M13
-     - ``test_ports::test_register_access``
-     - The write channel is held in reset while running, so
-       ``test_register_access`` of the host register bench waits for a write
-       response that never comes. That bench has no cycle watchdog, so it
-       hangs instead of failing (M01 hangs ``test_same_cycle_rules`` the
-       same way).
    * - M21
      - ``unit/score_engine/64::exact_ties``
      - Equivalent. The changed padding condition elaborates to the same logic
@@ -1510,11 +1850,21 @@ the CI time.
        register file and the loader, joined as in the top level with the
        verdict kept inside (``dv/mutants/proofs/host_loader_pair.v``), equal
        with and without the mutant.
+   * - M39
+     - ``unit/collector/64x4::test_random_epochs``
+     - Equivalent. The fault narrows a zero padding that is zero-extended
+       into the same wire (eqy on ``bol_collector``, with the slow
+       partitions handed to PDR).
+   * - M33
+     - ``test_bp::test_flip_cap_after_seed``
+     - The line is reached only after a complete BP seed, so only a
+       top-level test of a BP build can kill it. The test runs FLIP_CAP 0
+       and 1 after seeds.
+   * - M46
+     - ``unit/readout/small::test_reset_mid_walk``
+     - Waived as equivalent by reasoning (above).
 
-Every other row names a unit bench test that kills it. Before the unit
-benches were used, M03, M14, M17 and M31 each survived their first named
-top-level test and were settled by another top-level test, and M03 needed a
-new one (``test_host_edges::test_geometry_write_during_commit``). The draw
-is thin in places: the termination control has two rows, and the tracker,
-collector, lane and code tables have none.
-
+M02 is killed by the lane bench (``unit/lane/engines2``) and M13 by the
+host register bench, now that their waits are bounded. The draw is thin in
+places: the termination control has two rows, the readout decoder four, and
+the tracker and code tables none.
