@@ -341,6 +341,15 @@ module bol_readout (
   // Parity beat of the current lane and word
   wire [PARITY_W-1:0] beat_parity = lane_reg ? z_parity : x_parity;
 
+  // Pad the parity to four words, so that every word index selects a word
+  // in a build of fewer operators
+  reg [BOL_LOGICAL_WORDS*WORD_W-1:0] beat_words;
+
+  always @(*) begin
+    beat_words = {(BOL_LOGICAL_WORDS * WORD_W) {1'b0}};
+    beat_words[PARITY_W-1:0] = beat_parity;
+  end
+
   assign idle = state_reg == STATE_IDLE;
   assign clear_busy = x_clear_busy || z_clear_busy;
   assign x_walk_rd_en = walk_en;
@@ -353,7 +362,7 @@ module bol_readout (
   assign lane_round_elapsed = elapsed_reg;
   assign frame_clear = state_reg == STATE_CLEAR;
   assign ro_valid = state_reg == STATE_BEATS;
-  assign ro_data = beat_parity[word_reg*WORD_W+:WORD_W];
+  assign ro_data = beat_words[word_reg*WORD_W+:WORD_W];
   assign ro_lane = lane_reg;
   assign ev_readout_done = state_reg == STATE_CLEAR;
 
