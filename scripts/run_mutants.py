@@ -76,6 +76,7 @@ UNIT_BENCHES = {
     "bp": ([PYTHON, "dv/unit/bp/run.py", "{config}"], ("small", "rows2", "full")),
     "bp_smoke": ([PYTHON, "dv/unit/bp_smoke/run.py"], ()),
     "bp_check": ([PYTHON, "dv/unit/bp_check/run.py", "{config}"], ("small", "mid", "full")),
+    "readout": ([PYTHON, "dv/unit/readout/run.py", "{config}"], ("small", "layout", "full")),
 }
 
 # Benches that hold each RTL file, cheapest first; --search runs the first
@@ -100,6 +101,8 @@ SEARCH = {
     "bol_bp_tables.v": ["unit/bp/small", "unit/bp_smoke"],
     "bol_bp_check.v": ["unit/bp_check/small", "unit/bp_smoke"],
     "bol_lane.v": ["unit/lane/engines2"],
+    "bol_readout.v": ["unit/readout/small"],
+    "bol_readout_lane.v": ["unit/readout/small"],
 }
 
 PRINT_LOCK = threading.Lock()
