@@ -546,19 +546,3 @@ next load.
 
 **SPEC-RST-3.** From the first cycle after reset, every port may accept a
 transfer, which is then handled normally.
-
-Planned units
--------------
-
-The following rules bind the units that are not built yet, so that the
-tables and formats already fixed can carry them.
-
-**SPEC-PLAN-2.** The logical mask width of the readout decoder is a build
-parameter of at least 256 bits at full size, with a loaded operator count
-and as many parity beats as that count needs. A code within the limits of
-SPEC-CODE-1 can have 196 or more logical qubits (the hypergraph product of a
-(3,5)-regular code of length 35 has 1,666 qubits and 735 generators of each
-type), so 128 bits are not enough.
-
-**SPEC-PLAN-3.** A final readout runs under its own limit register instead of
-the round deadline, and clears the frame when it ends.

@@ -1591,14 +1591,6 @@ properties are ``checker.property``.
        start before ``READOUT_LIMIT - G``,
        ``test_readout::test_rounds_after_readout_gap``
      - The gap is run at READOUT_LIMIT 1200 only, not at the reset value.
-   * - SPEC-PLAN-2
-     - ``test_readout::test_readout_of_196_operators``,
-       ``test_operator_counts``, loader ``test_loader::test_logical_masks``
-     - Now stated as SPEC-RO-4 and SPEC-RO-5.
-   * - SPEC-PLAN-3
-     - ``test_readout::test_readout_limit_reached``,
-       ``test_readout_limit_written_in_reception``, and the SPEC-RO-6 tests
-     - Now stated as SPEC-RO-3 and SPEC-RO-6.
 
 The corner cases that the requirements name are covered as follows: exact
 ties across generators by ``test_exact_ties``, a zero syndrome answered
