@@ -30,6 +30,7 @@ REGISTERS = {
     "BP_PRIOR": (0x30, "RW"),
     "BP_RESERVE": (0x34, "RW"),
     "READOUT_LIMIT": (0x38, "RW"),
+    "NUM_LOGICALS": (0x3C, "RW"),
     "NUM_QUBITS": (0x40, "RW"),
     "X_GENERATORS": (0x44, "RW"),
     "Z_GENERATORS": (0x48, "RW"),
@@ -39,6 +40,8 @@ REGISTERS = {
     "DEADLINE_STOPS": (0x58, "RO"),
     "FRAMING_ERRORS": (0x5C, "RO"),
     "NO_CODE_ROUNDS": (0x60, "RO"),
+    "READOUTS": (0x64, "RO"),
+    "READOUT_LIMIT_STOPS": (0x68, "RO"),
     "ERRORS": (0x70, "RW1C"),
     "IRQ_ENABLE": (0x74, "RW"),
 }
@@ -55,6 +58,7 @@ RESET_VALUES = {
     "BP_PRIOR": 16,
     "BP_RESERVE": 300,
     "READOUT_LIMIT": 8000,
+    "NUM_LOGICALS": 0,
     "NUM_QUBITS": 0,
     "X_GENERATORS": 0,
     "Z_GENERATORS": 0,
@@ -64,6 +68,8 @@ RESET_VALUES = {
     "DEADLINE_STOPS": 0,
     "FRAMING_ERRORS": 0,
     "NO_CODE_ROUNDS": 0,
+    "READOUTS": 0,
+    "READOUT_LIMIT_STOPS": 0,
     "ERRORS": 0,
     "IRQ_ENABLE": 0,
 }
@@ -119,13 +125,6 @@ BP_BEATS_ADDRESS = 0x4C
 EXTENDED_TABLE = 3
 EXTENDED_SUBS = {0: "BP placement", 1: "BP schedule", 2: "logical masks", 3: "reserved"}
 
-# Readout registers, also kept out of REGISTERS while the register tests
-# list their addresses as unmapped
-READOUT_REGISTERS = {
-    "NUM_LOGICALS": (0x3C, "RW"),
-    "READOUTS": (0x64, "RO"),
-    "READOUT_LIMIT_STOPS": (0x68, "RO"),
-}
 SUB_LOGICAL = 2
 LOGICAL_WORD_BITS = 64
 LOGICAL_WORDS = 4
@@ -234,7 +233,7 @@ class HostDriver:
 
     @staticmethod
     def address_of(name):
-        return REGISTERS[name][0] if name in REGISTERS else READOUT_REGISTERS[name][0]
+        return REGISTERS[name][0]
 
     async def read(self, name, expect_response=RESP_OKAY):
         address = self.address_of(name)
