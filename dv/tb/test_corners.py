@@ -138,7 +138,8 @@ def model_plan(tb, lane, live, flip_cap):
 
 
 async def read_counters(tb):
-    names = ("ROUNDS", "OVERRUNS", "DEADLINE_STOPS", "FRAMING_ERRORS", "NO_CODE_ROUNDS")
+    names = ("ROUNDS", "OVERRUNS", "DEADLINE_STOPS", "FRAMING_ERRORS", "NO_CODE_ROUNDS", "READOUTS",
+             "READOUT_LIMIT_STOPS")
     values = {}
     for name in names:
         values[name] = await tb.driver.read(name)

@@ -38,12 +38,13 @@ FIELD_MASKS = {
     "BP_PRIOR": 0x7F,
     "BP_RESERVE": 0xFFFF,
     "READOUT_LIMIT": 0xFFFF,
-    "IRQ_ENABLE": 0xFF,
+    "IRQ_ENABLE": 0x1FF,
 }
-GEOMETRY_MASKS = {"NUM_QUBITS": 0xFFF, "X_GENERATORS": 0x7FF, "Z_GENERATORS": 0x7FF, "BP_BEATS": 0x01FF01FF}
+GEOMETRY_MASKS = {"NUM_QUBITS": 0xFFF, "X_GENERATORS": 0x7FF, "Z_GENERATORS": 0x7FF, "BP_BEATS": 0x01FF01FF,
+                  "NUM_LOGICALS": 0x1FF}
 READ_ONLY = ("ID", "FEATURES", "SIZE", "STATUS", "VIOLATION", "ROUNDS", "OVERRUNS", "DEADLINE_STOPS",
-             "FRAMING_ERRORS", "NO_CODE_ROUNDS")
-UNMAPPED = (0x0C, 0x1C, 0x3C, 0x64, 0x68, 0x6C, 0x78, 0x7C, 0x80, 0xC0, 0xFC)
+             "FRAMING_ERRORS", "NO_CODE_ROUNDS", "READOUTS", "READOUT_LIMIT_STOPS")
+UNMAPPED = (0x0C, 0x1C, 0x6C, 0x78, 0x7C, 0x80, 0xC0, 0xFC)
 UNALIGNED = (0x01, 0x22, 0x43)
 
 
@@ -67,7 +68,7 @@ async def start_bench(dut):
 
 
 async def clear_errors(tb):
-    await tb.driver.write("ERRORS", 0xFF)
+    await tb.driver.write("ERRORS", 0x1FF)
 
 
 async def try_commit(tb, timeout_cycles=5000):
@@ -339,7 +340,7 @@ async def test_errors_irq_counters(dut):
     if not 1 <= counters["OVERRUNS"] <= held or not value & 1 << ERROR_BITS["OVERRUN"]:
         problems.append(f"OVERRUNS {counters['OVERRUNS']} with {held} frames held, ERRORS 0x{value:02x}")
 
-    # COUNTER_CLEAR zeroes all five, flags stay
+    # COUNTER_CLEAR zeroes all seven, flags stay
     await tb.driver.command("COUNTER_CLEAR")
     counters = await read_counters(tb)
     if any(counters.values()):
