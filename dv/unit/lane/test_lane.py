@@ -19,14 +19,18 @@ ROUND_NO_CODE = 2
 ROUND_READOUT = 3
 BEAT_CORRECTION = 0
 BEAT_STATUS = 1
+BEAT_STATUS_READOUT = 3
+STOP_READOUT_LIMIT = 7
+PRM_READOUT_LIMIT_LSB = 59
 PRM_DEADLINE_LSB = 11
 ZERO_ROUND_CYCLES = 8
 ROUND_TIMEOUT = 20000
 SEED = int(os.environ.get("LANE_SEED", "20261220"))
 
 
-def round_params(flip_cap, deadline):
-    return (flip_cap & 0x7FF) | ((deadline & 0xFFFF) << PRM_DEADLINE_LSB)
+def round_params(flip_cap, deadline, readout_limit=0):
+    return ((flip_cap & 0x7FF) | ((deadline & 0xFFFF) << PRM_DEADLINE_LSB) |
+            ((readout_limit & 0xFFFF) << PRM_READOUT_LIMIT_LSB))
 
 
 class LaneBench:
@@ -123,7 +127,8 @@ class LaneBench:
     def frame_syndrome(self):
         return model.syndrome_of(self.code, self.frame)
 
-    async def run_round(self, measured, kind=ROUND_DECODE, flip_cap=1024, deadline=1000, elapsed=3):
+    async def run_round(self, measured, kind=ROUND_DECODE, flip_cap=1024, deadline=1000, elapsed=3,
+                        readout_limit=0):
         """Start one round on an idle lane and return its beats and timing."""
         dut = self.dut
         waited = 0
@@ -139,14 +144,14 @@ class LaneBench:
         dut.round_start.value = 1
         dut.round_kind.value = kind
         dut.round_number.value = self.round_number
-        dut.round_params.value = round_params(flip_cap, deadline)
+        dut.round_params.value = round_params(flip_cap, deadline, readout_limit)
         dut.round_elapsed.value = elapsed
         dut.round_syndrome.value = measured
         await RisingEdge(dut.clk)
         dut.round_start.value = 0
         dut.round_syndrome.value = random.getrandbits(MAX_GENS)
         waited = 0
-        while not any(kind == BEAT_STATUS for _, kind, _ in self.beats[first_beat:]):
+        while not any(kind in (BEAT_STATUS, BEAT_STATUS_READOUT) for _, kind, _ in self.beats[first_beat:]):
             await RisingEdge(dut.clk)
             waited += 1
             assert waited < ROUND_TIMEOUT, "round never pushed its status"
@@ -155,11 +160,11 @@ class LaneBench:
         self.round_number = (self.round_number + 1) & 0xFFFF
         return {"number": number, "start": start_cycle, "beats": beats, "elapsed": elapsed}
 
-    def check_round(self, result, commits, stop, deadline=1000):
+    def check_round(self, result, commits, stop, deadline=1000, status=BEAT_STATUS):
         """Compare the round's beats and status with the expected commits."""
         beats = result["beats"]
         status_cycle, status_kind, status_beat = beats[-1]
-        assert status_kind == BEAT_STATUS, "last beat of the round is not its status"
+        assert status_kind == status, f"last beat of the round has kind {status_kind}, expected {status}"
         corrections = [beat for _, kind, beat in beats[:-1]]
         assert all(kind == BEAT_CORRECTION for _, kind, _ in beats[:-1]), "status beat before the end"
         expected = [beat for _, _, qubits in commits for beat in model.commit_beats(qubits)]
@@ -231,15 +236,27 @@ async def test_single_error(dut):
 
 @cocotb.test()
 async def test_framing_and_no_code(dut):
-    """Framing and no-code rounds answer with a status beat only."""
+    """Framing and no-code rounds answer with a status beat only, and a
+    readout round decodes under the readout limit with its own status kind."""
     bench = await bench_ready(dut)
     frame_before = int(dut.frame.value)
-    for kind, stop in ((ROUND_FRAMING, model.STOP_FRAMING), (ROUND_NO_CODE, model.STOP_NO_CODE),
-                       (ROUND_READOUT, model.STOP_FRAMING)):
+    for kind, stop in ((ROUND_FRAMING, model.STOP_FRAMING), (ROUND_NO_CODE, model.STOP_NO_CODE)):
         result = await bench.run_round(random.getrandbits(MAX_GENS), kind=kind, elapsed=7)
         bench.check_round(result, [], stop)
         dut._log.info("round kind %d answered with stop code %d", kind, stop)
     assert int(dut.frame.value) == frame_before, "a non-decode round changed the frame"
+
+    # Answer a zero readout with ZERO, whatever its limit
+    result = await bench.run_round(bench.frame_syndrome(), kind=ROUND_READOUT, elapsed=7)
+    bench.check_round(result, [], model.STOP_ZERO, status=BEAT_STATUS_READOUT)
+
+    # Stop a readout with a residual at once when its limit has passed,
+    # even with the round deadline far away
+    measured = model.syndrome_of(bench.code, bench.frame ^ {5})
+    result = await bench.run_round(measured, kind=ROUND_READOUT, elapsed=7, deadline=1000, readout_limit=8)
+    bench.check_round(result, [], STOP_READOUT_LIMIT, status=BEAT_STATUS_READOUT)
+    assert int(dut.frame.value) == frame_before, "a readout stopped at its limit changed the frame"
+    dut._log.info("readout rounds answered with ZERO and READOUT_LIMIT")
 
 
 @cocotb.test()
