@@ -232,7 +232,10 @@ module bol_loader_tb (
       .c2g_rd_data (x_c2g_rd_data),
       .q2c_rd_en   (q2c_rd_en && !rd_lane),
       .q2c_rd_index(q2c_rd_index),
-      .q2c_rd_data (x_q2c_rd_data)
+      .q2c_rd_data (x_q2c_rd_data),
+      .walk_rd_en  (1'b0),
+      .walk_rd_row ({(BOL_QUBIT_W - BOL_READOUT_BANK_W) {1'b0}}),
+      .walk_rd_data()
   );
 
   bol_code_tables #(
@@ -259,7 +262,10 @@ module bol_loader_tb (
       .c2g_rd_data (z_c2g_rd_data),
       .q2c_rd_en   (q2c_rd_en && rd_lane),
       .q2c_rd_index(q2c_rd_index),
-      .q2c_rd_data (z_q2c_rd_data)
+      .q2c_rd_data (z_q2c_rd_data),
+      .walk_rd_en  (1'b0),
+      .walk_rd_row ({(BOL_QUBIT_W - BOL_READOUT_BANK_W) {1'b0}}),
+      .walk_rd_data()
   );
 
   // Return the lane that was read
