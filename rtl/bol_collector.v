@@ -82,11 +82,10 @@ module bol_collector (
   localparam integer QUEUE_PTR_W = (MAX_GENS < 64) ? 2 : 3;
   localparam integer QUEUE_COUNT_W = QUEUE_PTR_W + 1;
   localparam integer WINDOW = 2 * PROBES;
-  localparam integer RANK_W = 5;
+  localparam integer PAIRS = WINDOW * (WINDOW - 1) / 2;
   localparam [QUEUE_COUNT_W-1:0] QUEUE_FULL = QUEUE_DEPTH[QUEUE_COUNT_W-1:0];
   localparam [QUEUE_COUNT_W-1:0] COUNT_ONE = 1;
   localparam [QUEUE_PTR_W-1:0] PTR_TWO = 2;
-  localparam [RANK_W-1:0] ENGINES = NUM_ENGINES[RANK_W-1:0];
 
   // Generator limit of the lane, no larger than the build
   localparam [BOL_NG_W-1:0] BUILD_GENS = MAX_GENS[BOL_NG_W-1:0];
@@ -495,108 +494,169 @@ module bol_collector (
   reg [QUEUE_PTR_W-1:0] tail_reg;
   wire [QUEUE_PTR_W-1:0] head_second = head_reg + 1'b1;
   wire push_accept = queue_push && probing;
-  wire [QUEUE_DEPTH*PROBES-1:0] slot_valid;
+  wire [QUEUE_DEPTH*PROBES-1:0] slot_lanes;
   wire [QUEUE_DEPTH*PROBES*BOL_GEN_W-1:0] slot_gen;
-  wire [QUEUE_DEPTH*PROBES*BOL_ADJ_BANK_W-1:0] slot_bank;
-  reg [WINDOW-1:0] take;
 
   // Queue slots, each a vector of one probe cycle
+  // A slot's lanes are read only while the queue count covers it, so they
+  // need no reset.
   genvar slot;
   generate
     for (slot = 0; slot < QUEUE_DEPTH; slot = slot + 1) begin : g_queue_slot
-      reg [PROBES-1:0] valid_reg;
+      reg [PROBES-1:0] lanes_reg;
       reg [PROBES*BOL_GEN_W-1:0] gen_reg;
-      reg [PROBES*BOL_ADJ_BANK_W-1:0] bank_reg;
-      wire written = push_accept && tail_reg == slot;
-      wire [PROBES-1:0] taken = (head_reg == slot ? take[PROBES-1:0] : {PROBES{1'b0}}) |
-          (head_second == slot ? take[WINDOW-1:PROBES] : {PROBES{1'b0}});
 
       always @(posedge clk) begin
-        if (!rst_n || restart) begin
-          valid_reg <= {PROBES{1'b0}};
-        end else if (written) begin
-          valid_reg <= queue_lanes;
-        end else begin
-          valid_reg <= valid_reg & ~taken;
+        if (push_accept && tail_reg == slot) begin
+          lanes_reg <= queue_lanes;
+          gen_reg   <= probe_gen;
         end
       end
 
-      always @(posedge clk) begin : p_slot_data
-        integer p;
-        if (written) begin
-          gen_reg <= probe_gen;
-          for (p = 0; p < PROBES; p = p + 1) begin
-            bank_reg[p*BOL_ADJ_BANK_W+:BOL_ADJ_BANK_W] <=
-                adj_bank(probe_gen[p*BOL_GEN_W+:BOL_GEN_W]);
-          end
-        end
-      end
-
-      assign slot_valid[slot*PROBES+:PROBES] = valid_reg;
+      assign slot_lanes[slot*PROBES+:PROBES] = lanes_reg;
       assign slot_gen[slot*PROBES*BOL_GEN_W+:PROBES*BOL_GEN_W] = gen_reg;
-      assign slot_bank[slot*PROBES*BOL_ADJ_BANK_W+:PROBES*BOL_ADJ_BANK_W] = bank_reg;
     end
   endgenerate
 
-  // Dispatch window: the head vector and the one behind it
-  reg [PROBES-1:0] head_valid;
-  reg [PROBES-1:0] second_valid;
-  reg [PROBES*BOL_GEN_W-1:0] head_gen;
-  reg [PROBES*BOL_GEN_W-1:0] second_gen;
-  reg [PROBES*BOL_ADJ_BANK_W-1:0] head_bank;
-  reg [PROBES*BOL_ADJ_BANK_W-1:0] second_bank;
+  // Read the two oldest vectors of the queue
+  reg [PROBES-1:0] queue_first_lanes;
+  reg [PROBES-1:0] queue_second_lanes;
+  reg [PROBES*BOL_GEN_W-1:0] queue_first_gen;
+  reg [PROBES*BOL_GEN_W-1:0] queue_second_gen;
+  wire queue_one = queue_count_reg != {QUEUE_COUNT_W{1'b0}};
+  wire queue_two = queue_count_reg > COUNT_ONE;
 
-  always @(*) begin : p_window
+  always @(*) begin : p_queue_read
     integer q;
-    reg head_hit;
+    reg first_hit;
     reg second_hit;
-    head_valid = {PROBES{1'b0}};
-    second_valid = {PROBES{1'b0}};
-    head_gen = {PROBES * BOL_GEN_W{1'b0}};
-    second_gen = {PROBES * BOL_GEN_W{1'b0}};
-    head_bank = {PROBES * BOL_ADJ_BANK_W{1'b0}};
-    second_bank = {PROBES * BOL_ADJ_BANK_W{1'b0}};
+    queue_first_lanes = {PROBES{1'b0}};
+    queue_second_lanes = {PROBES{1'b0}};
+    queue_first_gen = {PROBES * BOL_GEN_W{1'b0}};
+    queue_second_gen = {PROBES * BOL_GEN_W{1'b0}};
     for (q = 0; q < QUEUE_DEPTH; q = q + 1) begin
-      head_hit = head_reg == q[QUEUE_PTR_W-1:0];
+      first_hit = head_reg == q[QUEUE_PTR_W-1:0];
       second_hit = head_second == q[QUEUE_PTR_W-1:0];
-      head_valid = head_valid | ({PROBES{head_hit}} & slot_valid[q*PROBES+:PROBES]);
-      second_valid = second_valid | ({PROBES{second_hit}} & slot_valid[q*PROBES+:PROBES]);
-      head_gen = head_gen | ({PROBES * BOL_GEN_W{head_hit}} &
+      queue_first_lanes = queue_first_lanes | ({PROBES{first_hit}} & slot_lanes[q*PROBES+:PROBES]);
+      queue_second_lanes = queue_second_lanes |
+          ({PROBES{second_hit}} & slot_lanes[q*PROBES+:PROBES]);
+      queue_first_gen = queue_first_gen | ({PROBES * BOL_GEN_W{first_hit}} &
           slot_gen[q*PROBES*BOL_GEN_W+:PROBES*BOL_GEN_W]);
-      second_gen = second_gen | ({PROBES * BOL_GEN_W{second_hit}} &
+      queue_second_gen = queue_second_gen | ({PROBES * BOL_GEN_W{second_hit}} &
           slot_gen[q*PROBES*BOL_GEN_W+:PROBES*BOL_GEN_W]);
-      head_bank = head_bank | ({PROBES * BOL_ADJ_BANK_W{head_hit}} &
-          slot_bank[q*PROBES*BOL_ADJ_BANK_W+:PROBES*BOL_ADJ_BANK_W]);
-      second_bank = second_bank | ({PROBES * BOL_ADJ_BANK_W{second_hit}} &
-          slot_bank[q*PROBES*BOL_ADJ_BANK_W+:PROBES*BOL_ADJ_BANK_W]);
     end
   end
 
-  wire second_used = queue_count_reg > COUNT_ONE;
-  wire [WINDOW-1:0] window_valid = {second_valid & {PROBES{second_used}}, head_valid};
-  wire [WINDOW*BOL_GEN_W-1:0] window_gen = {second_gen, head_gen};
-  wire [WINDOW*BOL_ADJ_BANK_W-1:0] window_bank = {second_bank, head_bank};
+  // Dispatch window: the head vector and the one behind it, off the queue
+  // The window also holds whether each pair of its elements shares a bank,
+  // so the pick starts from flops and does no queue read or bank compare.
+  reg [WINDOW-1:0] window_valid_reg;
+  reg [WINDOW*BOL_GEN_W-1:0] window_gen_reg;
+  reg [PAIRS-1:0] window_same_reg;
+  reg [WINDOW-1:0] take;
+  wire [WINDOW-1:0] window_kept = window_valid_reg & ~take;
+  wire head_left = |window_valid_reg[PROBES-1:0];
+  wire second_left = |window_valid_reg[WINDOW-1:PROBES];
+
+  // Refill the empty halves of the window
+  // Emptiness is read from the flops rather than from this cycle's pick, so
+  // a vector leaves the window in the cycle after its last element goes.
+  reg [PROBES-1:0] head_next_valid;
+  reg [PROBES-1:0] second_next_valid;
+  reg [PROBES*BOL_GEN_W-1:0] head_next_gen;
+  reg [PROBES*BOL_GEN_W-1:0] second_next_gen;
+  reg [1:0] queue_pops;
+
+  always @(*) begin : p_window_next
+    if (head_left) begin
+      head_next_valid = window_kept[PROBES-1:0];
+      head_next_gen   = window_gen_reg[PROBES*BOL_GEN_W-1:0];
+    end else if (second_left) begin
+      head_next_valid = window_kept[WINDOW-1:PROBES];
+      head_next_gen   = window_gen_reg[WINDOW*BOL_GEN_W-1:PROBES*BOL_GEN_W];
+    end else begin
+      head_next_valid = queue_first_lanes & {PROBES{queue_one}};
+      head_next_gen   = queue_first_gen;
+    end
+    if (head_left && second_left) begin
+      second_next_valid = window_kept[WINDOW-1:PROBES];
+      second_next_gen   = window_gen_reg[WINDOW*BOL_GEN_W-1:PROBES*BOL_GEN_W];
+      queue_pops        = 2'd0;
+    end else if (head_left || second_left) begin
+      second_next_valid = queue_first_lanes & {PROBES{queue_one}};
+      second_next_gen   = queue_first_gen;
+      queue_pops        = {1'b0, queue_one};
+    end else begin
+      second_next_valid = queue_second_lanes & {PROBES{queue_two}};
+      second_next_gen   = queue_second_gen;
+      queue_pops        = queue_two ? 2'd2 : {1'b0, queue_one};
+    end
+  end
+
+  // Compare the banks of the next window
+  wire [WINDOW*BOL_GEN_W-1:0] window_next_gen = {second_next_gen, head_next_gen};
+  reg [PAIRS-1:0] window_next_same;
+
+  always @(*) begin : p_window_same
+    integer i;
+    integer j;
+    for (i = 1; i < WINDOW; i = i + 1) begin
+      for (j = 0; j < i; j = j + 1) begin
+        window_next_same[i*(i-1)/2+j] = adj_bank(window_next_gen[i*BOL_GEN_W+:BOL_GEN_W]) ==
+            adj_bank(window_next_gen[j*BOL_GEN_W+:BOL_GEN_W]);
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    if (!rst_n || restart) begin
+      window_valid_reg <= {WINDOW{1'b0}};
+    end else begin
+      window_valid_reg <= {second_next_valid, head_next_valid};
+    end
+  end
+
+  always @(posedge clk) begin
+    window_gen_reg  <= window_next_gen;
+    window_same_reg <= window_next_same;
+  end
 
   // Pick up to one generator per engine from distinct banks
   // An element is eligible when no earlier valid element shares its bank,
-  // so the first NUM_ENGINES eligible elements never collide. Each element
-  // counts the eligible ones before it in a tree of its own rather than a
-  // running sum, which would ripple through the window.
+  // so the first NUM_ENGINES eligible elements never collide. The eligible
+  // elements ahead of each one are counted by a parallel prefix of
+  // thermometer codes that saturate at NUM_ENGINES, because a binary count
+  // over the window did not fit in the cycle.
   wire request_free = !adj_hold;
   reg [WINDOW-1:0] eligible;
-  reg [WINDOW*RANK_W-1:0] rank;
+  reg [WINDOW*NUM_ENGINES-1:0] ahead;
   reg [NUM_ENGINES-1:0] pick_valid;
   reg [NUM_ENGINES*BOL_GEN_W-1:0] pick_gen;
+
+  // Sum of two saturating counts, bit k set for a count above k
+  function [NUM_ENGINES-1:0] count_join;
+    input [NUM_ENGINES-1:0] low;
+    input [NUM_ENGINES-1:0] high;
+    integer k;
+    integer m;
+    begin
+      for (k = 0; k < NUM_ENGINES; k = k + 1) begin
+        count_join[k] = low[k] | high[k];
+        for (m = 0; m < k; m = m + 1) begin
+          count_join[k] = count_join[k] | low[m] & high[k-1-m];
+        end
+      end
+    end
+  endfunction
 
   always @(*) begin : p_eligible
     integer i;
     integer j;
-    for (i = 0; i < WINDOW; i = i + 1) begin
-      eligible[i] = window_valid[i];
+    eligible[0] = window_valid_reg[0];
+    for (i = 1; i < WINDOW; i = i + 1) begin
+      eligible[i] = window_valid_reg[i];
       for (j = 0; j < i; j = j + 1) begin
-        if (window_valid[j] &&
-            window_bank[j*BOL_ADJ_BANK_W+:BOL_ADJ_BANK_W] ==
-            window_bank[i*BOL_ADJ_BANK_W+:BOL_ADJ_BANK_W]) begin
+        if (window_valid_reg[j] && window_same_reg[i*(i-1)/2+j]) begin
           eligible[i] = 1'b0;
         end
       end
@@ -605,40 +665,44 @@ module bol_collector (
 
   always @(*) begin : p_rank
     integer i;
-    integer j;
-    reg [RANK_W-1:0] count;
+    integer span;
+    reg [WINDOW*NUM_ENGINES-1:0] scan;
+    reg [WINDOW*NUM_ENGINES-1:0] scan_next;
+    scan = {WINDOW * NUM_ENGINES{1'b0}};
     for (i = 0; i < WINDOW; i = i + 1) begin
-      count = {RANK_W{1'b0}};
-      for (j = 0; j < i; j = j + 1) begin
-        count = count + {{(RANK_W - 1) {1'b0}}, eligible[j]};
-      end
-      rank[i*RANK_W+:RANK_W] = count;
+      scan[i*NUM_ENGINES] = eligible[i];
     end
+    for (span = 1; span < WINDOW; span = span * 2) begin
+      scan_next = scan;
+      for (i = span; i < WINDOW; i = i + 1) begin
+        scan_next[i*NUM_ENGINES+:NUM_ENGINES] =
+            count_join(scan[(i-span)*NUM_ENGINES+:NUM_ENGINES], scan[i*NUM_ENGINES+:NUM_ENGINES]);
+      end
+      scan = scan_next;
+    end
+    ahead = {scan[(WINDOW-1)*NUM_ENGINES-1:0], {NUM_ENGINES{1'b0}}};
   end
 
   always @(*) begin : p_dispatch_pick
     integer i;
     integer e;
+    reg [NUM_ENGINES:0] at_least;
+    reg chosen;
     pick_valid = {NUM_ENGINES{1'b0}};
     pick_gen   = {NUM_ENGINES * BOL_GEN_W{1'b0}};
     for (i = 0; i < WINDOW; i = i + 1) begin
-      take[i] = eligible[i] && rank[i*RANK_W+:RANK_W] < ENGINES && request_free && epoch_active_reg;
+      at_least = {ahead[i*NUM_ENGINES+:NUM_ENGINES], 1'b1};
+      take[i]  = eligible[i] && !at_least[NUM_ENGINES] && request_free && epoch_active_reg;
       for (e = 0; e < NUM_ENGINES; e = e + 1) begin
-        if (take[i] && rank[i*RANK_W+:RANK_W] == e[RANK_W-1:0]) begin
-          pick_valid[e] = 1'b1;
-        end
+        chosen = take[i] && at_least[e] && !at_least[e+1];
+        pick_valid[e] = pick_valid[e] || chosen;
         pick_gen[e*BOL_GEN_W+:BOL_GEN_W] = pick_gen[e*BOL_GEN_W+:BOL_GEN_W] |
-            ({BOL_GEN_W{take[i] && rank[i*RANK_W+:RANK_W] == e[RANK_W-1:0]}} &
-            window_gen[i*BOL_GEN_W+:BOL_GEN_W]);
+            ({BOL_GEN_W{chosen}} & window_gen_reg[i*BOL_GEN_W+:BOL_GEN_W]);
       end
     end
   end
 
-  // Retire empty vectors at the head
-  wire head_empty = queue_count_reg != {QUEUE_COUNT_W{1'b0}} && head_valid == {PROBES{1'b0}};
-  wire second_empty = second_used && second_valid == {PROBES{1'b0}};
-  wire [1:0] queue_pops = head_empty ? (second_empty ? 2'd2 : 2'd1) : 2'd0;
-
+  // Move the queue pointers
   always @(posedge clk) begin
     if (!rst_n || restart) begin
       head_reg <= {QUEUE_PTR_W{1'b0}};
@@ -691,7 +755,8 @@ module bol_collector (
   wire walk_idle = !check_ready && !fetch_reg && !held_valid_reg && !active_valid_reg &&
       !(first_reg && |live_pending_reg);
   wire finish = epoch_active_reg && !epoch_start && (sweep_reg ? !sweeping : walk_idle) &&
-      queue_count_reg == {QUEUE_COUNT_W{1'b0}} && request_valid_reg == {NUM_ENGINES{1'b0}};
+      queue_count_reg == {QUEUE_COUNT_W{1'b0}} && window_valid_reg == {WINDOW{1'b0}} &&
+      request_valid_reg == {NUM_ENGINES{1'b0}};
 
   always @(posedge clk) begin
     if (!rst_n || abort) begin

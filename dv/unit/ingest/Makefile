@@ -1,7 +1,8 @@
 # Syndrome ingest unit tests
 
-BUILD_DIR ?= /work/build/d1
-CONFIGS ?= full small
+BENCH_DIR := $(dir $(lastword $(MAKEFILE_LIST)))
+BUILD_DIR ?= $(abspath $(BENCH_DIR)../../../build/unit)
+CONFIGS ?= full lean small
 
 .PHONY: all
 all:
