@@ -153,8 +153,8 @@ Architecture review
      - Moderate
      - Every beat belongs to one lane, each commit starts a new beat and
        lists its qubits in slot order, and the X status beat comes before
-       the Z status beat (SPEC-OUT-1, SPEC-OUT-2). The dense packing of the
-       BP seed is not built.
+       the Z status beat (SPEC-OUT-1, SPEC-OUT-2). The BP seed packs its
+       qubits densely in slot order (SPEC-BP-8).
      - The scoreboard compares every beat in every test.
        ``test_corners::test_stall_identical_beats`` runs the same rounds with
        and without output stalls.
