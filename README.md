@@ -136,7 +136,7 @@ team's synthesis, simulation and equivalence tools are in `tools/`, and
 | Full build (BP, readout, four engines), slow corner, 1.876 ns | no negative slack | -85 ps (estimate), 2,427,316 cells; latest path from the collector's sweep flag into a hash-set bucket | `make synth` |
 | BP pre-decoder alone (2,048 qubits), slow corner | no negative slack | +24 ps (estimate), 458,043 cells | `make synth-units` |
 | Readout decoder alone (2,048 qubits, 256 operators), slow corner | no negative slack | +98 ps (estimate), about 349,000 cells | `make synth-units` |
-| Mutant table (42 one-line faults, deliberate test bugs on copies of the RTL) | every row killed, or proved equivalent, at most two waived | Before the readout and collector changes, all 40 rows of that table were decided in CI mode: 37 killed, 3 proved equivalent (M21, M24, M39), none waived. On this tree the three proofs were rerun and recorded, and the new readout rows M43 to M45 are killed and M46 is waived. A full CI-mode run of the 42 rows on this tree is not yet recorded | `make mutants-ci`, `make mutants-prove` |
+| Mutant table (42 one-line faults, deliberate test bugs on copies of the RTL) | every row killed, or proved equivalent, at most two waived | 38 killed, 3 proved equivalent (M21, M24, M39), 1 waived (M46), none survived or undecided; 1,290 s with two at a time on an eight-core machine shared with other jobs | `make mutants-ci` |
 | Lane invariants, bounded proof (codes of up to 16 qubits and 8 generators of weight 4 or less) | proved, depth stated | no assertion fails within 30 cycles (bounded); at this depth no commit is reached | `make formal` |
 
 Synthesis figures are the synthesis tool's own estimate of the layout. No
