@@ -1812,15 +1812,11 @@ Results
 
 ``dv/mutants/results.tsv`` holds the last recorded run, written by the
 script. It was made in CI mode (test-size build, seed 1, budget 5,400 s)
-on the table of 40 rows that came before the readout draw, so it still
-lists M40 and M42 and has no row for M43 to M46. In that run 37 rows were
-killed and M21, M24 and M39 were equivalent by their recorded proofs. None
-was waived, and every baseline run passed. The run took 1,189 seconds of
-wall time with two mutants at once. A mutant on a unit bench took 10 to 75
-seconds, with the BP bench at 70 to 75, except M02 on the lane bench (148
-seconds). M33, the only row with a top-level test, took 399 seconds, of
-which the ``bp`` build took 347. M43 to M46 have no recorded run yet. For
-the current figures, see the README's Measured results.
+on the current table of 42 rows. In that run 38 rows were killed, M21, M24
+and M39 were equivalent by their recorded proofs, and M46 was waived. None
+survived or was undecided, and every baseline run passed. The run took
+1,290 seconds of wall time with two mutants at once, on a machine shared
+with other jobs.
 
 Every row names a test of its own unit's bench, except those below.
 
