@@ -135,7 +135,7 @@ team's synthesis, simulation and equivalence tools are in `tools/`, and
 | Zero syndrome, last syndrome beat to Z status beat | 40 cycles | 8 cycles | `make test` (`test_zero_syndrome_latency`) |
 | Full build (BP, readout, four engines), slow corner, 1.876 ns | no negative slack | -85 ps (estimate), 2,427,316 cells; latest path from the collector's sweep flag into a hash-set bucket | `make synth` |
 | BP pre-decoder alone (2,048 qubits), slow corner | no negative slack | +24 ps (estimate), 458,043 cells | `make synth-units` |
-| Readout decoder alone (2,048 qubits, 256 operators), slow corner | no negative slack | +98 ps (estimate), about 349,000 cells | `make synth-units` |
+| Readout decoder alone (2,048 qubits, 256 operators), slow corner | no negative slack | +98 ps (estimate), about 349,000 cells, measured before the last two changes to `bol_readout.v` (the lane start counter and the parity word select) | `make synth-units` |
 | Mutant table (42 one-line faults, deliberate test bugs on copies of the RTL) | every row killed, or proved equivalent, at most two waived | 38 killed, 3 proved equivalent (M21, M24, M39), 1 waived (M46), none survived or undecided; 1,290 s with two at a time on an eight-core machine shared with other jobs | `make mutants-ci` |
 | Lane invariants, bounded proof (codes of up to 16 qubits and 8 generators of weight 4 or less) | proved, depth stated | no assertion fails within 30 cycles (bounded); at this depth no commit is reached | `make formal` |
 
