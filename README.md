@@ -156,7 +156,7 @@ each must fail with, so that `make test` counts them apart from new failures.
 | The proof of the three invariants is bounded to 30 cycles and not in CI | The harness loads the check-to-generator table as well, so 30 cycles no longer reach a commit and the rescoring after it, and invariants 2 and 3 are not exercised by the proof. A depth of about 60 is needed; a run at 70 gave no answer in 30 minutes |
 | Line and branch coverage not measured for this release, not gated | The last figure, 76.2% before the collector and BP, is out of date. No exclusions or functional cover points are written |
 | Full-size tests mostly outside CI | Use case 1 with BP, the BP iteration length and use case 4 on all 2,000 patterns run by `make test-bp-full` and `make test-case4-full`. CI runs use case 3 with two shots and the 196-operator readout once; `make test-case3-full` (50 shots) was not run for this release |
-| CI time past the half-hour aim | On an eight-core machine shared with other jobs, `make lint test elab mutants-ci` took about an hour before the mutant run, most of it in the top-level suites of the layout and full builds (`top_bp` alone 2,996 s) |
+| CI time past the half-hour aim | `.ci/run` took 68 minutes end to end in a clean clone on an eight-core machine shared with other jobs: about 48 minutes of `make test`, most of it in the top-level suites of the layout and full builds (`top_bp` 2,513 s), and 20 minutes of `make mutants-ci` |
 | Readout gap tested at one limit | The rounds after a readout are run at READOUT_LIMIT 1,200 only, not at the reset value of 8,000 |
 | Readout toggle queue | That the eight-entry toggle queue never overflows rests on the rate at which a lane can seed and commit. A bound assertion checks it in every test, and no test has hit it, but it is not proved |
 | Mutant M46 waived | The fault changes only the reset value of the readout walk row, which the idle state overwrites before any walk; it is equivalent by reasoning, and no proof was run |
