@@ -9,10 +9,12 @@ module bol_hash_set (
     probe_gen,
     probe_first,
     probe_second,
-    probe_hit,
-    probe_added,
-    probe_retry,
-    probe_full,
+    probe_ready,
+    result_room,
+    result_lanes,
+    result_gen,
+    result_full,
+    busy,
     empty
 );
 
@@ -29,6 +31,8 @@ module bol_hash_set (
   localparam integer BUCKET_W = 6;
   localparam integer WAYS = 4;
   localparam integer OCCUPANCY_W = 3;
+  localparam integer ROW_W = WAYS * INDEX_W;
+  localparam integer PAIRS = PROBES * (PROBES - 1) / 2;
 
   input wire clk;
   input wire rst_n;
@@ -38,17 +42,21 @@ module bol_hash_set (
   input wire [PROBES*BOL_GEN_W-1:0] probe_gen;
   input wire [PROBES*BUCKET_W-1:0] probe_first;
   input wire [PROBES*BUCKET_W-1:0] probe_second;
-  output wire [PROBES-1:0] probe_hit;
-  output wire [PROBES-1:0] probe_added;
-  output wire [PROBES-1:0] probe_retry;
-  output wire [PROBES-1:0] probe_full;
+  output wire probe_ready;
+  input wire result_room;
+  output wire [PROBES-1:0] result_lanes;
+  output wire [PROBES*BOL_GEN_W-1:0] result_gen;
+  output wire result_full;
+  output wire busy;
   output wire empty;
 
   // Entry store, one row of ways per bucket
-  localparam integer ROW_W = WAYS * INDEX_W;
-
   wire [BUCKETS*WAYS-1:0] valid_rows;
   wire [BUCKETS*ROW_W-1:0] gen_rows;
+  // Ways written this cycle, read by the bound checker
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [BUCKETS*WAYS-1:0] write_ways;
+  /* verilator lint_on UNUSEDSIGNAL */
   reg empty_reg;
 
   function [OCCUPANCY_W-1:0] occupancy;
@@ -66,85 +74,266 @@ module bol_hash_set (
     end
   endfunction
 
-  // Look up both candidate buckets of each probe
-  reg [         PROBES-1:0] stored;
-  reg [         PROBES-1:0] repeated;
-  reg [         PROBES-1:0] both_full;
-  reg [         PROBES-1:0] wants;
-  reg [         PROBES-1:0] blocked;
-  reg [PROBES*BUCKET_W-1:0] target;
-  reg [    PROBES*WAYS-1:0] target_way;
+  // Read both candidate rows of every probe as AND-OR selects
+  reg [ PROBES*WAYS-1:0] read_first_valid;
+  reg [ PROBES*WAYS-1:0] read_second_valid;
+  reg [PROBES*ROW_W-1:0] read_first_gens;
+  reg [PROBES*ROW_W-1:0] read_second_gens;
 
-  always @(*) begin : p_lookup
+  always @(*) begin : p_read
     integer p;
-    integer q;
-    integer w;
     integer b;
     reg [BUCKET_W-1:0] first;
     reg [BUCKET_W-1:0] second;
-    reg [BOL_GEN_W-1:0] gen;
-    reg [WAYS-1:0] first_valid;
-    reg [WAYS-1:0] second_valid;
-    reg [ROW_W-1:0] first_gens;
-    reg [ROW_W-1:0] second_gens;
-    reg take_second;
+    read_first_valid  = {PROBES * WAYS{1'b0}};
+    read_second_valid = {PROBES * WAYS{1'b0}};
+    read_first_gens   = {PROBES * ROW_W{1'b0}};
+    read_second_gens  = {PROBES * ROW_W{1'b0}};
     for (p = 0; p < PROBES; p = p + 1) begin
-      first = probe_first[p*BUCKET_W+:BUCKET_W];
+      first  = probe_first[p*BUCKET_W+:BUCKET_W];
       second = probe_second[p*BUCKET_W+:BUCKET_W];
-      gen = probe_gen[p*BOL_GEN_W+:BOL_GEN_W];
-      // Read both rows as AND-OR selects
-      first_valid = {WAYS{1'b0}};
-      second_valid = {WAYS{1'b0}};
-      first_gens = {ROW_W{1'b0}};
-      second_gens = {ROW_W{1'b0}};
       for (b = 0; b < BUCKETS; b = b + 1) begin
-        first_valid = first_valid | ({WAYS{first == b[BUCKET_W-1:0]}} & valid_rows[b*WAYS+:WAYS]);
-        second_valid = second_valid | ({WAYS{second == b[BUCKET_W-1:0]}} & valid_rows[b*WAYS+:WAYS]);
-        first_gens = first_gens | ({ROW_W{first == b[BUCKET_W-1:0]}} & gen_rows[b*ROW_W+:ROW_W]);
-        second_gens = second_gens | ({ROW_W{second == b[BUCKET_W-1:0]}} & gen_rows[b*ROW_W+:ROW_W]);
+        read_first_valid[p*WAYS+:WAYS] = read_first_valid[p*WAYS+:WAYS] |
+            ({WAYS{first == b[BUCKET_W-1:0]}} & valid_rows[b*WAYS+:WAYS]);
+        read_second_valid[p*WAYS+:WAYS] = read_second_valid[p*WAYS+:WAYS] |
+            ({WAYS{second == b[BUCKET_W-1:0]}} & valid_rows[b*WAYS+:WAYS]);
+        read_first_gens[p*ROW_W+:ROW_W] = read_first_gens[p*ROW_W+:ROW_W] |
+            ({ROW_W{first == b[BUCKET_W-1:0]}} & gen_rows[b*ROW_W+:ROW_W]);
+        read_second_gens[p*ROW_W+:ROW_W] = read_second_gens[p*ROW_W+:ROW_W] |
+            ({ROW_W{second == b[BUCKET_W-1:0]}} & gen_rows[b*ROW_W+:ROW_W]);
       end
-      stored[p] = 1'b0;
-      for (w = 0; w < WAYS; w = w + 1) begin
-        if (first_valid[w] && first_gens[w*INDEX_W+:INDEX_W] == gen[INDEX_W-1:0]) begin
-          stored[p] = 1'b1;
-        end
-        if (second_valid[w] && second_gens[w*INDEX_W+:INDEX_W] == gen[INDEX_W-1:0]) begin
-          stored[p] = 1'b1;
-        end
-      end
-
-      // Drop a copy of a generator that an earlier probe carries
-      repeated[p] = 1'b0;
-      for (q = 0; q < p; q = q + 1) begin
-        if (probe_valid[q] && probe_gen[q*BOL_GEN_W+:BOL_GEN_W] == gen) begin
-          repeated[p] = probe_insert;
-        end
-      end
-
-      // Take the emptier bucket, the first on a tie
-      both_full[p] = (&first_valid) && (&second_valid);
-      take_second = occupancy(second_valid) < occupancy(first_valid);
-      target[p*BUCKET_W+:BUCKET_W] = take_second ? second : first;
-      target_way[p*WAYS+:WAYS] = free_way(take_second ? second_valid : first_valid);
-      wants[p] = probe_valid[p] && probe_insert && !stored[p] && !repeated[p] && !both_full[p];
     end
+  end
 
-    // Hold back a probe whose bucket an earlier probe fills this cycle
-    // Comparing against every earlier request, granted or not, keeps the
-    // grant out of a chain. The lowest request always proceeds.
-    for (p = 0; p < PROBES; p = p + 1) begin
-      blocked[p] = 1'b0;
+  // Compare the candidate buckets of each pair of probes
+  // The grant needs only which probes share a bucket, so the compares are
+  // made on the way into the grant stage and kept while the vector waits.
+  reg [4*PAIRS-1:0] read_pair_same;
+
+  always @(*) begin : p_read_pairs
+    integer p;
+    integer q;
+    integer pair;
+    reg [BUCKET_W-1:0] first;
+    reg [BUCKET_W-1:0] second;
+    reg [BUCKET_W-1:0] other_first;
+    reg [BUCKET_W-1:0] other_second;
+    read_pair_same = {4 * PAIRS{1'b0}};
+    for (p = 1; p < PROBES; p = p + 1) begin
       for (q = 0; q < p; q = q + 1) begin
-        if (wants[q] && target[q*BUCKET_W+:BUCKET_W] == target[p*BUCKET_W+:BUCKET_W]) begin
-          blocked[p] = wants[p];
+        pair = p * (p - 1) / 2 + q;
+        first = probe_first[p*BUCKET_W+:BUCKET_W];
+        second = probe_second[p*BUCKET_W+:BUCKET_W];
+        other_first = probe_first[q*BUCKET_W+:BUCKET_W];
+        other_second = probe_second[q*BUCKET_W+:BUCKET_W];
+        read_pair_same[4*pair+0] = first == other_first;
+        read_pair_same[4*pair+1] = first == other_second;
+        read_pair_same[4*pair+2] = second == other_first;
+        read_pair_same[4*pair+3] = second == other_second;
+      end
+    end
+  end
+
+  // Grant stage: the probe vector with both rows of every lane
+  reg stage_valid_reg;
+  reg stage_insert_reg;
+  reg [PROBES-1:0] stage_lanes_reg;
+  reg [PROBES*BOL_GEN_W-1:0] stage_gen_reg;
+  reg [PROBES*BUCKET_W-1:0] stage_first_reg;
+  reg [PROBES*BUCKET_W-1:0] stage_second_reg;
+  reg [PROBES*WAYS-1:0] stage_first_valid_reg;
+  reg [PROBES*WAYS-1:0] stage_second_valid_reg;
+  reg [PROBES*ROW_W-1:0] stage_first_gens_reg;
+  reg [PROBES*ROW_W-1:0] stage_second_gens_reg;
+  reg [4*PAIRS-1:0] stage_pair_same_reg;
+
+  // Writes of the last grant, not yet in the rows of the stage
+  reg [PROBES-1:0] forward_valid_reg;
+  reg [PROBES*BUCKET_W-1:0] forward_bucket_reg;
+  reg [PROBES*WAYS-1:0] forward_way_reg;
+  reg [PROBES*INDEX_W-1:0] forward_gen_reg;
+
+  // Merge the forwarded writes into the stage rows
+  // A forwarded write only ever fills a way that the row shows free, so the
+  // row's entry is replaced rather than combined.
+  reg [PROBES*WAYS-1:0] merged_first_valid;
+  reg [PROBES*WAYS-1:0] merged_second_valid;
+  reg [PROBES*ROW_W-1:0] merged_first_gens;
+  reg [PROBES*ROW_W-1:0] merged_second_gens;
+
+  always @(*) begin : p_merge
+    integer p;
+    integer q;
+    integer w;
+    reg [BUCKET_W-1:0] bucket;
+    reg hit_first;
+    reg hit_second;
+    merged_first_valid  = stage_first_valid_reg;
+    merged_second_valid = stage_second_valid_reg;
+    merged_first_gens   = stage_first_gens_reg;
+    merged_second_gens  = stage_second_gens_reg;
+    for (p = 0; p < PROBES; p = p + 1) begin
+      for (q = 0; q < PROBES; q = q + 1) begin
+        bucket = forward_bucket_reg[q*BUCKET_W+:BUCKET_W];
+        hit_first = forward_valid_reg[q] && bucket == stage_first_reg[p*BUCKET_W+:BUCKET_W];
+        hit_second = forward_valid_reg[q] && bucket == stage_second_reg[p*BUCKET_W+:BUCKET_W];
+        for (w = 0; w < WAYS; w = w + 1) begin
+          if (hit_first && forward_way_reg[q*WAYS+w]) begin
+            merged_first_valid[p*WAYS+w] = 1'b1;
+            merged_first_gens[(p*WAYS+w)*INDEX_W+:INDEX_W] = forward_gen_reg[q*INDEX_W+:INDEX_W];
+          end
+          if (hit_second && forward_way_reg[q*WAYS+w]) begin
+            merged_second_valid[p*WAYS+w] = 1'b1;
+            merged_second_gens[(p*WAYS+w)*INDEX_W+:INDEX_W] = forward_gen_reg[q*INDEX_W+:INDEX_W];
+          end
         end
       end
     end
   end
 
-  wire [PROBES-1:0] added = wants & ~blocked;
+  // Look up and choose a bucket for every lane of the stage
+  // A lane is stored when a row of the stage or a forwarded write holds its
+  // generator. The forwarded writes are compared by generator alone, which
+  // keeps the merge off this path.
+  wire fire = stage_valid_reg && result_room;
+  reg [PROBES-1:0] stored;
+  reg [PROBES-1:0] repeated;
+  reg [PROBES-1:0] both_full;
+  reg [PROBES-1:0] take_second;
+  reg [PROBES-1:0] wants;
+  reg [PROBES-1:0] blocked;
+  reg [PROBES*BUCKET_W-1:0] target;
+  reg [PROBES*WAYS-1:0] target_way;
 
-  // Write the granted probes, at most one per bucket
+  always @(*) begin : p_lookup
+    integer p;
+    integer q;
+    integer w;
+    integer pair;
+    reg [BOL_GEN_W-1:0] gen;
+    reg [WAYS-1:0] first_valid;
+    reg [WAYS-1:0] second_valid;
+    reg [1:0] choice;
+    reg [3:0] same;
+    for (p = 0; p < PROBES; p = p + 1) begin
+      gen = stage_gen_reg[p*BOL_GEN_W+:BOL_GEN_W];
+      stored[p] = 1'b0;
+      for (w = 0; w < WAYS; w = w + 1) begin
+        if (stage_first_valid_reg[p*WAYS+w] &&
+            stage_first_gens_reg[(p*WAYS+w)*INDEX_W+:INDEX_W] == gen[INDEX_W-1:0]) begin
+          stored[p] = 1'b1;
+        end
+        if (stage_second_valid_reg[p*WAYS+w] &&
+            stage_second_gens_reg[(p*WAYS+w)*INDEX_W+:INDEX_W] == gen[INDEX_W-1:0]) begin
+          stored[p] = 1'b1;
+        end
+      end
+      for (q = 0; q < PROBES; q = q + 1) begin
+        if (forward_valid_reg[q] && forward_gen_reg[q*INDEX_W+:INDEX_W] == gen[INDEX_W-1:0]) begin
+          stored[p] = 1'b1;
+        end
+      end
+
+      // Drop a copy of a generator that an earlier lane carries
+      repeated[p] = 1'b0;
+      for (q = 0; q < p; q = q + 1) begin
+        if (stage_lanes_reg[q] && stage_gen_reg[q*BOL_GEN_W+:BOL_GEN_W] == gen) begin
+          repeated[p] = stage_insert_reg;
+        end
+      end
+
+      // Take the emptier bucket, the first on a tie
+      first_valid = merged_first_valid[p*WAYS+:WAYS];
+      second_valid = merged_second_valid[p*WAYS+:WAYS];
+      both_full[p] = (&first_valid) && (&second_valid);
+      take_second[p] = occupancy(second_valid) < occupancy(first_valid);
+      target[p*BUCKET_W+:BUCKET_W] = take_second[p] ? stage_second_reg[p*BUCKET_W+:BUCKET_W] :
+          stage_first_reg[p*BUCKET_W+:BUCKET_W];
+      target_way[p*WAYS+:WAYS] = free_way(take_second[p] ? second_valid : first_valid);
+      wants[p] = stage_lanes_reg[p] && stage_insert_reg && !stored[p] && !repeated[p] && !both_full[p];
+    end
+
+    // Hold back a lane whose bucket an earlier lane fills in this grant
+    // Comparing against every earlier request, granted or not, keeps the
+    // grant out of a chain. The lowest request always proceeds.
+    for (p = 1; p < PROBES; p = p + 1) begin
+      blocked[p] = 1'b0;
+      for (q = 0; q < p; q = q + 1) begin
+        pair   = p * (p - 1) / 2 + q;
+        choice = {take_second[p], take_second[q]};
+        same   = stage_pair_same_reg[4*pair+:4];
+        if (wants[q] && same[choice]) begin
+          blocked[p] = wants[p];
+        end
+      end
+    end
+    blocked[0] = 1'b0;
+  end
+
+  wire [PROBES-1:0] added = wants & ~blocked & {PROBES{fire}};
+  wire [PROBES-1:0] missing = stage_lanes_reg & ~stored;
+  wire full_lane = |(stage_lanes_reg & ~stored & ~repeated & both_full);
+  wire full = fire && stage_insert_reg && full_lane;
+  wire replay = fire && !full && |blocked;
+
+  // The next vector enters once this one has no lane left
+  assign probe_ready = !stage_valid_reg || fire && !full && !(|blocked);
+  wire load = probe_ready && |probe_valid;
+
+  // Advance the grant stage
+  // A vector that waits keeps its merged rows, and its own writes of this
+  // cycle come back through the forward registers.
+  always @(posedge clk) begin
+    if (!rst_n || clear) begin
+      stage_valid_reg <= 1'b0;
+    end else if (load) begin
+      stage_valid_reg <= 1'b1;
+    end else if (!stage_valid_reg || fire && !replay) begin
+      stage_valid_reg <= 1'b0;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (load) begin
+      stage_insert_reg <= probe_insert;
+      stage_lanes_reg <= probe_valid;
+      stage_gen_reg <= probe_gen;
+      stage_first_reg <= probe_first;
+      stage_second_reg <= probe_second;
+      stage_first_valid_reg <= read_first_valid;
+      stage_second_valid_reg <= read_second_valid;
+      stage_first_gens_reg <= read_first_gens;
+      stage_second_gens_reg <= read_second_gens;
+      stage_pair_same_reg <= read_pair_same;
+    end else begin
+      if (replay) begin
+        stage_lanes_reg <= blocked;
+      end
+      stage_first_valid_reg  <= merged_first_valid;
+      stage_second_valid_reg <= merged_second_valid;
+      stage_first_gens_reg   <= merged_first_gens;
+      stage_second_gens_reg  <= merged_second_gens;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (!rst_n || clear) begin
+      forward_valid_reg <= {PROBES{1'b0}};
+    end else begin
+      forward_valid_reg <= added;
+    end
+  end
+
+  always @(posedge clk) begin : p_forward
+    integer p;
+    for (p = 0; p < PROBES; p = p + 1) begin
+      forward_gen_reg[p*INDEX_W+:INDEX_W] <= stage_gen_reg[p*BOL_GEN_W+:INDEX_W];
+    end
+    forward_bucket_reg <= target;
+    forward_way_reg <= target_way;
+  end
+
+  // Write the granted lanes, at most one per bucket
   genvar bucket;
   generate
     for (bucket = 0; bucket < BUCKETS; bucket = bucket + 1) begin : g_bucket
@@ -160,7 +349,7 @@ module bol_hash_set (
         for (p = 0; p < PROBES; p = p + 1) begin
           if (added[p] && target[p*BUCKET_W+:BUCKET_W] == bucket) begin
             write_way = write_way | target_way[p*WAYS+:WAYS];
-            write_gen = write_gen | probe_gen[p*BOL_GEN_W+:INDEX_W];
+            write_gen = write_gen | stage_gen_reg[p*BOL_GEN_W+:INDEX_W];
           end
         end
       end
@@ -184,6 +373,8 @@ module bol_hash_set (
 
       assign valid_rows[bucket*WAYS+:WAYS] = valid_reg;
       assign gen_rows[bucket*ROW_W+:ROW_W] = gen_reg;
+
+      assign write_ways[bucket*WAYS+:WAYS] = write_way;
     end
   endgenerate
 
@@ -196,10 +387,11 @@ module bol_hash_set (
     end
   end
 
-  assign probe_hit = probe_valid & (stored | repeated);
-  assign probe_added = added;
-  assign probe_retry = blocked;
-  assign probe_full = probe_valid & {PROBES{probe_insert}} & ~stored & ~repeated & both_full;
+  // Queue what the walk added, or what the sweep did not find
+  assign result_lanes = {PROBES{fire}} & (stage_insert_reg ? added : missing);
+  assign result_gen = stage_gen_reg;
+  assign result_full = full;
+  assign busy = stage_valid_reg;
   assign empty = empty_reg;
 
 endmodule

@@ -99,9 +99,19 @@ module bol_collector_chk #(
 
   // Held bank relation matches the window's generators
   // The relation is compared when a vector enters the window and kept while
-  // it waits, so a stale bit would pass two reads to one bank.
+  // it waits, so a stale bit would pass two reads to one bank. The pairs are
+  // compared again only when the window changed since the last comparison,
+  // which gives the same verdict as a comparison in every cycle.
+  logic [WINDOW-1:0] window_valid_checked;
+  logic [WINDOW*GenW-1:0] window_gen_checked;
+  logic [WINDOW*(WINDOW-1)/2-1:0] window_same_checked;
+  logic window_checked;
+
   always @(posedge clk) begin
-    if (rst_n) begin
+    if (!rst_n) begin
+      window_checked <= 1'b0;
+    end else if (!window_checked || window_valid != window_valid_checked ||
+                 window_gen != window_gen_checked || window_same != window_same_checked) begin
       for (int i = 1; i < WINDOW; i++) begin
         for (int j = 0; j < i; j++) begin
           if (window_valid[i] && window_valid[j]) begin
@@ -113,6 +123,10 @@ module bol_collector_chk #(
           end
         end
       end
+      window_checked <= 1'b1;
+      window_valid_checked <= window_valid;
+      window_gen_checked <= window_gen;
+      window_same_checked <= window_same;
     end
   end
 
@@ -321,7 +335,7 @@ endmodule
 bind bol_collector bol_collector_chk #(
     .MAX_GENS(MAX_GENS),
     .NUM_ENGINES(NUM_ENGINES),
-    .WINDOW(WINDOW)
+    .WINDOW(2 * PROBES)
 ) u_collector_chk (
     .clk(clk),
     .rst_n(rst_n),
@@ -346,7 +360,98 @@ bind bol_collector bol_collector_chk #(
     .done(done),
     .overflow(overflow),
     .set_empty(set_empty),
-    .window_valid(window_valid_reg),
-    .window_gen(window_gen_reg),
-    .window_same(window_same_reg)
+    .window_valid(u_dispatch.window_valid_reg),
+    .window_gen(u_dispatch.window_gen_reg),
+    .window_same(u_dispatch.window_same_reg)
+);
+
+// Hash set checker
+
+module bol_hash_set_chk #(
+    parameter integer INDEX_W = 10
+) (
+    input logic clk,
+    input logic rst_n,
+    input logic clear,
+    input logic [64*4-1:0] valid_rows,
+    input logic [64*4*INDEX_W-1:0] gen_rows,
+    input logic [64*4-1:0] write_ways
+);
+
+  localparam int Buckets = 64;
+  localparam int Ways = 4;
+  localparam int GenW = 10;
+
+  function automatic logic [5:0] hash_first(logic [GenW-1:0] gen);
+    return gen[5:0] ^ {gen[8:6], gen[9:7]};
+  endfunction
+
+  function automatic logic [5:0] hash_second(logic [GenW-1:0] gen);
+    return gen[9:4] ^ {gen[1:0], gen[3:0]};
+  endfunction
+
+  function automatic logic [GenW-1:0] entry(int bucket, int way);
+    return GenW'(gen_rows[(bucket*Ways+way)*INDEX_W+:INDEX_W]);
+  endfunction
+
+  // A write never lands on a taken way, and a bucket takes one per cycle
+  // A fifth entry for a bucket shows as a write onto a valid way.
+  always @(posedge clk) begin
+    if (rst_n && !clear) begin
+      for (int b = 0; b < Buckets; b++) begin
+        a_bucket_way_free :
+        assert ((write_ways[b*Ways+:Ways] & valid_rows[b*Ways+:Ways]) == '0)
+        else $error("bucket %0d written on a taken way, a fifth entry", b);
+        a_bucket_one_write :
+        assert ($onehot0(write_ways[b*Ways+:Ways]))
+        else $error("bucket %0d written on two ways in one cycle", b);
+      end
+    end
+  end
+
+  // Every entry sits in one of its own buckets, and no generator twice
+  // A generator can only sit in its two candidate buckets, so comparing
+  // each entry with the rest of its row and with the other candidate row
+  // covers every pair that could hold one generator.
+  always @(posedge clk) begin
+    if (rst_n) begin
+      for (int b = 0; b < Buckets; b++) begin
+        for (int w = 0; w < Ways; w++) begin
+          if (valid_rows[b*Ways+w]) begin
+            logic [GenW-1:0] gen;
+            int other;
+            gen = entry(b, w);
+            a_entry_bucket :
+            assert (int'(hash_first(gen)) == b || int'(hash_second(gen)) == b)
+            else $error("generator %0d sits in bucket %0d, not one of its own", gen, b);
+            other = int'(hash_first(gen)) == b ? int'(hash_second(gen)) : int'(hash_first(gen));
+            for (int v = 0; v < Ways; v++) begin
+              if (v != w && valid_rows[b*Ways+v]) begin
+                a_once_in_row :
+                assert (entry(b, v) != gen)
+                else $error("generator %0d sits twice in bucket %0d", gen, b);
+              end
+              if (other != b && valid_rows[other*Ways+v]) begin
+                a_once_in_set :
+                assert (entry(other, v) != gen)
+                else $error("generator %0d sits in buckets %0d and %0d", gen, b, other);
+              end
+            end
+          end
+        end
+      end
+    end
+  end
+
+endmodule
+
+bind bol_hash_set bol_hash_set_chk #(
+    .INDEX_W(INDEX_W)
+) u_hash_set_chk (
+    .clk(clk),
+    .rst_n(rst_n),
+    .clear(clear),
+    .valid_rows(valid_rows),
+    .gen_rows(gen_rows),
+    .write_ways(write_ways)
 );

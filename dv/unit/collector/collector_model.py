@@ -105,3 +105,20 @@ def random_live(rng, width, ones):
 
 def new_rng(seed):
     return random.Random(seed)
+
+
+# Hash set geometry and the two candidate buckets of a generator
+BUCKETS = 64
+WAYS = 4
+
+
+def hash_first(gen):
+    return (gen & 0x3F) ^ ((((gen >> 6) & 7) << 3) | ((gen >> 7) & 7))
+
+
+def hash_second(gen):
+    return ((gen >> 4) & 0x3F) ^ (((gen & 3) << 4) | (gen & 0xF))
+
+
+def candidates(gen):
+    return hash_first(gen), hash_second(gen)

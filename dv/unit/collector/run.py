@@ -7,11 +7,13 @@ import sys
 import xml.etree.ElementTree as ElementTree
 from pathlib import Path
 
+import cocotb_tools.runner
 from cocotb_tools.runner import get_runner
 
 HERE = Path(__file__).resolve().parent
 ROOT = HERE.parents[2]
 CHECKER = ROOT / "dv" / "sva" / "bol_collector_chk.sv"
+SET_CHECKER = ROOT / "dv" / "sva" / "bol_hash_set_formal_chk.sv"
 
 TESTS = [
     "test_walk_lengths",
@@ -24,15 +26,30 @@ TESTS = [
     "test_abort_mid_sweep",
     "test_reset_mid_epoch",
     "test_random_epochs",
+    "test_probe_same_generator_back_to_back",
+    "test_bucket_fills_back_to_back",
+    "test_set_fills_with_write_in_flight",
+    "test_clear_with_probe_in_read_stage",
 ]
 
 # These need more generators than the set holds, so MAX_GENS above 256
-FILL_TESTS = {"test_hash_set_burst", "test_sweep_fallback_exactly_once", "test_abort_mid_sweep"}
+FILL_TESTS = {
+    "test_hash_set_burst",
+    "test_sweep_fallback_exactly_once",
+    "test_abort_mid_sweep",
+    "test_bucket_fills_back_to_back",
+    "test_set_fills_with_write_in_flight",
+}
 SET_ENTRIES = 256
 
 # MAX_GENS x NUM_ENGINES: a small size, one that just passes the set size, and full
 CONFIGS = ["64x1", "64x2", "64x4", "300x2", "1024x1", "1024x2", "1024x4"]
 DEFAULT_CONFIGS = ["64x1", "64x4", "300x2", "1024x2", "1024x4"]
+
+# Build jobs and extra Verilator flags (coverage) from dv/run_tests.py
+BUILD_JOBS = int(os.environ.get("BOL_BUILD_JOBS", len(os.sched_getaffinity(0))))
+EXTRA_FLAGS = os.environ.get("BOL_VERILATOR_FLAGS", "").split()
+cocotb_tools.runner.MAX_PARALLEL_BUILD_JOBS = BUILD_JOBS
 
 
 def count_results(results_xml):
@@ -71,7 +88,7 @@ def main():
     if args.no_checker:
         print("collector: WARNING: bol_collector_chk left out", flush=True)
     else:
-        sources.append(CHECKER)
+        sources += [CHECKER, SET_CHECKER]
 
     build_root = Path(os.environ.get("BUILD_DIR", str(ROOT / "build" / "unit"))) / "collector"
     failures = []
@@ -94,8 +111,8 @@ def main():
                 hdl_toplevel="bol_collector",
                 parameters={"MAX_GENS": max_gens, "NUM_ENGINES": engines},
                 build_dir=build_dir,
-                build_args=[
-                    "-j", str(min(4, os.cpu_count() or 1)),
+                build_args=EXTRA_FLAGS + [
+                    "-j", str(BUILD_JOBS),
                     "--assert", "-Wno-fatal", "-Wno-lint", "-Wno-style",
                     "--x-assign", "unique", "--x-initial", "unique",
                 ],

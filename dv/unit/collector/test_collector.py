@@ -8,13 +8,16 @@ from cocotb.clock import Clock
 from cocotb.triggers import FallingEdge, RisingEdge
 
 from collector_model import (
+    BUCKETS,
     CHANGED_SLOTS,
     CHECK_W,
     GEN_W,
     MIN_OVERFLOW_GENS,
     SET_ENTRIES,
+    WAYS,
     CheckTable,
     bank_of,
+    candidates,
     epoch_generators,
     listed_generators,
     new_rng,
@@ -81,6 +84,8 @@ class Bench:
         self.problems = []
         self.written = {}
         self.busy = 0
+        self.set_monitor = None
+        self.prev_clear = True
 
     # Bring-up
 
@@ -196,8 +201,12 @@ class Bench:
         await FallingEdge(self.dut.clk)
         if reset:
             self.reset_state()
+            self.prev_clear = True
             return
         self.check_cycle(epoch_start, epoch_first, abort, changed, hold)
+        if self.set_monitor is not None:
+            self.set_monitor.sample(self, abort)
+        self.prev_clear = epoch_start or abort
 
     def reset_state(self):
         if self.epoch is not None and self.epoch.running:
@@ -317,6 +326,8 @@ class Bench:
                     self.problem(f"done in the cycle of a dispatch in epoch {epoch.number}")
                 epoch.done = self.cycle
                 self.close_epoch(epoch)
+                if self.set_monitor is not None:
+                    self.set_monitor.check_done(self, epoch)
 
         # Abort ends the epoch at this cycle
         if abort and epoch is not None and epoch.running:
@@ -470,6 +481,123 @@ class Bench:
             for _ in range(self.rng.randint(1, 12)):
                 await self.step()
         return epoch
+
+
+class SetMonitor:
+    """Watches the hash set's rows and its probe stages from inside the collector.
+
+    Every cycle the rows are read back. An entry leaves only by a clear and
+    enters only while an epoch runs, no generator sits twice, and each sits
+    in one of its own buckets. At done,
+    an epoch whose set did not fill holds exactly the dispatched generators.
+    The counters record how often each probe hazard was met.
+    """
+
+    def __init__(self, bench):
+        self.set = bench.dut.u_hash_set
+        self.probes = 8 if bench.max_gens >= 64 else 4
+        self.index_w = max(1, (bench.max_gens - 1).bit_length())
+        self.entries = {}
+        self.prev_running = False
+        self.prev_loaded = set()
+        self.prev_written = set()
+        self.back_to_back = 0
+        self.bucket_back_to_back = 0
+        self.full_with_forward = 0
+        self.full_forward_into_lane = 0
+        self.clear_with_read = 0
+        self.clear_with_grant = 0
+
+    def read_entries(self):
+        valid = int(self.set.valid_rows.value)
+        gens = int(self.set.gen_rows.value)
+        mask = (1 << self.index_w) - 1
+        entries = {}
+        for slot in range(BUCKETS * WAYS):
+            if (valid >> slot) & 1:
+                entries[(slot // WAYS, slot % WAYS)] = (gens >> (slot * self.index_w)) & mask
+        return entries
+
+    def vector(self, valid_name, gen_name, lanes=None):
+        valid = int(getattr(self.set, valid_name).value) if lanes is None else lanes
+        gens = int(getattr(self.set, gen_name).value)
+        return [(gens >> (lane * GEN_W)) & GEN_MASK for lane in range(self.probes) if (valid >> lane) & 1]
+
+    def sample(self, bench, abort):
+        entries = self.read_entries()
+
+        # Entries stay until a clear, at most one copy of each
+        if bench.prev_clear:
+            if entries:
+                bench.problem(f"hash set holds {len(entries)} entries in the cycle after a clear")
+        else:
+            for place, gen in self.entries.items():
+                if entries.get(place) != gen:
+                    bench.problem(f"generator {gen} left bucket {place[0]} way {place[1]} without a clear")
+            # Between a clear and the next epoch the set stays empty. The
+            # rows show the writes of the cycle before, so that cycle's
+            # epoch is the one that may have added them.
+            if not self.prev_running:
+                for place, gen in entries.items():
+                    if place not in self.entries:
+                        bench.problem(f"generator {gen} entered bucket {place[0]} outside an epoch")
+        seen = {}
+        for (bucket, way), gen in entries.items():
+            if bucket not in candidates(gen):
+                bench.problem(f"generator {gen} sits in bucket {bucket}, not one of its own")
+            if gen in seen:
+                bench.problem(f"generator {gen} sits in the set twice, {seen[gen]} and {(bucket, way)}")
+            seen[gen] = (bucket, way)
+
+        # One generator loaded in two consecutive cycles, absent at the first
+        ready = int(self.set.probe_ready.value)
+        insert = int(self.set.probe_insert.value)
+        loaded = set(self.vector("probe_valid", "probe_gen")) if ready and insert else set()
+        stored = set(self.entries.values())
+        self.back_to_back += len(loaded & (self.prev_loaded - stored))
+        self.prev_loaded = loaded if not abort else set()
+
+        # One bucket written in consecutive cycles, the second write its fourth entry
+        ways = int(self.set.write_ways.value)
+        written = {bucket for bucket in range(BUCKETS) if (ways >> (bucket * WAYS)) & ((1 << WAYS) - 1)}
+        for bucket in written & self.prev_written:
+            if sum(1 for (row, _) in entries if row == bucket) == WAYS - 1:
+                self.bucket_back_to_back += 1
+        self.prev_written = written
+
+        # Set fill while the last grant's writes are still forwarded
+        if int(self.set.result_full.value):
+            forward = int(self.set.forward_valid_reg.value)
+            if forward:
+                self.full_with_forward += 1
+                buckets = int(self.set.forward_bucket_reg.value)
+                forwarded = {(buckets >> (6 * lane)) & 0x3F for lane in range(self.probes) if (forward >> lane) & 1}
+                full_lanes = int(self.set.stage_lanes_reg.value) & int(self.set.both_full.value) & \
+                    ~int(self.set.stored.value) & ~int(self.set.repeated.value)
+                for gen in self.vector("stage_lanes_reg", "stage_gen_reg", lanes=full_lanes):
+                    if set(candidates(gen)) & forwarded:
+                        self.full_forward_into_lane += 1
+                        break
+
+        # Clear in a cycle that loads a probe or grants one
+        if abort:
+            self.clear_with_read += bool(ready and int(self.set.probe_valid.value))
+            self.clear_with_grant += int(self.set.stage_valid_reg.value)
+        self.entries = entries
+        self.prev_running = bench.epoch is not None and bench.epoch.running
+
+    def check_done(self, bench, epoch):
+        content = list(self.read_entries().values())
+        if len(content) != len(set(content)):
+            bench.problem(f"epoch {epoch.number} ends with a generator twice in the set")
+        if epoch.overflow is None and set(content) != set(epoch.dispatched):
+            bench.problem(
+                f"epoch {epoch.number}: set holds {len(content)} generators, {len(epoch.dispatched)} dispatched, "
+                f"{sorted(set(epoch.dispatched) - set(content))[:8]} dispatched but not in the set"
+            )
+        if epoch.overflow is not None and not set(content) <= set(epoch.dispatched):
+            bench.problem(f"filled epoch {epoch.number}: a generator in the set was never dispatched")
+
 
 
 # Stimulus helpers
@@ -851,3 +979,155 @@ async def test_random_epochs(dut):
         if carried is not None:
             await bench.run_epoch(changed=None)
     bench.finish("random epochs")
+
+
+# Two-stage probe hazards
+
+
+def probe_lanes(bench):
+    return 8 if bench.max_gens >= 64 else 4
+
+
+def repeated_entry(gens):
+    """Sixteen slots that repeat one group, so each group probes what the last one added."""
+    return [gens[slot % len(gens)] for slot in range(16)]
+
+
+def dense_buckets(num_gens, rng, size_limit=BUCKETS):
+    """A few buckets that more generators name as both candidates than they can hold."""
+    pairs = {}
+    for gen in range(num_gens):
+        pairs.setdefault(frozenset(candidates(gen)), []).append(gen)
+    starts = rng.sample(range(BUCKETS), 4)
+    for start in starts:
+        chosen = {start}
+        while len(chosen) < size_limit:
+            def inside(extra):
+                group = chosen | {extra}
+                return sum(len(gens) for pair, gens in pairs.items() if pair <= group)
+            best = max((bucket for bucket in range(BUCKETS) if bucket not in chosen), key=inside)
+            chosen.add(best)
+            gens = [gen for pair, members in pairs.items() if pair <= chosen for gen in members]
+            if len(gens) > WAYS * len(chosen):
+                return sorted(chosen), gens
+    return None, []
+
+
+@cocotb.test()
+async def test_probe_same_generator_back_to_back(dut):
+    bench = await open_bench(dut, 11)
+    rng = bench.rng
+    monitor = SetMonitor(bench)
+    bench.set_monitor = monitor
+    bench.set_geometry(bench.max_gens, bench.max_gens)
+    lanes = probe_lanes(bench)
+    for hold, burst in ((0.0, 1), (0.3, 2), (0.7, 8)):
+        bench.hold_probability = hold
+        bench.hold_burst = burst
+        for _ in range(12):
+            # Neighbouring checks share half their generators
+            bench.table = CheckTable(rng)
+            checks = rng.sample(range(bench.num_checks), CHANGED_SLOTS)
+            group = rng.sample(range(bench.num_gens), lanes)
+            for check in checks:
+                bench.table.set_entry(check, repeated_entry(group))
+                fresh = [gen for gen in rng.sample(range(bench.num_gens), lanes) if gen not in group]
+                group = group[: lanes // 2] + fresh[: lanes - lanes // 2]
+                rng.shuffle(group)
+            await bench.run_epoch(changed=checks)
+            bench.live = live_of(checks[: rng.randint(1, CHANGED_SLOTS)])
+            await bench.run_epoch(first=True)
+    bench.log.info("%d generators probed again in the cycle after the probe that adds them",
+                   monitor.back_to_back)
+    if monitor.back_to_back < 100:
+        bench.problem(f"only {monitor.back_to_back} back-to-back probes of one generator")
+    bench.finish("same generator back to back")
+
+
+@cocotb.test()
+async def test_bucket_fills_back_to_back(dut):
+    bench = await open_bench(dut, 12)
+    require_fill_build(bench)
+    rng = bench.rng
+    monitor = SetMonitor(bench)
+    bench.set_monitor = monitor
+    bench.set_geometry(bench.max_gens, bench.max_gens)
+    for trial in range(16):
+        bench.hold_probability = (0.0, 0.4)[trial % 2]
+        # Generators whose both candidates lie in a few buckets, then the
+        # rest of each bucket's generators
+        buckets, members = dense_buckets(bench.num_gens, rng)
+        if buckets is None:
+            raise AssertionError(f"no crowded buckets among {bench.num_gens} generators")
+        rng.shuffle(members)
+        others = [gen for gen in range(bench.num_gens)
+                  if set(candidates(gen)) & set(buckets) and gen not in members]
+        rng.shuffle(others)
+        members += others[:16]
+        bench.table = CheckTable(rng)
+        checks = rng.sample(range(bench.num_checks), max(1, (len(members) + 15) // 16))
+        for index, check in enumerate(checks):
+            bench.table.set_entry(check, members[16 * index: 16 * index + 16])
+        await bench.run_epoch(changed=checks)
+    bench.log.info("%d bucket fills by writes in consecutive cycles", monitor.bucket_back_to_back)
+    if monitor.bucket_back_to_back < 8:
+        bench.problem(f"only {monitor.bucket_back_to_back} buckets filled by back-to-back writes")
+    bench.finish("bucket fills back to back")
+
+
+@cocotb.test()
+async def test_set_fills_with_write_in_flight(dut):
+    bench = await open_bench(dut, 13)
+    require_fill_build(bench)
+    rng = bench.rng
+    monitor = SetMonitor(bench)
+    bench.set_monitor = monitor
+    bench.set_geometry(bench.max_gens, bench.max_gens)
+    buckets, crowded = dense_buckets(bench.num_gens, rng)
+    if buckets is not None:
+        bench.log.info("buckets %s are the only candidates of %d generators", buckets, len(crowded))
+    # A 300-generator build needs 24 trials to meet three fills on a
+    # forwarded write, because its queue is full through most of a fill
+    for trial in range(24):
+        bench.hold_probability = (0.0, 0.3, 0.6)[trial % 3]
+        fresh_table(bench)
+        if crowded:
+            # Crowded generators first, then the rest of a dense walk
+            rng.shuffle(crowded)
+            checks = rng.sample(range(bench.num_checks), (len(crowded) + 15) // 16)
+            for index, check in enumerate(checks):
+                bench.table.set_entry(check, crowded[16 * index: 16 * index + 16])
+            await bench.run_epoch(changed=checks)
+        bench.live = dense_live(bench, rng.randint(0, bench.num_gens - SET_ENTRIES - 1))
+        await bench.run_epoch(first=True)
+    filled = sum(1 for epoch in bench.epochs if epoch.overflow is not None)
+    bench.log.info("%d fills, %d with a forwarded write, %d of them into a candidate bucket of a full lane",
+                   filled, monitor.full_with_forward, monitor.full_forward_into_lane)
+    if monitor.full_forward_into_lane < 3:
+        bench.problem(f"only {monitor.full_forward_into_lane} fills decided on a forwarded write")
+    bench.finish("set fills with a write in flight")
+
+
+@cocotb.test()
+async def test_clear_with_probe_in_read_stage(dut):
+    bench = await open_bench(dut, 14)
+    rng = bench.rng
+    monitor = SetMonitor(bench)
+    bench.set_monitor = monitor
+    bench.set_geometry(bench.max_gens, bench.max_gens)
+    fresh_table(bench)
+    for offset in range(1, 61):
+        bench.hold_probability = (0.0, 0.5)[offset % 2]
+        if offset % 4 == 0:
+            bench.live = random_live(rng, bench.num_checks, rng.randint(8, 40))
+            await bench.run_epoch(first=True, abort_after=1 + offset % 20)
+        else:
+            await bench.run_epoch(changed=random_checks(bench, CHANGED_SLOTS), abort_after=1 + offset % 20)
+        # The next epoch starts on an empty set
+        await bench.run_epoch(changed=random_checks(bench, rng.randint(1, CHANGED_SLOTS)))
+    bench.log.info("%d aborts while a probe was read, %d while one waited for its grant",
+                   monitor.clear_with_read, monitor.clear_with_grant)
+    if monitor.clear_with_read < 10 or monitor.clear_with_grant < 10:
+        bench.problem(f"aborts met a probe in the read stage {monitor.clear_with_read} times and in the "
+                      f"grant stage {monitor.clear_with_grant} times, 10 of each wanted")
+    bench.finish("clear with a probe in the read stage")
