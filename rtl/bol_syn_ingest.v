@@ -97,6 +97,12 @@ module bol_syn_ingest (
   reg [PART_BEATS_W-1:0] x_last_word_reg;
   reg [PART_BEATS_W-1:0] z_last_word_reg;
   reg [PART_BEATS_W-1:0] data_last_word_reg;
+  reg x_some_reg;
+  reg z_some_reg;
+  reg data_some_reg;
+  reg x_one_reg;
+  reg z_one_reg;
+  reg data_one_reg;
   reg [WORD_W-1:0] x_tail_mask_reg;
   reg [WORD_W-1:0] z_tail_mask_reg;
   reg [WORD_W-1:0] data_tail_mask_reg;
@@ -138,10 +144,10 @@ module bol_syn_ingest (
   wire [PART_BEATS_W-1:0] z_beats_now;
   wire [PART_BEATS_W-1:0] data_beats_now;
   wire readout_layout;
-  wire [PART_BEATS_W-1:0] x_part_beats;
-  wire [PART_BEATS_W-1:0] z_part_beats;
-  wire [PART_BEATS_W-1:0] x_part_last_word;
-  wire [PART_BEATS_W-1:0] z_part_last_word;
+  wire [PART_BEATS_W-1:0] frame_x_last_word;
+  wire [PART_BEATS_W-1:0] frame_z_last_word;
+  wire x_last_hit;
+  wire z_last_hit;
   wire [WORD_W-1:0] x_part_tail_mask;
   wire [WORD_W-1:0] z_part_tail_mask;
   wire [BEAT_W-1:0] frame_last_beat;
@@ -152,6 +158,13 @@ module bol_syn_ingest (
   wire take_fire;
   wire blocked_by_full;
   wire [BEAT_W-1:0] beat_index;
+  wire frame_layout;
+  wire [PART_BEATS_W-1:0] frame_x_beats;
+  wire [PART_BEATS_W-1:0] frame_z_beats;
+  wire frame_in_x;
+  wire frame_in_z;
+  wire first_in_x;
+  wire first_in_z;
   wire in_x_part;
   wire [BEAT_W-1:0] z_word_wide;
   wire in_z_part;
@@ -206,6 +219,12 @@ module bol_syn_ingest (
     x_last_word_reg <= x_beats_now - PART_ONE;
     z_last_word_reg <= z_beats_now - PART_ONE;
     data_last_word_reg <= data_beats_now - PART_ONE;
+    x_some_reg <= x_beats_now != {PART_BEATS_W{1'b0}};
+    z_some_reg <= z_beats_now != {PART_BEATS_W{1'b0}};
+    data_some_reg <= data_beats_now != {PART_BEATS_W{1'b0}};
+    x_one_reg <= x_beats_now == PART_ONE;
+    z_one_reg <= z_beats_now == PART_ONE;
+    data_one_reg <= data_beats_now == PART_ONE;
     x_tail_mask_reg <= tail_mask(x_checks[WORD_INDEX_W-1:0]);
     z_tail_mask_reg <= tail_mask(z_checks[WORD_INDEX_W-1:0]);
     data_tail_mask_reg <= tail_mask(num_qubits[WORD_INDEX_W-1:0]);
@@ -215,10 +234,6 @@ module bol_syn_ingest (
   // Both parts of a readout frame carry n data bits. Without a readout
   // decoder the frame is refused anyway, so it keeps the syndrome layout.
   assign readout_layout = (HAS_READOUT != 0) & frame_readout;
-  assign x_part_beats = readout_layout ? data_beats_reg : x_beats_reg;
-  assign z_part_beats = readout_layout ? data_beats_reg : z_beats_reg;
-  assign x_part_last_word = readout_layout ? data_last_word_reg : x_last_word_reg;
-  assign z_part_last_word = readout_layout ? data_last_word_reg : z_last_word_reg;
   assign x_part_tail_mask = readout_layout ? data_tail_mask_reg : x_tail_mask_reg;
   assign z_part_tail_mask = readout_layout ? data_tail_mask_reg : z_tail_mask_reg;
   assign frame_last_beat = readout_layout ? readout_last_beat_reg : syndrome_last_beat_reg;
@@ -233,18 +248,34 @@ module bol_syn_ingest (
   assign take_fire = round_take & full_reg[head_select_reg];
 
   // Place the beat in its part
+  // Only a first beat takes its layout from the input, and a first beat is
+  // always word 0 of its part. The part arithmetic of later beats therefore
+  // runs on the registered layout, which keeps the adder off the path from
+  // s_axis_syn_tuser to the buffer enables.
   assign beat_index = in_frame_reg ? beat_count_reg : {BEAT_W{1'b0}};
-  assign in_x_part = beat_index < {1'b0, x_part_beats};
-  assign z_word_wide = beat_index - {1'b0, x_part_beats};
-  assign in_z_part = ~in_x_part & (z_word_wide < {1'b0, z_part_beats});
+  assign frame_layout = (HAS_READOUT != 0) & frame_readout_reg;
+  assign frame_x_beats = frame_layout ? data_beats_reg : x_beats_reg;
+  assign frame_z_beats = frame_layout ? data_beats_reg : z_beats_reg;
+  assign frame_in_x = beat_count_reg < {1'b0, frame_x_beats};
+  assign z_word_wide = beat_count_reg - {1'b0, frame_x_beats};
+  assign frame_in_z = ~frame_in_x & (z_word_wide < {1'b0, frame_z_beats});
+  assign first_in_x = readout_layout ? data_some_reg : x_some_reg;
+  assign first_in_z = ~first_in_x & (readout_layout ? data_some_reg : z_some_reg);
+  assign in_x_part = in_frame_reg ? frame_in_x : first_in_x;
+  assign in_z_part = in_frame_reg ? frame_in_z : first_in_z;
   assign x_word = beat_index[PART_BEATS_W-1:0];
-  assign z_word = z_word_wide[PART_BEATS_W-1:0];
+  assign z_word = in_frame_reg ? z_word_wide[PART_BEATS_W-1:0] : {PART_BEATS_W{1'b0}};
 
   // Mask the pad bits
-  assign x_beat_data = s_axis_syn_tdata &
-      ((x_word == x_part_last_word) ? x_part_tail_mask : {WORD_W{1'b1}});
-  assign z_beat_data = s_axis_syn_tdata &
-      ((z_word == z_part_last_word) ? z_part_tail_mask : {WORD_W{1'b1}});
+  // A first beat is the last word of its part if the part has one beat
+  assign frame_x_last_word = frame_layout ? data_last_word_reg : x_last_word_reg;
+  assign frame_z_last_word = frame_layout ? data_last_word_reg : z_last_word_reg;
+  assign x_last_hit = in_frame_reg ? x_word == frame_x_last_word :
+      (readout_layout ? data_one_reg : x_one_reg);
+  assign z_last_hit = in_frame_reg ? z_word == frame_z_last_word :
+      (readout_layout ? data_one_reg : z_one_reg);
+  assign x_beat_data = s_axis_syn_tdata & (x_last_hit ? x_part_tail_mask : {WORD_W{1'b1}});
+  assign z_beat_data = s_axis_syn_tdata & (z_last_hit ? z_part_tail_mask : {WORD_W{1'b1}});
 
   // Classify the frame
   assign frame_no_code = in_frame_reg ? frame_no_code_reg : ~code_valid;

@@ -6,6 +6,7 @@ import sys
 import xml.etree.ElementTree as ElementTree
 from pathlib import Path
 
+import cocotb_tools.runner
 from cocotb_tools.runner import get_runner
 
 HERE = Path(__file__).resolve().parent
@@ -29,6 +30,11 @@ CONFIGS = {
 # CI runs the small build; rows2 and the full size run when named
 DEFAULT_CONFIGS = ["small"]
 EXPECTED_TESTS = (HERE / "test_bp_unit.py").read_text().count("@cocotb.test()")
+
+# Build jobs and extra Verilator flags (coverage) from dv/run_tests.py
+BUILD_JOBS = int(os.environ.get("BOL_BUILD_JOBS", len(os.sched_getaffinity(0))))
+EXTRA_FLAGS = os.environ.get("BOL_VERILATOR_FLAGS", "").split()
+cocotb_tools.runner.MAX_PARALLEL_BUILD_JOBS = BUILD_JOBS
 
 
 def count_results(results_xml):
@@ -79,9 +85,9 @@ def main():
             hdl_toplevel="bol_bp",
             parameters=parameters,
             build_dir=build_dir,
-            build_args=[
+            build_args=EXTRA_FLAGS + [
                 "-j",
-                str(min(4, os.cpu_count() or 1)),
+                str(BUILD_JOBS),
                 "--assert",
                 "-Wno-fatal",
                 "-Wno-lint",

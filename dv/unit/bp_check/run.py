@@ -7,6 +7,7 @@ import sys
 import xml.etree.ElementTree as ElementTree
 from pathlib import Path
 
+import cocotb_tools.runner
 from cocotb_tools.runner import get_runner
 
 HERE = Path(__file__).resolve().parent
@@ -21,6 +22,11 @@ CONFIGS = {
     "mid": (384, 20),
     "full": (2048, 6),
 }
+
+# Build jobs and extra Verilator flags (coverage) from dv/run_tests.py
+BUILD_JOBS = int(os.environ.get("BOL_BUILD_JOBS", len(os.sched_getaffinity(0))))
+EXTRA_FLAGS = os.environ.get("BOL_VERILATOR_FLAGS", "").split()
+cocotb_tools.runner.MAX_PARALLEL_BUILD_JOBS = BUILD_JOBS
 
 
 def count_results(results_xml):
@@ -43,7 +49,7 @@ def run(name, seed, testcase=None):
         includes=[RTL_DIR],
         hdl_toplevel=TOPLEVEL,
         parameters={"MAX_QUBITS": max_qubits},
-        build_args=["--assert", "-Wno-fatal", "-Wno-lint", "-Wno-style", "--x-assign", "unique",
+        build_args=EXTRA_FLAGS + ["--assert", "-Wno-fatal", "-Wno-lint", "-Wno-style", "--x-assign", "unique",
                     "--x-initial", "unique", "-O2"],
         build_dir=build_dir,
         timescale=("1ns", "1ps"),

@@ -6,11 +6,14 @@ import sys
 import xml.etree.ElementTree as ElementTree
 from pathlib import Path
 
+import cocotb_tools.runner
 from cocotb_tools.runner import get_runner
 
 HERE = Path(__file__).resolve().parent
 RTL_DIR = Path(os.environ.get("BOL_RTL_DIR", HERE.parents[2] / "rtl"))
 TOPLEVEL = "bol_host_regs"
+HOST_REGS_FILES = ("bol_host_regs_access", "bol_host_regs_file", "bol_host_regs_control", "bol_host_regs_events",
+                   "bol_host_regs")
 
 # Full size without and with the optional units, and a layout-sized build
 # with them
@@ -22,6 +25,11 @@ CONFIGS = {
     "readout": {"MAX_QUBITS": 2048, "MAX_GENS": 1024, "NUM_ENGINES": 4, "HAS_BP": 1, "HAS_READOUT": 1,
                 "MAX_LOGICALS": 256},
 }
+
+# Build jobs and extra Verilator flags (coverage) from dv/run_tests.py
+BUILD_JOBS = int(os.environ.get("BOL_BUILD_JOBS", len(os.sched_getaffinity(0))))
+EXTRA_FLAGS = os.environ.get("BOL_VERILATOR_FLAGS", "").split()
+cocotb_tools.runner.MAX_PARALLEL_BUILD_JOBS = BUILD_JOBS
 
 
 def count_results(results_xml):
@@ -42,11 +50,12 @@ def main():
         print(f"host_regs [{name}]: building {parameters} in {build_dir}", flush=True)
         runner = get_runner("verilator")
         runner.build(
-            sources=[RTL_DIR / "bol_host_regs.v"],
+            sources=[RTL_DIR / f"{name}.v" for name in HOST_REGS_FILES],
             includes=[RTL_DIR],
             hdl_toplevel=TOPLEVEL,
             parameters=parameters,
             build_dir=build_dir,
+            build_args=EXTRA_FLAGS,
         )
         print(f"host_regs [{name}]: running tests", flush=True)
         environment = {

@@ -962,6 +962,51 @@ async def test_reload_during_commit(dut):
     bench.finish()
 
 
+@cocotb.test()
+async def test_commit_again_after_refusal(dut):
+    """Refused commits followed by a new commit without a load request."""
+    bench = Bench(dut, SEED + 17)
+    await bench.start()
+    env = bench.env
+    env.commit_delay = 30
+    await bench.enter_load_mode()
+    for address, value in ((NUM_QUBITS, 10), (X_GENERATORS, 10), (Z_GENERATORS, 10)):
+        await bench.write(address, value)
+
+    async def commit(violation, unwritten, held):
+        # The last verdict stays in STATUS until the loader answers
+        env.commit_violation = violation
+        env.commit_unwritten = unwritten
+        requests = len(env.pulses["commit_request"])
+        await bench.write(CONTROL, LOAD_COMMIT)
+        assert len(env.pulses["commit_request"]) == requests + 1, "commit not passed to the loader"
+        status = await bench.status()
+        assert env.cycle < env.commit_cycle, "verdict came before the STATUS read"
+        assert status == held, f"STATUS {status:#x} while the commit is evaluated, expected {held:#x}"
+        assert await bench.read(ERRORS) == 0, "ERRORS set before the verdict"
+
+    # Refuse for a violation alone, then as unwritten
+    held = ST_LOAD_MODE | ST_IDLE
+    for violation, unwritten in [(1, 0), (0, 1)]:
+        await commit(violation, unwritten, held)
+        unwritten_bit = ST_UNWRITTEN if unwritten else 0
+        status = await bench.wait_status(ST_COMMIT_REFUSED | ST_UNWRITTEN, ST_COMMIT_REFUSED | unwritten_bit)
+        expected = ST_LOAD_MODE | ST_IDLE | ST_COMMIT_REFUSED | unwritten_bit
+        assert status == expected, f"STATUS {status:#x} after refusal, expected {expected:#x}"
+        assert await bench.read(ERRORS) == ERR_COMMIT_REFUSED
+        await bench.write(ERRORS, ERR_COMMIT_REFUSED)
+        held = expected
+        dut._log.info("commit refused with violation %d unwritten %d", violation, unwritten)
+
+    # Accept the next commit, which clears the verdict bits
+    await commit(0, 0, held)
+    status = await bench.wait_status(ST_CODE_VALID, ST_CODE_VALID)
+    assert status == ST_CODE_VALID | ST_IDLE, f"STATUS {status:#x} after the accepted commit"
+    assert await bench.read(ERRORS) == 0
+    assert await bench.signal("load_mode") == 0
+    dut._log.info("commit accepted after two refusals")
+    bench.finish()
+
 
 async def pulse_after(bench, name, edges):
     """Drive an input high for one cycle, starting after the given number of clock edges."""

@@ -7,6 +7,7 @@ import sys
 import xml.etree.ElementTree as ElementTree
 from pathlib import Path
 
+import cocotb_tools.runner
 from cocotb_tools.runner import get_runner
 
 HERE = Path(__file__).resolve().parent
@@ -25,6 +26,11 @@ CONFIGS = {
     "full": (2048, 1024, 4, 1, 0, 0, 256),
 }
 
+# Build jobs and extra Verilator flags (coverage) from dv/run_tests.py
+BUILD_JOBS = int(os.environ.get("BOL_BUILD_JOBS", len(os.sched_getaffinity(0))))
+EXTRA_FLAGS = os.environ.get("BOL_VERILATOR_FLAGS", "").split()
+cocotb_tools.runner.MAX_PARALLEL_BUILD_JOBS = BUILD_JOBS
+
 
 def count_results(results_xml):
     tree = ElementTree.parse(results_xml)
@@ -40,6 +46,11 @@ def run(name, seed, testcase=None):
     build_dir = build_root / f"loader_{name}"
     sources = [
         HERE / "bol_loader_tb.v",
+        RTL_DIR / "bol_table_loader_burst.v",
+        RTL_DIR / "bol_table_loader_assemble.v",
+        RTL_DIR / "bol_table_loader_limits.v",
+        RTL_DIR / "bol_table_loader_write.v",
+        RTL_DIR / "bol_table_loader_commit.v",
         RTL_DIR / "bol_table_loader.v",
         RTL_DIR / "bol_ext_word_check.v",
         RTL_DIR / "bol_code_tables.v",
@@ -63,7 +74,7 @@ def run(name, seed, testcase=None):
         hdl_toplevel=TOPLEVEL,
         parameters={"MAX_QUBITS": max_qubits, "MAX_GENS": max_gens, "NUM_ENGINES": engines, "HAS_BP": has_bp,
                     "HAS_READOUT": has_readout, "MAX_LOGICALS": max_logicals},
-        build_args=["--assert", "-Wno-fatal", "-Wno-lint", "-Wno-style", "--x-assign", "unique",
+        build_args=EXTRA_FLAGS + ["--assert", "-Wno-fatal", "-Wno-lint", "-Wno-style", "--x-assign", "unique",
                     "--x-initial", "unique", "-O2"],
         build_dir=build_dir,
         timescale=("1ns", "1ps"),

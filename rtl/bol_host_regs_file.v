@@ -1,0 +1,328 @@
+// Host register file
+
+module bol_host_regs_file (
+    clk,
+    rst_n,
+    write_fire,
+    write_addr,
+    write_data,
+    write_strb,
+    geometry_writable,
+    s_axil_araddr,
+    read_data,
+    read_resp,
+    status_value,
+    violation,
+    rounds,
+    overruns,
+    deadline_stops,
+    framing_errors,
+    no_code_rounds,
+    readouts,
+    readout_limit_stops,
+    errors,
+    errors_cleared,
+    irq_enable,
+    params,
+    num_qubits,
+    x_gens,
+    z_gens,
+    num_logicals,
+    x_bp_beats,
+    z_bp_beats
+);
+
+  parameter integer MAX_QUBITS = 2048;
+  parameter integer MAX_GENS = 1024;
+  parameter integer NUM_ENGINES = 4;
+  parameter integer HAS_BP = 0;
+  parameter integer HAS_READOUT = 0;
+  parameter integer MAX_LOGICALS = 256;
+
+  /* verilator lint_off UNUSEDPARAM */
+  `include "bol_defs.vh"
+  /* verilator lint_on UNUSEDPARAM */
+
+  // Register widths
+  localparam integer DATA_W = 32;
+  localparam integer WRITE_W = 32;
+  localparam integer STRB_W = 4;
+  localparam integer COUNTER_W = 32;
+  localparam integer FLIP_CAP_W = BOL_FLIPS_W;
+  localparam integer DEADLINE_W = BOL_CYCLES_W;
+  localparam integer RESERVE_W = 16;
+  localparam integer READOUT_LIMIT_W = 16;
+  localparam integer STATUS_W = 10;
+  localparam integer Z_BEATS_LSB = 16;
+
+  input wire clk;
+  input wire rst_n;
+  input wire write_fire;
+  input wire [BOL_REG_ADDR_W-1:0] write_addr;
+  input wire [WRITE_W-1:0] write_data;
+  input wire [STRB_W-1:0] write_strb;
+  input wire geometry_writable;
+  input wire [BOL_REG_ADDR_W-1:0] s_axil_araddr;
+  output reg [DATA_W-1:0] read_data;
+  output reg [2-1:0] read_resp;
+  input wire [STATUS_W-1:0] status_value;
+  input wire [32-1:0] violation;
+  input wire [COUNTER_W-1:0] rounds;
+  input wire [COUNTER_W-1:0] overruns;
+  input wire [COUNTER_W-1:0] deadline_stops;
+  input wire [COUNTER_W-1:0] framing_errors;
+  input wire [COUNTER_W-1:0] no_code_rounds;
+  input wire [COUNTER_W-1:0] readouts;
+  input wire [COUNTER_W-1:0] readout_limit_stops;
+  input wire [BOL_ERR_W-1:0] errors;
+  output wire [BOL_ERR_W-1:0] errors_cleared;
+  output wire [BOL_ERR_W-1:0] irq_enable;
+  output wire [BOL_PARAMS_W-1:0] params;
+  output wire [BOL_NQ_W-1:0] num_qubits;
+  output wire [BOL_NG_W-1:0] x_gens;
+  output wire [BOL_NG_W-1:0] z_gens;
+  output wire [BOL_LOGICALS_W-1:0] num_logicals;
+  output wire [BOL_BP_BEATS_W-1:0] x_bp_beats;
+  output wire [BOL_BP_BEATS_W-1:0] z_bp_beats;
+
+  // Bus responses
+  localparam [1:0] RESP_OKAY = 2'b00;
+  localparam [1:0] RESP_SLVERR = 2'b10;
+
+  // Build constants
+  localparam integer FEATURES_LOGICALS_LSB = 16;
+  localparam [DATA_W-1:0] FEATURES_VALUE =
+      ((HAS_READOUT != 0) ? MAX_LOGICALS * (2 ** FEATURES_LOGICALS_LSB) : 0) +
+      BOL_DEADLINE_GUARD * 256 + NUM_ENGINES * 16 + ((HAS_READOUT != 0) ? 2 : 0) +
+      ((HAS_BP != 0) ? 1 : 0);
+  localparam [DATA_W-1:0] SIZE_VALUE = MAX_GENS * 65536 + MAX_QUBITS;
+
+  // Per-round parameters
+  reg [FLIP_CAP_W-1:0] flip_cap_reg;
+  reg [FLIP_CAP_W-1:0] flip_cap_next;
+  reg [DEADLINE_W-1:0] deadline_reg;
+  reg [DEADLINE_W-1:0] deadline_next;
+  reg [BOL_BP_ITERS_W-1:0] bp_iters_reg;
+  reg [BOL_BP_ITERS_W-1:0] bp_iters_next;
+  reg [BOL_BP_SCALE_W-1:0] bp_scale_reg;
+  reg [BOL_BP_SCALE_W-1:0] bp_scale_next;
+  reg [BOL_BP_PRIOR_W-1:0] bp_prior_reg;
+  reg [BOL_BP_PRIOR_W-1:0] bp_prior_next;
+  reg [RESERVE_W-1:0] bp_reserve_reg;
+  reg [RESERVE_W-1:0] bp_reserve_next;
+  reg [READOUT_LIMIT_W-1:0] readout_limit_reg;
+  reg [READOUT_LIMIT_W-1:0] readout_limit_next;
+
+  // Geometry
+  reg [BOL_NQ_W-1:0] num_qubits_reg;
+  reg [BOL_NQ_W-1:0] num_qubits_next;
+  reg [BOL_NG_W-1:0] x_gens_reg;
+  reg [BOL_NG_W-1:0] x_gens_next;
+  reg [BOL_NG_W-1:0] z_gens_reg;
+  reg [BOL_NG_W-1:0] z_gens_next;
+  reg [BOL_LOGICALS_W-1:0] num_logicals_reg;
+  reg [BOL_LOGICALS_W-1:0] num_logicals_next;
+  reg [BOL_BP_BEATS_W-1:0] x_bp_beats_reg;
+  reg [BOL_BP_BEATS_W-1:0] x_bp_beats_next;
+  reg [BOL_BP_BEATS_W-1:0] z_bp_beats_reg;
+  reg [BOL_BP_BEATS_W-1:0] z_bp_beats_next;
+
+  // Interrupt enables
+  reg [BOL_ERR_W-1:0] irq_enable_reg;
+  reg [BOL_ERR_W-1:0] irq_enable_next;
+
+  wire [WRITE_W-1:0] merge_mask;
+  // No writable field reaches the top byte.
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [WRITE_W-1:0] data_bits;
+  /* verilator lint_on UNUSEDSIGNAL */
+  wire [BOL_BP_ITERS_W-1:0] bp_iters_written;
+
+  // Byte strobes
+  assign merge_mask = {
+    {8{write_strb[3]}}, {8{write_strb[2]}}, {8{write_strb[1]}}, {8{write_strb[0]}}
+  };
+  assign data_bits = write_data & merge_mask;
+
+  // Clear written error bits
+  assign errors_cleared = (write_fire && write_addr == BOL_REG_ERRORS) ?
+      data_bits[BOL_ERR_W-1:0] : {BOL_ERR_W{1'b0}};
+
+  // Merge written bytes
+  assign bp_iters_written = (bp_iters_reg & ~merge_mask[BOL_BP_ITERS_W-1:0]) |
+      data_bits[BOL_BP_ITERS_W-1:0];
+
+  always @* begin
+    flip_cap_next = flip_cap_reg;
+    deadline_next = deadline_reg;
+    bp_iters_next = bp_iters_reg;
+    bp_scale_next = bp_scale_reg;
+    bp_prior_next = bp_prior_reg;
+    bp_reserve_next = bp_reserve_reg;
+    readout_limit_next = readout_limit_reg;
+    num_qubits_next = num_qubits_reg;
+    x_gens_next = x_gens_reg;
+    z_gens_next = z_gens_reg;
+    num_logicals_next = num_logicals_reg;
+    x_bp_beats_next = x_bp_beats_reg;
+    z_bp_beats_next = z_bp_beats_reg;
+    irq_enable_next = irq_enable_reg;
+
+    if (write_fire) begin
+      case (write_addr)
+        BOL_REG_FLIP_CAP: begin
+          flip_cap_next = (flip_cap_reg & ~merge_mask[FLIP_CAP_W-1:0]) | data_bits[FLIP_CAP_W-1:0];
+        end
+        BOL_REG_DEADLINE: begin
+          deadline_next = (deadline_reg & ~merge_mask[DEADLINE_W-1:0]) | data_bits[DEADLINE_W-1:0];
+        end
+        BOL_REG_BP_ITERS: begin
+          bp_iters_next = (bp_iters_written > BOL_BP_ITERS_LIMIT) ? BOL_BP_ITERS_LIMIT :
+              bp_iters_written;
+        end
+        BOL_REG_BP_SCALE: begin
+          bp_scale_next = (bp_scale_reg & ~merge_mask[BOL_BP_SCALE_W-1:0]) |
+              data_bits[BOL_BP_SCALE_W-1:0];
+        end
+        BOL_REG_BP_PRIOR: begin
+          bp_prior_next = (bp_prior_reg & ~merge_mask[BOL_BP_PRIOR_W-1:0]) |
+              data_bits[BOL_BP_PRIOR_W-1:0];
+        end
+        BOL_REG_BP_RESERVE: begin
+          bp_reserve_next = (bp_reserve_reg & ~merge_mask[RESERVE_W-1:0]) |
+              data_bits[RESERVE_W-1:0];
+        end
+        BOL_REG_READOUT_LIMIT: begin
+          readout_limit_next = (readout_limit_reg & ~merge_mask[READOUT_LIMIT_W-1:0]) |
+              data_bits[READOUT_LIMIT_W-1:0];
+        end
+        BOL_REG_NUM_LOGICALS: begin
+          if (geometry_writable) begin
+            num_logicals_next = (num_logicals_reg & ~merge_mask[BOL_LOGICALS_W-1:0]) |
+                data_bits[BOL_LOGICALS_W-1:0];
+          end
+        end
+        BOL_REG_NUM_QUBITS: begin
+          if (geometry_writable) begin
+            num_qubits_next = (num_qubits_reg & ~merge_mask[BOL_NQ_W-1:0]) |
+                data_bits[BOL_NQ_W-1:0];
+          end
+        end
+        BOL_REG_X_GENS: begin
+          if (geometry_writable) begin
+            x_gens_next = (x_gens_reg & ~merge_mask[BOL_NG_W-1:0]) | data_bits[BOL_NG_W-1:0];
+          end
+        end
+        BOL_REG_Z_GENS: begin
+          if (geometry_writable) begin
+            z_gens_next = (z_gens_reg & ~merge_mask[BOL_NG_W-1:0]) | data_bits[BOL_NG_W-1:0];
+          end
+        end
+        BOL_REG_BP_BEATS: begin
+          if (geometry_writable) begin
+            x_bp_beats_next = (x_bp_beats_reg & ~merge_mask[BOL_BP_BEATS_W-1:0]) |
+                data_bits[BOL_BP_BEATS_W-1:0];
+            z_bp_beats_next = (z_bp_beats_reg & ~merge_mask[Z_BEATS_LSB+:BOL_BP_BEATS_W]) |
+                data_bits[Z_BEATS_LSB+:BOL_BP_BEATS_W];
+          end
+        end
+        BOL_REG_IRQ_ENABLE: begin
+          irq_enable_next = (irq_enable_reg & ~merge_mask[BOL_ERR_W-1:0]) |
+              data_bits[BOL_ERR_W-1:0];
+        end
+        default: begin
+        end
+      endcase
+    end
+  end
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      flip_cap_reg <= BOL_FLIP_CAP_RESET;
+      deadline_reg <= BOL_DEADLINE_RESET;
+      bp_iters_reg <= BOL_BP_ITERS_RESET;
+      bp_scale_reg <= BOL_BP_SCALE_RESET;
+      bp_prior_reg <= BOL_BP_PRIOR_RESET;
+      bp_reserve_reg <= BOL_BP_RESERVE_RESET;
+      readout_limit_reg <= BOL_READOUT_LIMIT_RESET;
+      num_qubits_reg <= {BOL_NQ_W{1'b0}};
+      x_gens_reg <= {BOL_NG_W{1'b0}};
+      z_gens_reg <= {BOL_NG_W{1'b0}};
+      num_logicals_reg <= {BOL_LOGICALS_W{1'b0}};
+      x_bp_beats_reg <= {BOL_BP_BEATS_W{1'b0}};
+      z_bp_beats_reg <= {BOL_BP_BEATS_W{1'b0}};
+      irq_enable_reg <= {BOL_ERR_W{1'b0}};
+    end else begin
+      flip_cap_reg <= flip_cap_next;
+      deadline_reg <= deadline_next;
+      bp_iters_reg <= bp_iters_next;
+      bp_scale_reg <= bp_scale_next;
+      bp_prior_reg <= bp_prior_next;
+      bp_reserve_reg <= bp_reserve_next;
+      readout_limit_reg <= readout_limit_next;
+      num_qubits_reg <= num_qubits_next;
+      x_gens_reg <= x_gens_next;
+      z_gens_reg <= z_gens_next;
+      num_logicals_reg <= num_logicals_next;
+      x_bp_beats_reg <= x_bp_beats_next;
+      z_bp_beats_reg <= z_bp_beats_next;
+      irq_enable_reg <= irq_enable_next;
+    end
+  end
+
+  // Read multiplexer
+  always @* begin
+    read_data = {DATA_W{1'b0}};
+    read_resp = RESP_OKAY;
+    case (s_axil_araddr)
+      BOL_REG_ID: read_data = BOL_BUILD_ID;
+      BOL_REG_FEATURES: read_data = FEATURES_VALUE;
+      BOL_REG_SIZE: read_data = SIZE_VALUE;
+      BOL_REG_CONTROL: read_data = {DATA_W{1'b0}};
+      BOL_REG_STATUS: read_data[STATUS_W-1:0] = status_value;
+      BOL_REG_VIOLATION: read_data = violation;
+      BOL_REG_FLIP_CAP: read_data[FLIP_CAP_W-1:0] = flip_cap_reg;
+      BOL_REG_DEADLINE: read_data[DEADLINE_W-1:0] = deadline_reg;
+      BOL_REG_BP_ITERS: read_data[BOL_BP_ITERS_W-1:0] = bp_iters_reg;
+      BOL_REG_BP_SCALE: read_data[BOL_BP_SCALE_W-1:0] = bp_scale_reg;
+      BOL_REG_BP_PRIOR: read_data[BOL_BP_PRIOR_W-1:0] = bp_prior_reg;
+      BOL_REG_BP_RESERVE: read_data[RESERVE_W-1:0] = bp_reserve_reg;
+      BOL_REG_READOUT_LIMIT: read_data[READOUT_LIMIT_W-1:0] = readout_limit_reg;
+      BOL_REG_NUM_LOGICALS: read_data[BOL_LOGICALS_W-1:0] = num_logicals_reg;
+      BOL_REG_NUM_QUBITS: read_data[BOL_NQ_W-1:0] = num_qubits_reg;
+      BOL_REG_X_GENS: read_data[BOL_NG_W-1:0] = x_gens_reg;
+      BOL_REG_Z_GENS: read_data[BOL_NG_W-1:0] = z_gens_reg;
+      BOL_REG_BP_BEATS: begin
+        read_data[0+:BOL_BP_BEATS_W] = x_bp_beats_reg;
+        read_data[Z_BEATS_LSB+:BOL_BP_BEATS_W] = z_bp_beats_reg;
+      end
+      BOL_REG_ROUNDS: read_data = rounds;
+      BOL_REG_OVERRUNS: read_data = overruns;
+      BOL_REG_DEADLINE_STOPS: read_data = deadline_stops;
+      BOL_REG_FRAMING_ERRORS: read_data = framing_errors;
+      BOL_REG_NO_CODE_ROUNDS: read_data = no_code_rounds;
+      BOL_REG_READOUTS: read_data = readouts;
+      BOL_REG_READOUT_LIMIT_STOPS: read_data = readout_limit_stops;
+      BOL_REG_ERRORS: read_data[BOL_ERR_W-1:0] = errors;
+      BOL_REG_IRQ_ENABLE: read_data[BOL_ERR_W-1:0] = irq_enable_reg;
+      default: read_resp = RESP_SLVERR;
+    endcase
+  end
+
+
+  assign params[BOL_PRM_FLIP_CAP_LSB+:FLIP_CAP_W] = flip_cap_reg;
+  assign params[BOL_PRM_DEADLINE_LSB+:DEADLINE_W] = deadline_reg;
+  assign params[BOL_PRM_BP_ITERS_LSB+:BOL_BP_ITERS_W] = bp_iters_reg;
+  assign params[BOL_PRM_BP_SCALE_LSB+:BOL_BP_SCALE_W] = bp_scale_reg;
+  assign params[BOL_PRM_BP_PRIOR_LSB+:BOL_BP_PRIOR_W] = bp_prior_reg;
+  assign params[BOL_PRM_BP_RESERVE_LSB+:RESERVE_W] = bp_reserve_reg;
+  assign params[BOL_PRM_READOUT_LIMIT_LSB+:READOUT_LIMIT_W] = readout_limit_reg;
+  assign num_qubits = num_qubits_reg;
+  assign x_gens = x_gens_reg;
+  assign z_gens = z_gens_reg;
+  assign num_logicals = num_logicals_reg;
+  assign x_bp_beats = x_bp_beats_reg;
+  assign z_bp_beats = z_bp_beats_reg;
+  assign irq_enable = irq_enable_reg;
+
+endmodule
