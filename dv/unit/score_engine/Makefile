@@ -16,6 +16,13 @@ COCOTB_RESULTS_FILE = $(SIM_BUILD)/results.xml
 COMPILE_ARGS += -GMAX_GENS=$(MAX_GENS)
 CUSTOM_COMPILE_DEPS = $(RTL_DIR)/bol_defs.vh $(RTL_DIR)/bol_rank_table.vh
 
+# Extra Verilator flags (coverage) from dv/run_tests.py, with the data kept
+# in the build folder rather than beside the bench
+COMPILE_ARGS += $(BOL_VERILATOR_FLAGS)
+ifneq ($(findstring --coverage,$(BOL_VERILATOR_FLAGS)),)
+COCOTB_PLUSARGS += +verilator+coverage+file+$(SIM_BUILD)/coverage.dat
+endif
+
 export PYTHONPATH := $(CURDIR):$(PYTHONPATH)
 export PYTHONDONTWRITEBYTECODE := 1
 
