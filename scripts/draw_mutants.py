@@ -53,6 +53,8 @@ TESTS = {
     ],
     "bol_top.v": [(r"", "test_ports::test_random_handshakes")],
     "bol_collector.v": [(r"", "test_corners::test_hash_set_burst")],
+    "bol_collector_walk.v": [(r"", "test_corners::test_hash_set_burst")],
+    "bol_collector_dispatch.v": [(r"", "test_corners::test_hash_set_burst")],
     "bol_hash_set.v": [(r"", "test_corners::test_hash_set_burst")],
 }
 DEFAULT_TEST = "test_corners::test_exact_ties"
@@ -288,7 +290,9 @@ def pick_operator(seed, file_name, number, text, in_reset):
 
 
 def test_for(file_name, text):
-    for pattern, test in TESTS.get(file_name, []):
+    # A unit split over several files takes the rules of its top file
+    unit = next((name for name in TESTS if file_name.startswith(name[:-len(".v")] + "_")), file_name)
+    for pattern, test in TESTS.get(file_name, TESTS.get(unit, [])):
         if re.search(pattern, text, re.IGNORECASE):
             return test
     return DEFAULT_TEST

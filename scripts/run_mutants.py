@@ -82,8 +82,17 @@ UNIT_BENCHES = {
 # Benches that hold each RTL file, cheapest first; --search runs the first
 SEARCH = {
     "bol_host_regs.v": ["unit/host_regs/small"],
+    "bol_host_regs_access.v": ["unit/host_regs/small"],
+    "bol_host_regs_file.v": ["unit/host_regs/small"],
+    "bol_host_regs_control.v": ["unit/host_regs/small"],
+    "bol_host_regs_events.v": ["unit/host_regs/small"],
     "bol_syn_ingest.v": ["unit/ingest/small"],
     "bol_table_loader.v": ["unit/loader/odd1"],
+    "bol_table_loader_burst.v": ["unit/loader/odd1"],
+    "bol_table_loader_assemble.v": ["unit/loader/odd1"],
+    "bol_table_loader_limits.v": ["unit/loader/odd1"],
+    "bol_table_loader_write.v": ["unit/loader/odd1"],
+    "bol_table_loader_commit.v": ["unit/loader/odd1"],
     "bol_code_tables.v": ["unit/loader/odd1", "unit/lane/engines2"],
     "bol_selector.v": ["unit/selector/64x2", "unit/lane/engines2"],
     "bol_score_engine.v": ["unit/score_engine/64", "unit/lane/engines2"],
@@ -93,9 +102,15 @@ SEARCH = {
     "bol_tracker.v": ["unit/lane/tracker"],
     "bol_term_ctrl.v": ["unit/lane/engines2"],
     "bol_collector.v": ["unit/collector/64x4", "unit/lane/engines2"],
+    "bol_collector_walk.v": ["unit/collector/64x4", "unit/lane/engines2"],
+    "bol_collector_dispatch.v": ["unit/collector/64x4", "unit/lane/engines2"],
     "bol_hash_set.v": ["unit/collector/64x4", "unit/lane/engines2"],
     "bol_bp.v": ["unit/bp/small", "unit/bp_smoke"],
     "bol_bp_proc.v": ["unit/bp/small", "unit/bp_smoke"],
+    "bol_bp_proc_extrinsic.v": ["unit/bp/small", "unit/bp_smoke"],
+    "bol_bp_proc_minima.v": ["unit/bp/small", "unit/bp_smoke"],
+    "bol_bp_proc_state.v": ["unit/bp/small", "unit/bp_smoke"],
+    "bol_bp_proc_writeback.v": ["unit/bp/small", "unit/bp_smoke"],
     "bol_bp_seed.v": ["unit/bp/small", "unit/bp_smoke"],
     "bol_bp_store.v": ["unit/bp/small", "unit/bp_smoke"],
     "bol_bp_tables.v": ["unit/bp/small", "unit/bp_smoke"],
@@ -469,9 +484,25 @@ def proof_inputs(row):
     text = script.read_text()
     names = set(re.findall(r"@GOLD@/([\w./]+)", text))
     files = [ROOT / "rtl" / name for name in sorted(names)]
-    files += sorted((ROOT / "rtl").glob("*.vh"))
+    files += included_headers(files)
     files += [PROOFS / name for name in sorted(set(re.findall(r"@PROOFS@/([\w./]+)", text)))]
     return script, files
+
+
+def included_headers(files):
+    # Headers of rtl/ that the files include, directly or through a header
+    found = set()
+    pending = list(files)
+    while pending:
+        path = pending.pop()
+        if not path.exists():
+            continue
+        for name in re.findall(r'`include\s+"([\w.]+)"', path.read_text(errors="replace")):
+            header = ROOT / "rtl" / name
+            if header.exists() and header not in found:
+                found.add(header)
+                pending.append(header)
+    return sorted(found)
 
 
 def fingerprint(row, number, parameters):
@@ -775,7 +806,8 @@ def main():
                         help="top-level build for top-level tests and proofs")
     parser.add_argument("--build-dir", type=Path,
                         default=Path(os.environ.get("BUILD_DIR", ROOT / "build")) / "mutants")
-    parser.add_argument("--jobs", type=int, default=2, help="mutants built and run at once")
+    parser.add_argument("--jobs", type=int, default=None,
+                        help="mutants built and run at once, default one per core this process may use")
     parser.add_argument("--make-jobs", type=int, default=1, help="make and eqy jobs inside each mutant")
     parser.add_argument("--seed", type=int, default=1)
     parser.add_argument("--test-timeout", type=int, default=1800, help="seconds for one build and test")
@@ -783,7 +815,7 @@ def main():
     parser.add_argument("--budget", type=int, default=None,
                         help="wall-clock seconds for the whole run; rows not reached in time fail")
     parser.add_argument("--ci", action="store_true",
-                        help="CI mode: two at a time, a 900 s budget, recorded proofs only")
+                        help="CI mode: one per core, a 900 s budget, recorded proofs only")
     parser.add_argument("--optimize", default=None,
                         help="C++ optimization of unit bench models, default -O0 and -O1 for the"
                              " per-cycle code of the BP benches (none with --search)")
@@ -804,11 +836,21 @@ def main():
     args = parser.parse_args()
     if args.optimize is None and args.search:
         args.optimize = ""
+    cores = len(os.sched_getaffinity(0))
     if args.ci:
-        args.jobs = 2
+        args.jobs = cores
         args.make_jobs = 1
         args.budget = args.budget or 900
         args.proof_timeout = 0
+    args.jobs = args.jobs or cores
+
+    # Share compiled objects between the mutant builds, whose generated C++
+    # differs only where the mutated module lands; unit benches take their
+    # make jobs from BOL_BUILD_JOBS
+    os.environ["BOL_BUILD_JOBS"] = str(args.make_jobs)
+    if shutil.which("ccache"):
+        os.environ.setdefault("CCACHE_DIR", str(args.build_dir.resolve().parent / "ccache"))
+        os.environ.update(OBJCACHE="ccache", CCACHE_BASEDIR=str(ROOT), CCACHE_NOHASHDIR="1")
 
     rows = table.read_table(args.table)
     if args.ids:
