@@ -3,12 +3,12 @@
 
 import argparse
 import os
+import shutil
 import subprocess
 import sys
 import time
-import xml.etree.ElementTree as ElementTree
 import threading
-from concurrent.futures import ThreadPoolExecutor, as_completed
+import xml.etree.ElementTree as ElementTree
 from pathlib import Path
 
 DV_DIR = Path(__file__).resolve().parent
@@ -16,36 +16,65 @@ ROOT = DV_DIR.parent
 PYTHON = sys.executable
 PRINT_LOCK = threading.Lock()
 
-# Suites, longest first: name and command; {build} is the suite's result folder
+TB_RUN = [PYTHON, str(DV_DIR / "tb" / "run.py")]
+
+# Top-level models, each built once into a shared folder, then used by the
+# suites that name it
+TOP_BUILDS = ["full", "bp", "test"]
+
+# Suites, longest first: name, command and the model it needs; {build} is
+# the suite's result folder
 SUITES = [
-    # The BP tests on the small BP build; the full-size BP tests run outside CI
-    ("top_bp", [PYTHON, str(DV_DIR / "tb" / "run.py"), "--suite", "ci", "--only-build", "bp"]),
-    ("top_full", [PYTHON, str(DV_DIR / "tb" / "run.py"), "--suite", "ci", "--only-build", "full"]),
-    # The readout tests of the 1,600- and 1,666-qubit codes, with few shots
-    ("top_readout_full", [PYTHON, str(DV_DIR / "tb" / "run.py"), "--module", "test_readout",
-                          "--only-build", "full_bp"]),
-    ("top", [PYTHON, str(DV_DIR / "tb" / "run.py"), "--suite", "ci", "--only-build", "test"]),
+    # The BP and readout tests on the small BP build. Use case 3 runs there on
+    # the 400-qubit code, and the tests of the full-size BP build run outside
+    # CI.
+    ("top_readout", TB_RUN + ["--module", "test_readout", "--only-build", "bp"], "bp"),
+    ("top_case3", TB_RUN + ["--module", "test_readout", "--testcase", "test_case3_logical_outcomes",
+                            "--build", "bp"], "bp"),
+    ("top_bp", TB_RUN + ["--suite", "ci", "--only-build", "bp", "--exclude-module", "test_readout"], "bp"),
+    ("top_full", TB_RUN + ["--module", "test_usecases", "--only-build", "full"], "full"),
+    ("top_full_corners", TB_RUN + ["--suite", "ci", "--only-build", "full", "--exclude-module", "test_usecases"],
+     "full"),
+    ("top_corners", TB_RUN + ["--module", "test_corners", "--only-build", "test"], "test"),
+    ("top", TB_RUN + ["--suite", "ci", "--only-build", "test", "--exclude-module", "test_corners"], "test"),
     # A short set of the top-level tests on the team simulator (tools/)
-    ("top_sim", ["make", "-s", "-C", str(ROOT), "tool-sim-top", "BUILD={build}"]),
-    ("lane", [PYTHON, str(DV_DIR / "unit" / "lane" / "run.py"), "engines2", "tracker"]),
-    ("collector", [PYTHON, str(DV_DIR / "unit" / "collector" / "run.py")]),
+    ("top_sim", ["make", "-s", "-C", str(ROOT), "tool-sim-top", "BUILD={build}"], None),
+    ("bp", [PYTHON, str(DV_DIR / "unit" / "bp" / "run.py"), "small"], None),
+    ("lane", [PYTHON, str(DV_DIR / "unit" / "lane" / "run.py"), "engines2", "tracker"], None),
+    # The collector at 1,024 generators with two engines and the selector at
+    # 1,024 run outside CI. The smaller sizes with the same engine counts
+    # reach the same lines, and the full-size models run both units.
+    ("collector", [PYTHON, str(DV_DIR / "unit" / "collector" / "run.py"), "64x1", "64x4", "300x2", "1024x4"], None),
     ("selector", [PYTHON, str(DV_DIR / "unit" / "selector" / "run_selector.py"),
-                  "--config", "64x1", "--config", "64x2", "--config", "64x4",
-                  "--config", "1024x4"]),
-    ("loader", [PYTHON, str(DV_DIR / "unit" / "loader" / "run.py"), "small4", "small2", "odd1", "bp"]),
-    ("bp_check", [PYTHON, str(DV_DIR / "unit" / "bp_check" / "run.py"), "small"]),
-    ("bp_smoke", [PYTHON, str(DV_DIR / "unit" / "bp_smoke" / "run.py")]),
-    ("readout", [PYTHON, str(DV_DIR / "unit" / "readout" / "run.py"), "small", "layout"]),
+                  "--config", "64x1", "--config", "64x2", "--config", "64x4"], None),
+    ("loader", [PYTHON, str(DV_DIR / "unit" / "loader" / "run.py"), "small4", "small2", "odd1", "bp"], None),
+    ("bp_check", [PYTHON, str(DV_DIR / "unit" / "bp_check" / "run.py"), "small"], None),
+    ("bp_smoke", [PYTHON, str(DV_DIR / "unit" / "bp_smoke" / "run.py")], None),
+    ("readout", [PYTHON, str(DV_DIR / "unit" / "readout" / "run.py"), "small", "layout"], None),
     ("score_engine", ["make", "-s", "-C", str(DV_DIR / "unit" / "score_engine"),
-                      "BUILD_DIR={build}"]),
-    ("ingest", [PYTHON, str(DV_DIR / "unit" / "ingest" / "run.py")]),
-    ("cor_output", [PYTHON, str(DV_DIR / "unit" / "cor_output" / "run.py")]),
-    ("host_regs", [PYTHON, str(DV_DIR / "unit" / "host_regs" / "run.py")]),
-    ("commit", [PYTHON, str(DV_DIR / "unit" / "commit" / "run_commit.py")]),
-    ("bp", [PYTHON, str(DV_DIR / "unit" / "bp" / "run.py"), "small"]),
+                      "BUILD_DIR={build}"], None),
+    ("ingest", [PYTHON, str(DV_DIR / "unit" / "ingest" / "run.py")], None),
+    ("cor_output", [PYTHON, str(DV_DIR / "unit" / "cor_output" / "run.py")], None),
+    ("host_regs", [PYTHON, str(DV_DIR / "unit" / "host_regs" / "run.py")], None),
+    ("commit", [PYTHON, str(DV_DIR / "unit" / "commit" / "run_commit.py")], None),
     ("model", [PYTHON, "-m", "pytest", "-q", "-p", "no:cacheprovider",
-               str(DV_DIR / "model" / "tests"), "--junitxml={build}/results.xml"]),
+               str(DV_DIR / "model" / "tests"), "--junitxml={build}/results.xml"], None),
 ]
+
+# Coverage is counted on the unit benches and the test-size and layout
+# models. The team simulator counts none. The full-size models, whose builds
+# and simulations are the longest of the run, are left uninstrumented to keep
+# CI within two cores' time; adding them here instruments them.
+NO_COVERAGE = {"top_sim"}
+COVERAGE_MODELS = {"test", "bp"}
+
+# Unit benches whose simulations are short next to their builds, compiled
+# without optimization: the score engine took 90 s of CPU at -O0 against
+# 151 s at the default -Os. The BP and lane benches simulate for minutes and
+# keep -Os.
+QUICK_BUILDS = {"score_engine", "selector", "collector", "loader", "bp_check", "readout", "ingest", "cor_output",
+                "host_regs", "commit"}
+COVERAGE_FLAGS = f"--coverage-line --coverage-user {DV_DIR / 'cover' / 'coverage.vlt'}"
 
 
 def read_known_issues():
@@ -93,56 +122,141 @@ def is_known(known, name, message):
     return message.startswith(start) and "; " not in message
 
 
-def run_suite(name, command, build_root, jobs_per_suite):
-    build_dir = build_root / name
+def compiler_cache(build_root):
+    # Share compiled objects between models, mutants and runs when ccache is
+    # there; paths are taken relative to the repository so that copies hit
+    if not shutil.which("ccache"):
+        return {}
+    return {
+        "OBJCACHE": "ccache",
+        "CCACHE_DIR": os.environ.get("CCACHE_DIR", str(build_root.parent / "ccache")),
+        "CCACHE_BASEDIR": str(ROOT),
+        "CCACHE_NOHASHDIR": "1",
+    }
+
+
+def start_suite(suite, build_root, coverage, cache):
+    build_dir = build_root / suite["name"]
     if build_dir.exists():
         subprocess.run(["rm", "-rf", str(build_dir)], check=True)
     build_dir.mkdir(parents=True)
-    argv = [word.replace("{build}", str(build_dir)) for word in command]
+    argv = [word.replace("{build}", str(build_dir)) for word in suite["command"]]
     env = dict(os.environ, BUILD_DIR=str(build_dir), PYTHONDONTWRITEBYTECODE="1",
-               MAKEFLAGS=f"-j{jobs_per_suite}")
+               MAKEFLAGS=f"-j{suite['weight']}", BOL_BUILD_JOBS=str(suite["weight"]), **cache)
+    if suite["name"] in QUICK_BUILDS:
+        env["MAKEFLAGS"] += " -- OPT_FAST=-O0"
+    if suite["top"] or suite["kind"] == "build":
+        env["BUILD_DIR"] = str(build_root / "models")
+    if suite["top"]:
+        argv += ["--run-dir", str(build_dir)]
+    use_coverage = coverage and suite["name"] not in NO_COVERAGE and suite["model"] in (None, *COVERAGE_MODELS)
+    if use_coverage and (suite["top"] or suite["kind"] == "build"):
+        argv.append("--coverage")
+    elif use_coverage:
+        env["BOL_VERILATOR_FLAGS"] = COVERAGE_FLAGS
+    log = open(build_dir / "suite.log", "w")
+    log.write(" ".join(argv) + "\n")
+    log.flush()
     with PRINT_LOCK:
-        print(f"run_tests: suite {name}: started, log in {build_dir / 'suite.log'}", flush=True)
-    start = time.time()
-    with open(build_dir / "suite.log", "w") as log:
-        log.write(" ".join(argv) + "\n")
-        log.flush()
-        code = subprocess.run(argv, cwd=ROOT, env=env, stdout=log, stderr=subprocess.STDOUT).returncode
-    return name, code, time.time() - start, build_dir
+        print(f"run_tests: suite {suite['name']}: started, log in {build_dir / 'suite.log'}", flush=True)
+    process = subprocess.Popen(argv, cwd=ROOT, env=env, stdout=log, stderr=subprocess.STDOUT)
+    return process, log, time.time(), build_dir
+
+
+def run_all(suites, build_root, cores, coverage):
+    # Start suites in list order as cores come free, each once its model is
+    # built; a suite holds as many cores as it has make jobs
+    cache = compiler_cache(build_root)
+    pending = list(suites)
+    running = {}
+    finished = {}
+    cpu_total = [0.0]
+    while pending or running:
+        used = sum(suite["weight"] for suite in running.values())
+        for suite in list(pending):
+            need = suite["needs"]
+            if need and need not in finished:
+                continue
+            if need and finished[need][0] != 0:
+                pending.remove(suite)
+                print(f"run_tests: suite {suite['name']}: not run, the {need} model did not build", flush=True)
+                finished[suite["name"]] = (None, 0.0, build_root / suite["name"])
+                continue
+            if used + suite["weight"] > cores and running:
+                continue
+            pending.remove(suite)
+            process, log, started, build_dir = start_suite(suite, build_root, coverage, cache)
+            running[suite["name"]] = suite
+            suite["process"] = (process, log, started, build_dir)
+            used += suite["weight"]
+        time.sleep(1)
+        for name, suite in list(running.items()):
+            process, log, started, build_dir = suite["process"]
+            # Reap the suite with its resource use, which covers every
+            # process it waited for
+            pid, status, usage = os.wait4(process.pid, os.WNOHANG)
+            if pid == 0:
+                continue
+            process.returncode = code = os.waitstatus_to_exitcode(status)
+            log.close()
+            seconds = time.time() - started
+            cpu = usage.ru_utime + usage.ru_stime
+            del running[name]
+            finished[name] = (code, seconds, build_dir)
+            cpu_total[0] += cpu
+            print(f"run_tests: suite {name}: exit {code}, {seconds:.0f} s, {cpu:.0f} s of CPU", flush=True)
+    print(f"run_tests: {cpu_total[0]:.0f} s of CPU in all suites", flush=True)
+    return finished
 
 
 def main():
     parser = argparse.ArgumentParser(description=__doc__)
     parser.add_argument("--build", default=str(ROOT / "build" / "test"))
     parser.add_argument("--only", action="append", help="run only this suite (repeatable)")
-    parser.add_argument("--jobs", type=int, default=None, help="suites run at once, default half the cores")
+    parser.add_argument("--jobs", type=int, default=None,
+                        help="cores to use, default those this process may run on")
+    parser.add_argument("--no-coverage", action="store_true", help="build without coverage")
     args = parser.parse_args()
 
     build_root = Path(args.build).resolve()
     known = read_known_issues()
-    selected = [suite for suite in SUITES if not args.only or suite[0] in args.only]
-    if not selected:
+    coverage = not args.no_coverage
+    cores = len(os.sched_getaffinity(0))
+    jobs = args.jobs or cores
+    build_jobs = max(1, jobs // 4)
+    suites = [{"name": name, "command": command, "needs": f"build_{need}" if need else None, "model": need,
+               "top": need is not None, "kind": "test", "weight": 1}
+              for name, command, need in SUITES if not args.only or name in args.only]
+    if not suites:
         print("run_tests: no suite selected")
         return 2
-
-    # Run suites side by side, the longest first
-    cores = os.cpu_count() or 2
-    jobs = args.jobs or max(1, cores // 2)
-    jobs_per_suite = max(1, cores // jobs)
-    print(f"run_tests: {len(selected)} suites, {jobs} at once, {jobs_per_suite} make jobs each", flush=True)
-    finished = []
-    with ThreadPoolExecutor(max_workers=jobs) as pool:
-        futures = [pool.submit(run_suite, name, command, build_root, jobs_per_suite) for name, command in selected]
-        for future in as_completed(futures):
-            name, code, seconds, build_dir = future.result()
-            with PRINT_LOCK:
-                print(f"run_tests: suite {name}: exit {code}, {seconds:.0f} s", flush=True)
-            finished.append((name, code, seconds, build_dir))
+    needed = [name for name in TOP_BUILDS if any(suite["needs"] == f"build_{name}" for suite in suites)]
+    builds = [{"name": f"build_{name}", "command": TB_RUN + ["--build", name, "--build-only"], "needs": None,
+               "model": name, "top": False, "kind": "build", "weight": min(build_jobs, jobs)} for name in needed]
+    if build_root.exists():
+        for stale in build_root.iterdir():
+            if stale.name != "models":
+                subprocess.run(["rm", "-rf", str(stale)], check=True)
+    build_root.mkdir(parents=True, exist_ok=True)
+    (build_root / "models").mkdir(exist_ok=True)
+    print(f"run_tests: {len(suites)} suites and {len(builds)} top-level models on {jobs} cores, "
+          f"{build_jobs} make jobs per model, coverage {'on' if coverage else 'off'}", flush=True)
+    results = run_all(builds + suites, build_root, jobs, coverage)
+    finished = [(suite["name"],) + results[suite["name"]] for suite in builds + suites]
 
     passed = failed = known_failed = 0
     broken_suites = []
-    order = [name for name, _ in selected]
-    for name, code, seconds, build_dir in sorted(finished, key=lambda item: order.index(item[0])):
+    model_builds = {suite["name"] for suite in builds}
+    for name, code, seconds, build_dir in finished:
+        if code is None:
+            broken_suites.append(name)
+            continue
+        if name in model_builds:
+            print(f"run_tests: model {name}: exit {code}, {seconds:.0f} s", flush=True)
+            if code != 0:
+                print(f"run_tests: model {name} failed to build, see {build_dir / 'suite.log'}")
+                broken_suites.append(name)
+            continue
         cases = collect(build_dir)
         print(f"run_tests: suite {name}: {len(cases)} test cases, exit {code}, {seconds:.0f} s", flush=True)
         suite_failed = False
@@ -177,6 +291,11 @@ def main():
     failed += len(broken_suites)
     print(f"run_tests: {known_failed} known failures (listed in the README)")
     print(f"tests: {passed} passed, {failed} failed")
+
+    # Mark a finished run, so that the coverage report never merges the
+    # data of an interrupted or partial one
+    if coverage and not args.only:
+        (build_root / "finished.txt").write_text(f"tests: {passed} passed, {failed} failed\n")
     return 1 if failed else 0
 
 

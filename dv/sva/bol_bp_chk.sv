@@ -317,9 +317,9 @@ bind bol_bp bol_bp_chk #(
 bind bol_bp_proc bol_bp_proc_chk u_bp_proc_chk (
     .clk(clk),
     .rst_n(rst_n),
-    .bank_read(bank_read),
-    .deferred_valid(deferred_valid_reg),
-    .bank_new_write(bank_new_write),
-    .queue_count(queue_count_reg),
-    .queue_pop(queue_pop)
+    .bank_read(u_state.bank_read),
+    .deferred_valid(u_state.deferred_valid_reg),
+    .bank_new_write(u_state.bank_new_write),
+    .queue_count(u_writeback.queue_count_reg),
+    .queue_pop(u_writeback.queue_pop)
 );

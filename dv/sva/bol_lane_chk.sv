@@ -52,7 +52,7 @@ module bol_lane_chk #(
   /* verilator lint_off UNUSEDPARAM */
   `include "bol_defs.vh"
   /* verilator lint_on UNUSEDPARAM */
-  `include "bol_rank_table.vh"
+  `include "bol_rank_inverse.vh"
 
   localparam int GenW = 10;
   localparam int InFlightW = 8;
@@ -196,24 +196,16 @@ module bol_lane_chk #(
   // checks are those whose live bit differs from the last selection, or
   // every set bit at the first selection of a round. After a set overflow
   // every generator is scored once.
+  // The counts are written only at the engines' generators, and the tables
+  // are walked only at a selection, so that the cycles in between cost no
+  // walk over every generator.
   logic [1:0] score_count[MAX_GENS];
-  logic [1:0] score_count_next[MAX_GENS];
   logic [MAX_GENS-1:0] live_at_select;
   logic overflow_seen;
-  logic all_once;
-  int first_miss;
-  logic [MAX_GENS-1:0] changed_now;
 
-  always_comb begin
-    score_count_next = score_count;
-    for (int e = 0; e < NUM_ENGINES; e++) begin
-      int gen;
-      gen = int'(result_gen[e*GenW+:GenW]);
-      if (upd_valid[e] && gen < MAX_GENS && score_count_next[gen] != 2'd3) begin
-        score_count_next[gen] = score_count_next[gen] + 2'd1;
-      end
-    end
-  end
+  function automatic logic [1:0] count_plus(input logic [1:0] count, input int unsigned added);
+    return int'(count) + added >= 3 ? 2'd3 : 2'(int'(count) + added);
+  endfunction
 
   always_ff @(posedge clk) begin
     if (!rst_n || sel_start || (round_start && idle)) begin
@@ -222,7 +214,26 @@ module bol_lane_chk #(
       end
       overflow_seen <= 1'b0;
     end else begin
-      score_count <= score_count_next;
+      // Write each generator once, from the last engine that carries it
+      for (int e = 0; e < NUM_ENGINES; e++) begin
+        int gen;
+        int unsigned added;
+        logic later;
+        gen   = int'(result_gen[e*GenW+:GenW]);
+        added = 0;
+        later = 1'b0;
+        for (int f = 0; f < NUM_ENGINES; f++) begin
+          if (upd_valid[f] && int'(result_gen[f*GenW+:GenW]) == gen) begin
+            added++;
+            if (f > e) begin
+              later = 1'b1;
+            end
+          end
+        end
+        if (upd_valid[e] && gen < MAX_GENS && !later) begin
+          score_count[gen] <= count_plus(score_count[gen], added);
+        end
+      end
       if (collector_overflow) begin
         overflow_seen <= 1'b1;
       end
@@ -234,46 +245,39 @@ module bol_lane_chk #(
     end
   end
 
-  assign changed_now = live ^ live_at_select;
-
-  always_comb begin
-    all_once   = 1'b1;
-    first_miss = -1;
-    for (int g = 0; g < MAX_GENS; g++) begin
-      logic adjacent;
-      logic fits;
-      adjacent = 1'b0;
-      for (int k = 0; k < BOL_MAX_ADJ; k++) begin
-        if (k < int'(adj_count[g]) && int'(adj_check[g][k]) < MAX_GENS &&
-            int'(adj_check[g][k]) < int'(num_checks) && changed_now[adj_check[g][k]]) begin
-          adjacent = 1'b1;
+  always @(posedge clk) begin
+    if (rst_n && sel_start) begin
+      logic [MAX_GENS-1:0] changed_now;
+      changed_now = live ^ live_at_select;
+      for (int g = 0; g < MAX_GENS; g++) begin
+        logic adjacent;
+        logic fits;
+        adjacent = 1'b0;
+        for (int k = 0; k < BOL_MAX_ADJ; k++) begin
+          if (k < int'(adj_count[g]) && int'(adj_check[g][k]) < MAX_GENS &&
+              int'(adj_check[g][k]) < int'(num_checks) && changed_now[adj_check[g][k]]) begin
+            adjacent = 1'b1;
+          end
         end
-      end
-      if (g >= int'(num_gens)) begin
-        fits = score_count[g] == 2'd0;
-      end else if (adjacent || overflow_seen) begin
-        fits = score_count[g] == 2'd1;
-      end else begin
-        fits = score_count[g] <= 2'd1;
-      end
-      if (!fits) begin
-        all_once = 1'b0;
-        if (first_miss < 0) begin
-          first_miss = g;
+        if (g >= int'(num_gens)) begin
+          fits = score_count[g] == 2'd0;
+        end else if (adjacent || overflow_seen) begin
+          fits = score_count[g] == 2'd1;
+        end else begin
+          fits = score_count[g] <= 2'd1;
         end
+        a_scored_once :
+        assert (fits)
+        else
+          $error(
+              "lane %0d: generator %0d scored %0d times before the selection",
+              LANE,
+              g,
+              score_count[g]
+          );
       end
     end
   end
-
-  a_scored_once :
-  assert property (@(posedge clk) disable iff (!rst_n) sel_start |-> all_once)
-  else
-    $error(
-        "lane %0d: generator %0d scored %0d times before the selection",
-        LANE,
-        first_miss,
-        score_count[first_miss]
-    );
 
   // A selection starts only once every engine result and selector update of
   // the epoch has landed, since the rank counts trail the valid bits by a

@@ -94,24 +94,33 @@ module bol_selector_chk #(
     end
   end
 
-  // Count valid entries by rank
-  int unsigned histogram[TopRank+1];
-  int unsigned valid_total;
+  // Recount the entries by rank once the update pipeline is empty
+  // The counts are a function of the store alone, so they are recounted only
+  // when the store or its counts changed since the last recount. A recount
+  // in every cycle cost a walk of every generator per cycle.
+  logic [MAX_GENS-1:0] valid_counted;
+  logic [MAX_GENS*RankW-1:0] rank_counted;
+  logic [TopRank*CountW-1:0] count_counted;
+  logic [CountW-1:0] total_counted;
+  logic counted;
 
-  always_comb begin
-    for (int r = 0; r <= TopRank; r++) histogram[r] = 0;
-    valid_total = 0;
-    for (int g = 0; g < MAX_GENS; g++) begin
-      if (valid_reg[g]) begin
-        valid_total++;
-        if (rank_of(g) <= TopRank) histogram[rank_of(g)]++;
-      end
-    end
-  end
-
-  // Compare counts with the entries once the update pipeline is empty
   always @(posedge clk) begin
-    if (rst_n && upd_valid_q == '0) begin
+    if (!rst_n) begin
+      counted <= 1'b0;
+    end else if (upd_valid_q == '0 && (!counted || valid_reg != valid_counted ||
+                                       rank_reg != rank_counted || count_reg != count_counted ||
+                                       total_reg != total_counted)) begin
+      int unsigned histogram[TopRank+1];
+      int unsigned valid_total;
+      for (int r = 0; r <= TopRank; r++) histogram[r] = 0;
+      valid_total = 0;
+      for (int g = 0; g < MAX_GENS; g++) begin
+        if (valid_reg[g]) begin
+          valid_total++;
+          if (rank_of(g) <= TopRank) histogram[rank_of(g)]++;
+        end
+      end
+
       a_total_count :
       assert (valid_total == int'(total_reg))
       else $error("total %0d but %0d valid entries", total_reg, valid_total);
@@ -129,6 +138,12 @@ module bol_selector_chk #(
               histogram[r]
           );
       end
+
+      counted <= 1'b1;
+      valid_counted <= valid_reg;
+      rank_counted <= rank_reg;
+      count_counted <= count_reg;
+      total_counted <= total_reg;
     end
   end
 

@@ -1,3 +1,4 @@
++incdir+.
 bol_axis_chk.sv
 bol_fifo_chk.sv
 bol_cor_output_chk.sv
@@ -7,3 +8,7 @@ bol_code_tables_chk.sv
 bol_selector_chk.sv
 bol_collector_chk.sv
 bol_lane_chk.sv
+bol_cover_chk.sv
+bol_hash_set_formal_chk.sv
+bol_cor_output_formal_chk.sv
+bol_lane_formal_chk.sv

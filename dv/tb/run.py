@@ -7,7 +7,6 @@ import hashlib
 import json
 import os
 import shlex
-import shutil
 import subprocess
 import sys
 import time
@@ -49,7 +48,8 @@ DEFAULT_TEST_BUILD = "test"
 
 LANE_PROBES = ["commit_start", "epoch_start", "collector_overflow", "bp_iteration_start"]
 
-COVERAGE_FLAGS = ["--coverage-line", "--coverage-user"]
+COVERAGE_FLAGS = ["--coverage-line", "--coverage-user", str(DV_DIR / "cover" / "coverage.vlt"),
+                  str(DV_DIR / "cover" / "top.vlt")]
 
 VERILATOR_FLAGS = [
     "--assert",
@@ -250,6 +250,9 @@ def build(build_name, build_root, use_checkers, waves, coverage):
     # Rebuild only when a source or the command changed
     digest = hashlib.sha256(json.dumps(command).encode())
     digest.update(control_file.read_bytes())
+    if coverage:
+        for path in COVERAGE_FLAGS[2:]:
+            digest.update(Path(path).read_bytes())
     for path in sorted(set(sources)) + sorted(
         item for folder in includes for item in Path(folder).glob("*.vh")
     ):
@@ -271,7 +274,7 @@ def build(build_name, build_root, use_checkers, waves, coverage):
         log.flush()
         result = subprocess.run(command, stdout=log, stderr=subprocess.STDOUT)
         if result.returncode == 0:
-            jobs = str(min(8, os.cpu_count() or 2))
+            jobs = os.environ.get("BOL_BUILD_JOBS", str(len(os.sched_getaffinity(0))))
             result = subprocess.run(
                 ["make", "-j", jobs, "-C", str(build_dir), "-f", "Vtop.mk", f"VM_TRACE={int(waves)}"],
                 stdout=log,
@@ -290,7 +293,8 @@ def build(build_name, build_root, use_checkers, waves, coverage):
 
 
 def run_tests(
-    build_name, build_dir, module, testcase, seed, waves, tag, plusargs=(), coverage=False, expected=0
+    build_name, build_dir, module, testcase, seed, waves, tag, plusargs=(), coverage=False, expected=0,
+    run_root=None,
 ):
     from cocotb_tools.check_results import get_results
     from cocotb_tools.runner import get_runner
@@ -298,7 +302,7 @@ def run_tests(
     for path in (str(TB_DIR), str(DV_DIR)):
         if path not in sys.path:
             sys.path.insert(0, path)
-    test_dir = build_dir / f"run_{tag}"
+    test_dir = (run_root or build_dir) / f"run_{tag}"
     test_dir.mkdir(parents=True, exist_ok=True)
     results = test_dir / "results.xml"
     coverage_file = test_dir / "coverage.dat"
@@ -343,68 +347,6 @@ def run_tests(
     return failed == 0, total, failed
 
 
-def merge_coverage(build_root):
-    annotations = []
-    for build_dir in sorted(build_root.glob("*_cov")):
-        files = sorted(str(path) for path in build_dir.glob("run_*/coverage.dat"))
-        if not files:
-            continue
-        merged = build_dir / "coverage.dat"
-        subprocess.run(["verilator_coverage", "--write", str(merged)] + files, check=True)
-        annotated = build_dir / "annotated"
-        shutil.rmtree(annotated, ignore_errors=True)
-        annotate = ["--annotate", str(annotated), "--annotate-all", "--annotate-min", "1"]
-        result = subprocess.run(
-            ["verilator_coverage"] + annotate + [str(merged)],
-            capture_output=True,
-            text=True,
-        )
-        if result.returncode != 0:
-            raise SystemExit(f"run.py: verilator_coverage failed: {result.stderr.strip()}")
-        say(f"merged {len(files)} coverage files into {merged}, annotated sources in {annotated}")
-        summarize_coverage([annotated], f"{build_dir.name} build")
-        annotations.append(annotated)
-    if not annotations:
-        raise SystemExit("run.py: no coverage data to merge")
-    if len(annotations) > 1:
-        summarize_coverage(annotations, "all builds, a line counts as covered when one build covers it")
-
-
-def line_states(path):
-    # A leading % marks a line with no point hit and ~ one with some points missed
-    states = {}
-    for number, line in enumerate(path.read_text(errors="replace").splitlines()):
-        if line[1:7].isdigit():
-            if line[:1] in ("%", "~"):
-                states[number] = False
-            elif line[:1] == " ":
-                states[number] = True
-    return states
-
-
-def summarize_coverage(annotations, title):
-    rows = []
-    for path in sorted(annotations[0].iterdir()):
-        if not (ROOT / "rtl" / path.name).exists():
-            continue
-        states = {}
-        for folder in annotations:
-            if (folder / path.name).exists():
-                for number, covered in line_states(folder / path.name).items():
-                    states[number] = states.get(number, False) or covered
-        covered = sum(1 for value in states.values() if value)
-        rows.append((path.name, covered, len(states)))
-    print(f"run.py: line and branch coverage of the design files, {title}", flush=True)
-    for name, covered, points in rows:
-        share = 100.0 * covered / points if points else 100.0
-        print(f"  {name:24s} {covered:5d}/{points:5d}  {share:5.1f}%")
-    total_covered = sum(row[1] for row in rows)
-    total = sum(row[2] for row in rows)
-    if total:
-        share = 100.0 * total_covered / total
-        print(f"  {'total':24s} {total_covered:5d}/{total:5d}  {share:5.1f}%", flush=True)
-
-
 def main():
     parser = argparse.ArgumentParser(description="Build bol_top with Verilator and run cocotb tests")
     parser.add_argument(
@@ -420,8 +362,10 @@ def main():
     parser.add_argument("--no-checkers", action="store_true", help="leave out the bound checkers")
     parser.add_argument("--waves", action="store_true")
     parser.add_argument(
-        "--coverage", action="store_true", help="use the coverage builds and merge their data"
+        "--coverage", action="store_true", help="use the coverage builds and keep each run's data"
     )
+    parser.add_argument("--exclude-module", action="append", default=[], help="leave out this module, repeatable")
+    parser.add_argument("--run-dir", default=None, help="folder of the run folders, default the build's own")
     parser.add_argument("--plusarg", action="append", default=[], help="simulator plusarg, repeatable")
     args = parser.parse_args()
 
@@ -435,6 +379,7 @@ def main():
         modules = SUITES[args.suite] or sorted(path.stem for path in TB_DIR.glob("test_*.py"))
     else:
         modules = args.module or ["test_usecases"]
+    modules = [module for module in modules if module not in args.exclude_module]
     testcases = [name.strip() for name in args.testcase.split(",")] if args.testcase else None
     try:
         plan = make_plan(modules, testcases, args.build)
@@ -454,6 +399,7 @@ def main():
 
     built = {}
     outcomes = []
+    run_root = Path(args.run_dir).resolve() if args.run_dir else None
     for index, (build_name, plusargs, module, names) in enumerate(plan):
         if build_name not in built:
             built[build_name] = build(build_name, build_root, use_checkers, args.waves, args.coverage)
@@ -471,13 +417,14 @@ def main():
             list(plusargs) + args.plusarg,
             args.coverage,
             len(names),
+            run_root,
         )
         outcomes.append((build_name, tag, passed, total, failed))
 
     if args.build_only:
         return 0
     if args.coverage:
-        merge_coverage(build_root)
+        say("coverage data is in each run folder, dv/cover/report.py merges and gates it")
 
     print("run.py: summary", flush=True)
     for build_name, tag, passed, total, failed in outcomes:

@@ -5,12 +5,18 @@ import os
 import sys
 from pathlib import Path
 
+import cocotb_tools.runner
 from cocotb_tools.runner import get_results, get_runner
 
 HERE = Path(__file__).resolve().parent
 ROOT = HERE.parents[2]
 RTL = ROOT / "rtl"
 TESTS = 4
+
+# Build jobs and extra Verilator flags (coverage) from dv/run_tests.py
+BUILD_JOBS = int(os.environ.get("BOL_BUILD_JOBS", len(os.sched_getaffinity(0))))
+EXTRA_FLAGS = os.environ.get("BOL_VERILATOR_FLAGS", "").split()
+cocotb_tools.runner.MAX_PARALLEL_BUILD_JOBS = BUILD_JOBS
 
 
 def main():
@@ -21,7 +27,7 @@ def main():
         sources=[RTL / "bol_commit.v"],
         includes=[RTL],
         hdl_toplevel="bol_commit",
-        build_args=["--assert", "-Wno-fatal", "--x-assign", "unique", "--x-initial", "unique"],
+        build_args=EXTRA_FLAGS + ["--assert", "-Wno-fatal", "--x-assign", "unique", "--x-initial", "unique"],
         build_dir=build_dir,
         timescale=("1ns", "1ps"),
     )
@@ -30,7 +36,7 @@ def main():
         test_module="test_commit",
         hdl_toplevel="bol_commit",
         build_dir=build_dir,
-        test_dir=HERE,
+        test_dir=build_dir,
         seed=1,
         plusargs=["+verilator+rand+reset+2", "+verilator+seed+7"],
         results_xml=str(build_dir / "results.xml"),

@@ -4,6 +4,7 @@ import os
 import sys
 from pathlib import Path
 
+import cocotb_tools.runner
 from cocotb_tools.check_results import get_results
 from cocotb_tools.runner import get_runner
 
@@ -19,6 +20,11 @@ TESTS = [
     "readout_traffic",
     "readout_order",
 ]
+
+# Build jobs and extra Verilator flags (coverage) from dv/run_tests.py
+BUILD_JOBS = int(os.environ.get("BOL_BUILD_JOBS", len(os.sched_getaffinity(0))))
+EXTRA_FLAGS = os.environ.get("BOL_VERILATOR_FLAGS", "").split()
+cocotb_tools.runner.MAX_PARALLEL_BUILD_JOBS = BUILD_JOBS
 
 
 def run_cor_output():
@@ -39,7 +45,7 @@ def run_cor_output():
         includes=[RTL],
         hdl_toplevel="bol_cor_output",
         parameters={"HAS_READOUT": 1},
-        build_args=["--assert"],
+        build_args=EXTRA_FLAGS + ["--assert"],
         build_dir=build_dir,
         always=True,
     )

@@ -6,6 +6,7 @@ import sys
 import xml.etree.ElementTree as ElementTree
 from pathlib import Path
 
+import cocotb_tools.runner
 from cocotb_tools.runner import get_runner
 
 HERE = Path(__file__).resolve().parent
@@ -19,6 +20,11 @@ CONFIGS = {
     "lean": {"MAX_QUBITS": 2048, "MAX_GENS": 1024, "HAS_READOUT": 0},
     "small": {"MAX_QUBITS": 256, "MAX_GENS": 100, "HAS_READOUT": 1},
 }
+
+# Build jobs and extra Verilator flags (coverage) from dv/run_tests.py
+BUILD_JOBS = int(os.environ.get("BOL_BUILD_JOBS", len(os.sched_getaffinity(0))))
+EXTRA_FLAGS = os.environ.get("BOL_VERILATOR_FLAGS", "").split()
+cocotb_tools.runner.MAX_PARALLEL_BUILD_JOBS = BUILD_JOBS
 
 
 def count_results(results_xml):
@@ -44,6 +50,7 @@ def main():
             hdl_toplevel=TOPLEVEL,
             parameters=parameters,
             build_dir=build_dir,
+            build_args=EXTRA_FLAGS,
         )
         print(f"ingest [{name}]: running tests", flush=True)
         results_xml = runner.test(

@@ -6,6 +6,7 @@ import sys
 import xml.etree.ElementTree as ElementTree
 from pathlib import Path
 
+import cocotb_tools.runner
 from cocotb_tools.runner import get_runner
 
 HERE = Path(__file__).resolve().parent
@@ -16,6 +17,8 @@ UNITS = [
     "bol_code_tables",
     "bol_tracker",
     "bol_hash_set",
+    "bol_collector_walk",
+    "bol_collector_dispatch",
     "bol_collector",
     "bol_score_engine",
     "bol_selector",
@@ -44,6 +47,11 @@ CONFIGS = {
 # The shipped builds use two and four engines. The single-engine lane and the
 # full-size lane run only when named, because each build takes minutes.
 DEFAULT_CONFIGS = ["engines2", "engines4", "tracker", "tracker_full"]
+
+# Build jobs and extra Verilator flags (coverage) from dv/run_tests.py
+BUILD_JOBS = int(os.environ.get("BOL_BUILD_JOBS", len(os.sched_getaffinity(0))))
+EXTRA_FLAGS = os.environ.get("BOL_VERILATOR_FLAGS", "").split()
+cocotb_tools.runner.MAX_PARALLEL_BUILD_JOBS = BUILD_JOBS
 
 
 def count_results(results_xml):
@@ -87,13 +95,13 @@ def main():
         runner = get_runner("verilator")
         runner.build(
             sources=sources(toplevel),
-            includes=[RTL_DIR],
+            includes=[RTL_DIR, SVA_DIR],
             hdl_toplevel=toplevel,
             parameters=parameters,
             build_dir=build_dir,
-            build_args=[
+            build_args=EXTRA_FLAGS + [
                 "-j",
-                str(os.cpu_count() or 1),
+                str(BUILD_JOBS),
                 "--assert",
                 "-Wno-fatal",
                 "-Wno-lint",

@@ -6,6 +6,7 @@ import sys
 import xml.etree.ElementTree as ElementTree
 from pathlib import Path
 
+import cocotb_tools.runner
 from cocotb_tools.runner import get_runner
 
 HERE = Path(__file__).resolve().parent
@@ -26,6 +27,11 @@ CONFIGS = {
 }
 DEFAULT_CONFIGS = ["small", "layout"]
 TESTS = 7
+
+# Build jobs and extra Verilator flags (coverage) from dv/run_tests.py
+BUILD_JOBS = int(os.environ.get("BOL_BUILD_JOBS", len(os.sched_getaffinity(0))))
+EXTRA_FLAGS = os.environ.get("BOL_VERILATOR_FLAGS", "").split()
+cocotb_tools.runner.MAX_PARALLEL_BUILD_JOBS = BUILD_JOBS
 
 
 def count_results(results_xml):
@@ -59,7 +65,7 @@ def run(name, seed):
         hdl_toplevel=TOPLEVEL,
         parameters=parameters,
         build_dir=build_dir,
-        build_args=["--assert", "-Wno-fatal", "-Wno-lint", "-Wno-style", "--x-assign", "unique",
+        build_args=EXTRA_FLAGS + ["--assert", "-Wno-fatal", "-Wno-lint", "-Wno-style", "--x-assign", "unique",
                     "--x-initial", "unique", "-O2"],
         timescale=("1ns", "1ps"),
     )

@@ -6,6 +6,7 @@ import os
 import sys
 from pathlib import Path
 
+import cocotb_tools.runner
 from cocotb_tools.runner import get_results, get_runner
 
 HERE = Path(__file__).resolve().parent
@@ -13,6 +14,11 @@ ROOT = HERE.parents[2]
 RTL = ROOT / "rtl"
 
 CONFIGS = [(gens, engines) for gens in (64, 1024) for engines in (1, 2, 4)]
+
+# Build jobs and extra Verilator flags (coverage) from dv/run_tests.py
+BUILD_JOBS = int(os.environ.get("BOL_BUILD_JOBS", len(os.sched_getaffinity(0))))
+EXTRA_FLAGS = os.environ.get("BOL_VERILATOR_FLAGS", "").split()
+cocotb_tools.runner.MAX_PARALLEL_BUILD_JOBS = BUILD_JOBS
 
 
 def main():
@@ -45,7 +51,7 @@ def main():
             includes=[RTL],
             hdl_toplevel="bol_selector",
             parameters={"MAX_GENS": gens, "NUM_ENGINES": engines},
-            build_args=["--assert", "-Wno-fatal", "--x-assign", "unique", "--x-initial", "unique"],
+            build_args=EXTRA_FLAGS + ["--assert", "-Wno-fatal", "--x-assign", "unique", "--x-initial", "unique"],
             build_dir=build_dir,
             timescale=("1ns", "1ps"),
         )
@@ -54,7 +60,7 @@ def main():
             test_module="test_selector",
             hdl_toplevel="bol_selector",
             build_dir=build_dir,
-            test_dir=HERE,
+            test_dir=build_dir,
             testcase=args.test,
             seed=1,
             plusargs=["+verilator+rand+reset+2", "+verilator+seed+7"],

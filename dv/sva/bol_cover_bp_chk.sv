@@ -1,0 +1,93 @@
+// Functional cover points of BP and the readout
+
+// BP run ends
+module bol_bp_cover_chk (
+    input logic clk,
+    input logic rst_n,
+    input logic bp_off,
+    input logic converged,
+    input logic iteration_limit,
+    input logic reserve_cut_before_first,
+    input logic reserve_cut,
+    input logic schedule_fault
+);
+
+  cp_bp_off_by_register :
+  cover property (@(posedge clk) disable iff (!rst_n) bp_off);
+
+  cp_bp_converged :
+  cover property (@(posedge clk) disable iff (!rst_n) converged);
+
+  cp_bp_iteration_limit :
+  cover property (@(posedge clk) disable iff (!rst_n) iteration_limit);
+
+  cp_bp_reserve_cut_before_first :
+  cover property (@(posedge clk) disable iff (!rst_n) reserve_cut_before_first);
+
+  cp_bp_reserve_cut :
+  cover property (@(posedge clk) disable iff (!rst_n) reserve_cut);
+
+  cp_bp_schedule_fault :
+  cover property (@(posedge clk) disable iff (!rst_n) schedule_fault);
+
+endmodule
+
+bind bol_bp bol_bp_cover_chk u_bp_cover_chk (
+    .clk(clk),
+    .rst_n(rst_n),
+    .bp_off(state_reg == STATE_IDLE && start && !bp_enabled),
+    .converged(state_reg == STATE_DECIDE && !fault_reg && ran_any && converged),
+    .iteration_limit(state_reg == STATE_DECIDE && !fault_reg && ran_any && !converged &&
+                     limit_reached),
+    .reserve_cut_before_first(state_reg == STATE_DECIDE && !fault_reg && !ran_any && !start_allowed),
+    .reserve_cut(state_reg == STATE_DECIDE && !fault_reg && ran_any && !converged && !limit_reached &&
+                 !start_allowed),
+    .schedule_fault(state_reg == STATE_DRAIN && state_next == STATE_DECIDE && store_fault)
+);
+
+// Round ends after BP and in readouts
+module bol_term_bp_cover_chk (
+    input logic clk,
+    input logic rst_n,
+    input logic bp_fault_stop,
+    input logic seed_cut_stop,
+    input logic converged_after_seed,
+    input logic flip_cap_after_seed,
+    input logic readout_round,
+    input logic readout_limit_stop
+);
+
+  cp_bp_fault_stop :
+  cover property (@(posedge clk) disable iff (!rst_n) bp_fault_stop);
+
+  cp_seed_cut_stop :
+  cover property (@(posedge clk) disable iff (!rst_n) seed_cut_stop);
+
+  cp_converged_after_seed :
+  cover property (@(posedge clk) disable iff (!rst_n) converged_after_seed);
+
+  cp_flip_cap_after_seed :
+  cover property (@(posedge clk) disable iff (!rst_n) flip_cap_after_seed);
+
+  cp_readout_round :
+  cover property (@(posedge clk) disable iff (!rst_n) readout_round);
+
+  cp_readout_limit :
+  cover property (@(posedge clk) disable iff (!rst_n) readout_limit_stop);
+
+endmodule
+
+bind bol_term_ctrl bol_term_bp_cover_chk u_term_bp_cover_chk (
+    .clk(clk),
+    .rst_n(rst_n),
+    .bp_fault_stop(state_reg == STATE_BP && bp_done && bp_fault),
+    .seed_cut_stop(state_reg == STATE_BP && bp_done && !bp_fault && bp_seed_cut),
+    .converged_after_seed(state_reg == STATE_SEEDED && !track_busy && track_zero),
+    .flip_cap_after_seed(state_reg == STATE_SEEDED && !track_busy && !track_zero &&
+                         flip_cap_reg == '0),
+    .readout_round(state_reg == STATE_IDLE && round_accept && round_kind == BOL_ROUND_READOUT),
+    .readout_limit_stop(state_reg != STATE_STOP && state_reg != STATE_CLEAR &&
+                        state_reg != STATE_STATUS &&
+                        (state_next == STATE_STOP || state_next == STATE_STATUS) &&
+                        stop_code_next == BOL_STOP_READOUT_LIMIT)
+);
