@@ -27,6 +27,13 @@ CASE4_RATE = 0.02
 CASE4_SEED = 400
 CASE4_RATIO = 1.1
 
+# Seed sets. The reset BP_PRIOR was chosen on the first, so the second, which
+# took no part in that choice, checks it independently.
+SEED_SETS = {
+    "tuning": {"case1": CASE1_SEED, "case4": CASE4_SEED},
+    "check": {"case1": 16001, "case4": 4001},
+}
+
 # Architecture budget terms, in cycles
 SEED_CYCLES = 40
 FIRST_EPOCH = 260
@@ -52,11 +59,11 @@ def lane_latency(prediction, iteration_cycles):
     return cycles
 
 
-def case1(schedules, log):
+def case1(schedules, log, seed=CASE1_SEED):
     code = codes.named_code(CASE1_CODE)
     model = block.BlockModel(2048, 1024, 24)
     model.load_code(code, schedules)
-    rng = np.random.default_rng(CASE1_SEED)
+    rng = np.random.default_rng(seed)
     data = [np.zeros(code.n, np.uint8), np.zeros(code.n, np.uint8)]
     parameters = {"flip_cap": 1024, "deadline": CASE1_DEADLINE, "bp_iterations": BP_PARAMETERS["iterations"],
                   "bp_scale": BP_PARAMETERS["scale"], "bp_prior": BP_PARAMETERS["prior"], "bp_reserve": 300}
@@ -86,7 +93,7 @@ def case1(schedules, log):
             flips.append(lane.flips)
         model.apply(prediction)
         if number % 50 == 49:
-            log(f"case 1: round {number + 1}/{CASE1_ROUNDS}, {time.monotonic() - started:.1f} s")
+            log(f"case 1 seed {seed}: round {number + 1}/{CASE1_ROUNDS}, {time.monotonic() - started:.1f} s")
 
     iterations = np.array(iterations)
     converged = np.array(converged)
@@ -122,9 +129,9 @@ def stabilizer_failures(lane_tables, space, errors_, corrections):
     return nonzero, logical
 
 
-def case4(schedules, log):
+def case4(schedules, log, seed=CASE4_SEED):
     code = codes.named_code(CASE4_CODE)
-    rng = np.random.default_rng(CASE4_SEED)
+    rng = np.random.default_rng(seed)
     result = {}
     for lane in (0, 1):
         gens, checks = code.lane_matrices(lane)
@@ -145,7 +152,7 @@ def case4(schedules, log):
             for commit in ssf.ssf_plan(lane_tables, residual, 1024).commits:
                 correction[commit.qubits] ^= 1
             corrections[row] = correction
-        log(f"case 4 lane {lane}: bit-accurate BP+SSF in {time.monotonic() - started:.1f} s")
+        log(f"case 4 seed {seed} lane {lane}: bit-accurate BP+SSF in {time.monotonic() - started:.1f} s")
         fixed_nonzero, fixed_logical = stabilizer_failures(lane_tables, space, patterns, corrections)
 
         # Floating-point BP in the schedule's check order, then SSF
@@ -153,7 +160,7 @@ def case4(schedules, log):
         order = [item.check for item in bp.scheduled_checks(schedules[lane])]
         reference = bp_float.float_bp_ssf(lane_tables, live, CASE4_RATE, BP_PARAMETERS["scale"] / 16,
                                           BP_PARAMETERS["iterations"], order=order)
-        log(f"case 4 lane {lane}: floating-point BP+SSF in {time.monotonic() - started:.1f} s")
+        log(f"case 4 seed {seed} lane {lane}: floating-point BP+SSF in {time.monotonic() - started:.1f} s")
         float_nonzero, float_logical = stabilizer_failures(lane_tables, space, patterns, reference)
 
         # SSF alone, for scale
@@ -175,56 +182,79 @@ def case4(schedules, log):
     return result
 
 
+def report_case1(result, seed, log, failed):
+    log(f"case 1 ({CASE1_CODE}, p = {CASE1_RATE}, {CASE1_ROUNDS} rounds, seed {seed}, BP {BP_PARAMETERS}):")
+    log(f"  BP converged in {result['converged']} of {result['lane_rounds_with_bp']} lane rounds "
+        f"({100 * result['converged_share']:.1f}%) within {BP_PARAMETERS['iterations']} iterations")
+    log(f"  iterations run (count by 0..8): {result['iterations_histogram']}")
+    log(f"  seeded qubits per lane round: mean {result['seeded_mean']:.2f}; "
+        f"SSF flips after the seed (count by 0..): {result['flips_after_seed']}")
+    log(f"  stops: {result['stops']}; residual weight after the last round X {result['residual_weight'][0]} "
+        f"Z {result['residual_weight'][1]}")
+    for length, figures in result["latency"].items():
+        log(f"  projected latency with L = {length} ({figures['iteration_cycles']} cycles per iteration): "
+            f"99th percentile {figures['p99']}, max {figures['max']}, rounds over {CASE1_LATENCY}: "
+            f"{figures['over_800']}, over {CASE1_DEADLINE}: {figures['over_1000']}")
+    worst = max(figures["p99"] for figures in result["latency"].values())
+    if worst > CASE1_LATENCY:
+        failed.append(f"case 1 seed {seed} projected 99th percentile {worst} > {CASE1_LATENCY}")
+
+
+def report_case4(result, seed, log, failed):
+    log(f"case 4 ({CASE4_CODE}, p = {CASE4_RATE}, {CASE4_PATTERNS} patterns per lane, seed {seed}):")
+    for lane, figures in result.items():
+        log(f"  lane {'XZ'[lane]}: failures (all, syndrome left, logical) bit-accurate {figures['fixed']}, "
+            f"floating-point {figures['float']}, SSF alone {figures['ssf_only']}; "
+            f"ratio {figures['ratio']:.3f} (limit {CASE4_RATIO}); BP converged {figures['fixed_converged']}")
+        if figures["ratio"] > CASE4_RATIO:
+            failed.append(f"case 4 seed {seed} lane {'XZ'[lane]} ratio {figures['ratio']:.3f} > {CASE4_RATIO}")
+
+
 def main():
     parser = argparse.ArgumentParser(description="BP figures of the reference model")
     parser.add_argument("--cache", default=os.path.join(os.environ.get("BUILD_DIR", "build"), "bp_schedules"))
     parser.add_argument("--only", choices=["case1", "case4"])
+    parser.add_argument("--seed-set", choices=sorted(SEED_SETS), action="append",
+                        help="seed set to run, repeatable (default every set)")
     parser.add_argument("--prior", type=int, default=BP_PARAMETERS["prior"], help="BP_PRIOR for a sensitivity run")
     parser.add_argument("--scale", type=int, default=BP_PARAMETERS["scale"], help="BP_SCALE for a sensitivity run")
     parser.add_argument("--iterations", type=int, default=BP_PARAMETERS["iterations"])
     args = parser.parse_args()
     BP_PARAMETERS.update(prior=args.prior, scale=args.scale, iterations=args.iterations)
+    seed_sets = args.seed_set or list(SEED_SETS)
 
     def log(text):
         print(text, flush=True)
 
     failed = []
+    summary = []
     if args.only in (None, "case1"):
         schedules = [bp_schedule.lane_schedule(codes.named_code(CASE1_CODE), lane, 2048, cache_dir=args.cache)
                      for lane in (0, 1)]
         log(f"{CASE1_CODE} schedule: X lane {schedules[0].beats} beats, Z lane {schedules[1].beats} beats, "
             f"{bp.iteration_cycles(max(s.beats for s in schedules))} cycles per iteration")
-        result = case1(schedules, log)
-        log(f"case 1 ({CASE1_CODE}, p = {CASE1_RATE}, {CASE1_ROUNDS} rounds, seed {CASE1_SEED}, "
-            f"BP {BP_PARAMETERS}):")
-        log(f"  BP converged in {result['converged']} of {result['lane_rounds_with_bp']} lane rounds "
-            f"({100 * result['converged_share']:.1f}%) within {BP_PARAMETERS['iterations']} iterations")
-        log(f"  iterations run (count by 0..8): {result['iterations_histogram']}")
-        log(f"  seeded qubits per lane round: mean {result['seeded_mean']:.2f}; "
-            f"SSF flips after the seed (count by 0..): {result['flips_after_seed']}")
-        log(f"  stops: {result['stops']}; residual weight after the last round X {result['residual_weight'][0]} "
-            f"Z {result['residual_weight'][1]}")
-        for length, figures in result["latency"].items():
-            log(f"  projected latency with L = {length} ({figures['iteration_cycles']} cycles per iteration): "
-                f"99th percentile {figures['p99']}, max {figures['max']}, rounds over {CASE1_LATENCY}: "
-                f"{figures['over_800']}, over {CASE1_DEADLINE}: {figures['over_1000']}")
-        worst = max(figures["p99"] for figures in result["latency"].values())
-        if worst > CASE1_LATENCY:
-            failed.append(f"case 1 projected 99th percentile {worst} > {CASE1_LATENCY}")
+        for name in seed_sets:
+            seed = SEED_SETS[name]["case1"]
+            result = case1(schedules, log, seed)
+            report_case1(result, seed, log, failed)
+            summary.append(f"case 1, {name} seeds (seed {seed}): BP converged in {result['converged']} of "
+                           f"{result['lane_rounds_with_bp']} lane rounds")
 
     if args.only in (None, "case4"):
         schedules = [bp_schedule.lane_schedule(codes.named_code(CASE4_CODE), lane, 512, cache_dir=args.cache)
                      for lane in (0, 1)]
         log(f"{CASE4_CODE} schedule: X lane {schedules[0].beats} beats, Z lane {schedules[1].beats} beats")
-        result = case4(schedules, log)
-        log(f"case 4 ({CASE4_CODE}, p = {CASE4_RATE}, {CASE4_PATTERNS} patterns per lane, seed {CASE4_SEED}):")
-        for lane, figures in result.items():
-            log(f"  lane {'XZ'[lane]}: failures (all, syndrome left, logical) bit-accurate {figures['fixed']}, "
-                f"floating-point {figures['float']}, SSF alone {figures['ssf_only']}; "
-                f"ratio {figures['ratio']:.3f} (limit {CASE4_RATIO}); BP converged {figures['fixed_converged']}")
-            if figures["ratio"] > CASE4_RATIO:
-                failed.append(f"case 4 lane {'XZ'[lane]} ratio {figures['ratio']:.3f} > {CASE4_RATIO}")
+        for name in seed_sets:
+            seed = SEED_SETS[name]["case4"]
+            result = case4(schedules, log, seed)
+            report_case4(result, seed, log, failed)
+            ratios = ", ".join(f"{'XZ'[lane]} {figures['fixed'][0]} against {figures['float'][0]} "
+                               f"({figures['ratio']:.3f})" for lane, figures in result.items())
+            summary.append(f"case 4, {name} seeds (seed {seed}): {ratios}")
 
+    log("summary:")
+    for line in summary:
+        log(f"  {line}")
     for line in failed:
         log(f"target missed: {line}")
     log("model figures: " + ("targets met" if not failed else f"{len(failed)} targets missed"))

@@ -16,12 +16,14 @@ from scoreboard import (KIND_READOUT, KIND_STATUS, STOP_DEADLINE, STOP_FRAMING, 
 from test_reset import drop_scoreboard, hold_reset, quiet_output
 
 # Builds for the runner: the layout build for most tests, the full-size BP
-# build for the 1,600- and 1,666-qubit codes, and the lean build
+# build for the 1,600- and 1,666-qubit codes, and the lean test-size build,
+# which is enough for the 100-qubit code of the lean-build test
 TEST_BUILDS = {
     "test_case3_logical_outcomes": "full_bp",
     "test_readout_of_196_operators": "full_bp",
     "test_readout_matches_model": "bp",
     "test_rounds_after_readout_gap": "bp",
+    "test_rounds_after_readout_gap_at_reset_limit": "bp",
     "test_readout_limit_reached": "bp",
     "test_readout_under_output_stall": "bp",
     "test_load_and_frame_clear_around_readout": "bp",
@@ -30,7 +32,7 @@ TEST_BUILDS = {
     "test_readout_frame_length": "bp",
     "test_reset_in_mid_readout": "bp",
     "test_loader_logical_masks": "bp",
-    "test_readout_on_lean_build": "full",
+    "test_readout_on_lean_build": "test",
 }
 
 NO_DEADLINE = 0xFFFF
@@ -289,7 +291,10 @@ def analyse_shot(tb, checker, shot, frame_before, result, tally, problems, label
 
 @cocotb.test()
 async def test_case3_logical_outcomes(dut):
-    tb = await open_code(dut, "hgp32", max_qubits=2048)
+    # Take the 1,600-qubit code on a full-size build, else the 400-qubit code
+    tb = await open_bench(dut, "readout")
+    code = codes.named_code("hgp32" if tb.size["max_qubits"] >= 2048 else "hgp16")
+    await load_code(tb, code, logical_operators(code))
     problems = []
     checker = StabilizerCheck(tb.code)
     k = tb.model.num_logicals
@@ -461,13 +466,19 @@ async def test_readout_matches_model(dut):
     finish(tb, problems, "readout matches the model")
 
 
-@cocotb.test()
-async def test_rounds_after_readout_gap(dut):
+async def rounds_after_gap(dut, limit, name):
     tb = await open_code(dut, "hgp16")
     problems = []
     rng = np.random.default_rng(3200 + tb.seed)
     tail = tb.scoreboard.readout_tail
-    await tb.driver.set_parameters(deadline=GAP_DEADLINE, readout_limit=GAP_LIMIT)
+    if limit == RESET_VALUES["READOUT_LIMIT"]:
+        await tb.driver.set_parameters(deadline=GAP_DEADLINE)
+        stored = await tb.driver.read("READOUT_LIMIT")
+        if stored != limit:
+            raise AssertionError(f"READOUT_LIMIT reads {stored} out of reset, expected {limit}")
+    else:
+        await tb.driver.set_parameters(deadline=GAP_DEADLINE, readout_limit=limit)
+    tb.log.info("READOUT_LIMIT %d, DEADLINE %d, period %d", limit, GAP_DEADLINE, PERIOD)
     before = await counters(tb)
     first_result = tb.scoreboard.rounds_checked
     for variant in ("dense readout", "realistic readout"):
@@ -482,7 +493,7 @@ async def test_rounds_after_readout_gap(dut):
 
         # The next round's last beat comes READOUT_LIMIT + R + 1 cycles after the readout's
         shot = Shot(tb.code, rng)
-        target = result.frame.record.last_cycle + GAP_LIMIT + tail + 1
+        target = result.frame.record.last_cycle + limit + tail + 1
         count = expected_count(tb)
         frames = []
         for number in range(GAP_ROUNDS):
@@ -499,9 +510,9 @@ async def test_rounds_after_readout_gap(dut):
         results = tb.scoreboard.results[-GAP_ROUNDS:]
         latencies = [item.latency for item in results]
         tb.log.info("%s: first round's last beat %d cycles after the readout's (limit %d + R %d + 1), frames held"
-                    " up to %d cycles, round latency max %d", variant, gap, GAP_LIMIT, tail, max(late),
+                    " up to %d cycles, round latency max %d", variant, gap, limit, tail, max(late),
                     max(latencies))
-        if gap < GAP_LIMIT + tail + 1:
+        if gap < limit + tail + 1:
             problems.append(f"{variant}: setup, gap of {gap} cycles")
         if max(late) > 0:
             problems.append(f"{variant}: a round after the gap was held off {max(late)} cycles")
@@ -513,7 +524,17 @@ async def test_rounds_after_readout_gap(dut):
         problems.append(f"OVERRUNS {before['OVERRUNS']} -> {after['OVERRUNS']}, DEADLINE_STOPS"
                         f" {before['DEADLINE_STOPS']} -> {after['DEADLINE_STOPS']}")
     tb.log.info("rounds after the readouts: %d checked", tb.scoreboard.rounds_checked - first_result)
-    finish(tb, problems, "rounds after the readout gap")
+    finish(tb, problems, name)
+
+
+@cocotb.test()
+async def test_rounds_after_readout_gap(dut):
+    await rounds_after_gap(dut, GAP_LIMIT, "rounds after the readout gap")
+
+
+@cocotb.test()
+async def test_rounds_after_readout_gap_at_reset_limit(dut):
+    await rounds_after_gap(dut, RESET_VALUES["READOUT_LIMIT"], "rounds after the readout gap at the reset limit")
 
 
 @cocotb.test()
