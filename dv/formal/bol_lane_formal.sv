@@ -1,7 +1,7 @@
 // Lane proof harness
 
 module bol_lane_formal #(
-    parameter integer MAX_QUBITS = 16,
+    parameter integer MAX_QUBITS = 8,
     parameter integer MAX_GENS = 8,
     parameter integer NUM_ENGINES = 1,
     parameter integer CODE_WEIGHT = 4
@@ -14,7 +14,12 @@ module bol_lane_formal #(
     input logic [15:0] round_elapsed,
     input logic [MAX_GENS-1:0] round_syndrome,
     input logic [5:0] cor_room,
-    input logic frame_clear_request,
+    input logic frame_clear,
+    input logic tbl_wr_valid,
+    input logic [1:0] tbl_wr_table,
+    input logic [10:0] tbl_wr_index,
+    input logic [511:0] tbl_wr_word,
+    input logic tbl_clear,
     input logic [11:0] num_qubits_choice,
     input logic [10:0] num_gens_choice,
     input logic [10:0] num_checks_choice,
@@ -24,21 +29,52 @@ module bol_lane_formal #(
 );
 
   `include "bol_defs.vh"
+  `include "bol_rank_table.vh"
+  `include "bol_rank_inverse.vh"
 
   localparam integer QubitW = $clog2(MAX_QUBITS);
-  localparam integer StepW = $clog2(MAX_GENS + 2) + 1;
-  localparam integer LoadSteps = 2 * MAX_GENS + 2;
+  localparam integer GenIndexW = $clog2(MAX_GENS);
+  localparam integer AdjRowW = (MAX_GENS > BOL_ADJ_BANKS) ? $clog2(MAX_GENS / BOL_ADJ_BANKS) : 1;
+
+  // First cycle, in which the lane is in reset
+  logic first_cycle = 1'b1;
+
+  always_ff @(posedge clk) begin
+    first_cycle <= 1'b0;
+  end
 
   // Code under proof
-  // The code is taken from free inputs in the reset cycle and held, so the
-  // proof covers every code of generator weight 1 to CODE_WEIGHT that fits
-  // the build.
+  // The code is taken from free inputs in the first cycle and held, so the
+  // proof covers every code of 1 to MAX_QUBITS qubits, 1 to MAX_GENS
+  // generators and checks, and generator weight 1 to CODE_WEIGHT.
   logic [BOL_NQ_W-1:0] num_qubits;
   logic [BOL_NG_W-1:0] num_gens;
   logic [BOL_NG_W-1:0] num_checks;
   logic [MAX_GENS*BOL_WEIGHT_W-1:0] code_weight;
   logic [MAX_GENS*CODE_WEIGHT*QubitW-1:0] code_support;
   logic [MAX_GENS*MAX_QUBITS-1:0] code_checks;
+  logic [BOL_NQ_W-1:0] num_qubits_reg;
+  logic [BOL_NG_W-1:0] num_gens_reg;
+  logic [BOL_NG_W-1:0] num_checks_reg;
+  logic [MAX_GENS*BOL_WEIGHT_W-1:0] code_weight_reg;
+  logic [MAX_GENS*CODE_WEIGHT*QubitW-1:0] code_support_reg;
+  logic [MAX_GENS*MAX_QUBITS-1:0] code_checks_reg;
+
+  assign num_qubits = first_cycle ? num_qubits_choice : num_qubits_reg;
+  assign num_gens = first_cycle ? num_gens_choice : num_gens_reg;
+  assign num_checks = first_cycle ? num_checks_choice : num_checks_reg;
+  assign code_weight = first_cycle ? code_weight_choice : code_weight_reg;
+  assign code_support = first_cycle ? code_support_choice : code_support_reg;
+  assign code_checks = first_cycle ? code_checks_choice : code_checks_reg;
+
+  always_ff @(posedge clk) begin
+    num_qubits_reg   <= num_qubits;
+    num_gens_reg     <= num_gens;
+    num_checks_reg   <= num_checks;
+    code_weight_reg  <= code_weight;
+    code_support_reg <= code_support;
+    code_checks_reg  <= code_checks;
+  end
 
   function automatic logic [QubitW-1:0] support_qubit(input integer gen, input integer slot);
     support_qubit = code_support[(gen*CODE_WEIGHT+slot)*QubitW+:QubitW];
@@ -62,7 +98,8 @@ module bol_lane_formal #(
 
   // Keep the code within the build
   always_comb begin
-    geometry_fits : assume (num_qubits >= 1 && num_qubits <= MAX_QUBITS &&
+    geometry_fits :
+    assume (num_qubits >= 1 && num_qubits <= MAX_QUBITS &&
         num_gens >= 1 && num_gens <= MAX_GENS && num_checks >= 1 && num_checks <= MAX_GENS);
     for (int gen = 0; gen < MAX_GENS; gen++) begin
       assume (gen_weight(gen) >= 1 && gen_weight(gen) <= CODE_WEIGHT);
@@ -77,17 +114,41 @@ module bol_lane_formal #(
     end
   end
 
+  // Adjacency of generators and checks
+  logic [MAX_GENS-1:0] adjacent[MAX_GENS];
+
+  always_comb begin
+    for (int gen = 0; gen < MAX_GENS; gen++) begin
+      for (int check = 0; check < MAX_GENS; check++) begin
+        adjacent[gen][check] = 1'b0;
+        for (int slot = 0; slot < CODE_WEIGHT; slot++) begin
+          if (slot < int'(gen_weight(
+                  gen
+              )) && check_row[check][support_qubit(
+                  gen, slot
+              )] && gen < int'(num_gens)) begin
+            adjacent[gen][check] = 1'b1;
+          end
+        end
+      end
+    end
+  end
+
   // Assemble the generator entries
-  // Adjacent checks are listed in ascending order. The loader accepts any
-  // order, but the lane treats the slots alike, so one order stands for all.
+  // Adjacent checks are listed in ascending order, as the loader requires.
+  // Each check goes to the slot given by the adjacent checks below it, so
+  // every slot has a fixed position and the model needs no index multiply.
   logic [BOL_ENTRY_W-1:0] gen_entry[MAX_GENS];
 
   always_comb begin
     for (int gen = 0; gen < MAX_GENS; gen++) begin
-      logic [BOL_ADJ_COUNT_W-1:0] count;
+      logic [BOL_ADJ_COUNT_W-1:0] below[MAX_GENS+1];
       logic [BOL_MASK_W-1:0] mask;
       gen_entry[gen] = '0;
-      count = '0;
+      below[0] = '0;
+      for (int check = 0; check < MAX_GENS; check++) begin
+        below[check+1] = below[check] + BOL_ADJ_COUNT_W'(adjacent[gen][check]);
+      end
       if (gen < int'(num_gens)) begin
         gen_entry[gen][0+:BOL_WEIGHT_W] = gen_weight(gen);
         for (int slot = 0; slot < CODE_WEIGHT; slot++) begin
@@ -101,90 +162,42 @@ module bol_lane_formal #(
           for (int slot = 0; slot < CODE_WEIGHT; slot++) begin
             mask[slot] = slot < int'(gen_weight(gen)) && check_row[check][support_qubit(gen, slot)];
           end
-          if (mask != '0) begin
-            gen_entry[gen][BOL_ADJ_SLOT_LSB+int'(count)*BOL_ADJ_SLOT_W+:BOL_ADJ_SLOT_W] = {
-              mask, BOL_CHECK_W'(check)
-            };
-            count = count + 1'b1;
+          for (int slot = 0; slot <= check && slot < BOL_MAX_ADJ; slot++) begin
+            if (adjacent[gen][check] && below[check] == BOL_ADJ_COUNT_W'(slot)) begin
+              gen_entry[gen][BOL_ADJ_SLOT_LSB+slot*BOL_ADJ_SLOT_W+:BOL_ADJ_SLOT_W] = {
+                mask, BOL_CHECK_W'(check)
+              };
+            end
           end
         end
-        gen_entry[gen][BOL_ADJ_COUNT_LSB+:BOL_ADJ_COUNT_W] = count;
+        gen_entry[gen][BOL_ADJ_COUNT_LSB+:BOL_ADJ_COUNT_W] = below[MAX_GENS];
       end
     end
   end
 
   // Check-to-generator entries, the transpose of the adjacency
-  logic [BOL_ENTRY_W-1:0] check_entry[MAX_GENS];
+  logic [BOL_C2G_W-1:0] check_entry[MAX_GENS];
 
   always_comb begin
     for (int check = 0; check < MAX_GENS; check++) begin
-      logic [BOL_CHECK_GENS_W-1:0] count;
+      logic [BOL_CHECK_GENS_W-1:0] below[MAX_GENS+1];
       check_entry[check] = '0;
-      count = '0;
+      below[0] = '0;
+      for (int gen = 0; gen < MAX_GENS; gen++) begin
+        below[gen+1] = below[gen] + BOL_CHECK_GENS_W'(adjacent[gen][check]);
+      end
       if (check < int'(num_checks)) begin
         for (int gen = 0; gen < MAX_GENS; gen++) begin
-          logic covered;
-          covered = 1'b0;
-          for (int slot = 0; slot < CODE_WEIGHT; slot++) begin
-            if (slot < int'(gen_weight(gen)) && check_row[check][support_qubit(gen, slot)]) begin
-              covered = 1'b1;
+          for (int slot = 0; slot <= gen && slot < BOL_MAX_CHECK_GENS; slot++) begin
+            if (adjacent[gen][check] && below[gen] == BOL_CHECK_GENS_W'(slot)) begin
+              check_entry[check][BOL_C2G_GEN_LSB+slot*BOL_GEN_W+:BOL_GEN_W] = BOL_GEN_W'(gen);
             end
           end
-          if (covered && gen < int'(num_gens)) begin
-            check_entry[check][BOL_C2G_GEN_LSB+int'(count)*BOL_GEN_W+:BOL_GEN_W] = BOL_GEN_W'(gen);
-            count = count + 1'b1;
-          end
         end
+        check_entry[check][0+:BOL_CHECK_GENS_W] = below[MAX_GENS];
       end
-      check_entry[check][0+:BOL_CHECK_GENS_W] = count;
     end
   end
-
-  // Sequence reset and the code load
-  // Reset lasts the first cycle. Every generator entry is written once, one a
-  // cycle from the second, then every check entry, and the frame is cleared
-  // as a code load does, before any round.
-  logic [StepW-1:0] step = '0;
-  logic rst_n;
-  logic loading;
-  logic load_done;
-
-  always_ff @(posedge clk) begin
-    if (step != StepW'(LoadSteps)) begin
-      step <= step + 1'b1;
-    end
-  end
-
-  // Hold the code chosen in the reset cycle
-  always_ff @(posedge clk) begin
-    if (step == '0) begin
-      num_qubits   <= num_qubits_choice;
-      num_gens     <= num_gens_choice;
-      num_checks   <= num_checks_choice;
-      code_weight  <= code_weight_choice;
-      code_support <= code_support_choice;
-      code_checks  <= code_checks_choice;
-    end
-  end
-
-  assign rst_n = step != '0;
-  assign loading = step >= StepW'(1) && step <= StepW'(2 * MAX_GENS);
-  assign load_done = step == StepW'(LoadSteps);
-
-  logic tbl_wr_valid;
-  logic [1:0] tbl_wr_table;
-  logic loading_checks;
-  logic [BOL_QUBIT_W-1:0] tbl_wr_index;
-  logic [BOL_ENTRY_W-1:0] tbl_wr_data;
-  logic frame_clear;
-
-  assign tbl_wr_valid = loading;
-  assign loading_checks = step > StepW'(MAX_GENS);
-  assign tbl_wr_table = loading_checks ? BOL_TABLE_CHECK : BOL_TABLE_GEN;
-  assign tbl_wr_index = BOL_QUBIT_W'(loading_checks ? step - 1'b1 - StepW'(MAX_GENS) : step - 1'b1);
-  assign tbl_wr_data = !loading ? '0 : loading_checks ?
-      check_entry[tbl_wr_index[$clog2(MAX_GENS)-1:0]] : gen_entry[tbl_wr_index[$clog2(MAX_GENS)-1:0]];
-  assign frame_clear = (step == StepW'(1)) || (load_done && frame_clear_request);
 
   // Lane under proof
   logic idle;
@@ -193,87 +206,320 @@ module bol_lane_formal #(
   logic [BOL_AXIS_W-1:0] cor_beat;
   logic [1:0] cor_kind;
   logic ev_deadline_stop;
+  logic [MAX_QUBITS-1:0] frame_bits;
+  logic [MAX_GENS-1:0] frame_syndrome_bits;
 
   bol_lane #(
       .MAX_QUBITS (MAX_QUBITS),
       .MAX_GENS   (MAX_GENS),
       .NUM_ENGINES(NUM_ENGINES)
   ) u_lane (
-      .clk             (clk),
-      .rst_n           (rst_n),
-      .num_qubits      (num_qubits),
-      .num_gens        (num_gens),
-      .num_checks      (num_checks),
-      .tbl_wr_valid    (tbl_wr_valid),
-      .tbl_wr_table    (tbl_wr_table),
-      .tbl_wr_index    (tbl_wr_index),
-      .tbl_wr_data     (tbl_wr_data),
-      .tbl_clear       (1'b0),
-      .tbl_clear_busy  (tbl_clear_busy),
-      .frame_clear     (frame_clear),
-      .round_start     (round_start),
-      .round_kind      (round_kind),
-      .round_number    (round_number),
-      .round_params    (round_params),
-      .round_elapsed   (round_elapsed),
-      .round_syndrome  (round_syndrome),
-      .idle            (idle),
-      .cor_push        (cor_push),
-      .cor_beat        (cor_beat),
-      .cor_kind        (cor_kind),
-      .cor_room        (cor_room),
-      .ev_deadline_stop(ev_deadline_stop)
+      .clk                 (clk),
+      .rst_n               (!first_cycle),
+      .num_qubits          (num_qubits),
+      .num_gens            (num_gens),
+      .num_checks          (num_checks),
+      .tbl_wr_valid        (tbl_wr_valid),
+      .tbl_wr_table        (tbl_wr_table),
+      .tbl_wr_index        (tbl_wr_index),
+      .tbl_wr_data         (tbl_wr_word[BOL_ENTRY_W-1:0]),
+      .tbl_clear           (tbl_clear),
+      .tbl_clear_busy      (tbl_clear_busy),
+      .frame_clear         (frame_clear),
+      .round_start         (round_start),
+      .round_kind          (round_kind),
+      .round_number        (round_number),
+      .round_params        (round_params),
+      .round_elapsed       (round_elapsed),
+      .round_syndrome      (round_syndrome),
+      .idle                (idle),
+      .cor_push            (cor_push),
+      .cor_beat            (cor_beat),
+      .cor_kind            (cor_kind),
+      .cor_room            (cor_room),
+      .ev_deadline_stop    (ev_deadline_stop),
+      .bp_beats            ('0),
+      .ext_wr_valid        (1'b0),
+      .ext_wr_sub          ('0),
+      .ext_wr_index        ('0),
+      .ext_wr_data         ('0),
+      .chk_start           (1'b0),
+      .chk_done            (),
+      .chk_violation_valid (),
+      .chk_violation_kind  (),
+      .chk_violation_detail(),
+      .chk_violation_entry (),
+      .ev_bp_fault         (),
+      .walk_rd_en          (1'b0),
+      .walk_rd_row         ('0),
+      .walk_rd_data        (),
+      .frame_bits          (frame_bits),
+      .frame_syndrome_bits (frame_syndrome_bits),
+      .tog_out_valid       (),
+      .tog_out_qubits      (),
+      .tog_out_qubit_mask  (),
+      .ev_readout_limit    ()
   );
 
-  // Keep the inputs to the lane's interface rules
-  // A round or a frame clear waits for the loaded code and an idle lane, and
-  // the output FIFO never reports more room than its depth. A frame clear
-  // holds off new rounds in the block, so the two never meet.
-  always_comb begin
-    round_after_load : assume (!round_start || (load_done && idle));
-    clear_when_idle : assume (!frame_clear_request || (idle && !round_start));
-    room_fits : assume (cor_room <= BOL_COR_FIFO_DEPTH);
-  end
+  // Lane internals read by the proof
+  // These are the only names inside the lane that the harness uses.
+  logic [MAX_GENS-1:0] live;
+  logic [BOL_NG_W-1:0] live_weight;
+  logic track_busy;
+  logic track_load;
+  logic tog_valid;
+  logic [NUM_ENGINES-1:0] upd_valid;
+  logic [NUM_ENGINES*BOL_GEN_W-1:0] result_gen;
+  logic sel_start;
+  logic sel_done;
+  logic sel_found;
+  logic [BOL_RANK_W-1:0] sel_rank;
+  logic commit_start;
+  logic commit_done;
+  logic collector_overflow;
+  logic collector_done;
+  logic expired;
+
+  assign live = u_lane.live;
+  assign live_weight = u_lane.live_weight;
+  assign track_busy = u_lane.track_busy;
+  assign track_load = u_lane.track_load;
+  assign tog_valid = u_lane.tog_valid;
+  assign upd_valid = u_lane.upd_valid;
+  assign result_gen = u_lane.result_gen;
+  assign sel_start = u_lane.sel_start;
+  assign sel_done = u_lane.sel_done;
+  assign sel_found = u_lane.sel_found;
+  assign sel_rank = u_lane.sel_rank;
+  assign commit_start = u_lane.commit_start;
+  assign commit_done = u_lane.commit_done;
+  assign collector_overflow = u_lane.collector_overflow;
+  assign collector_done = u_lane.sweep_done;
+  assign expired = u_lane.expired;
 
   // Syndrome of the frame under the code
   logic [MAX_GENS-1:0] frame_code_syndrome;
 
   always_comb begin
     for (int check = 0; check < MAX_GENS; check++) begin
-      frame_code_syndrome[check] = ^(check_row[check] & u_lane.frame);
+      frame_code_syndrome[check] = ^(check_row[check] & frame_bits);
     end
   end
 
-  // The tracker's frame syndrome is H times the frame
-  // Together with the bound live_matches_frame this gives the first
-  // invariant. The frame holds through reset, so the check starts at the
-  // load's frame clear.
+  // Start from the loaded code and any consistent frame
+  // The tables are written straight into the storage of the table RAMs in
+  // the first cycle, which spares the proof the load through the write
+  // port. The frame may hold any earlier result, with its syndrome.
+  for (genvar gen = 0; gen < MAX_GENS; gen++) begin : g_preload_gen
+    localparam integer Bank = (gen % 8) ^ ((gen / 8) % 8) ^ ((gen / 64) % 8) ^ ((gen / 512) % 2);
+    localparam integer Row = gen / BOL_ADJ_BANKS;
+
+    always_comb begin
+      if (first_cycle) begin
+        assume (u_lane.u_code_tables.u_g2q_ram.g_flops.mem[gen] == {
+          gen_entry[gen][BOL_GEN_QUBIT_LSB+:BOL_MAX_WEIGHT*BOL_QUBIT_W],
+          gen_entry[gen][0+:BOL_WEIGHT_W]
+        });
+        assume (u_lane.u_code_tables.g_adj_bank[Bank].u_adj_ram.g_flops.mem[Row] ==
+                gen_entry[gen][BOL_ADJ_W-1:0]);
+        assume (u_lane.u_code_tables.u_c2g_ram.g_flops.mem[gen] == check_entry[gen]);
+      end
+    end
+  end
+
+  always_comb begin
+    if (first_cycle) begin
+      frame_consistent : assume (frame_syndrome_bits == frame_code_syndrome);
+      frame_in_geometry : assume ((frame_bits >> num_qubits) == '0);
+      no_toggle_held : assume (!u_lane.u_tracker.tog_input_valid_reg);
+      no_clear_held : assume (!tbl_clear_busy);
+    end
+  end
+
+  // Keep the inputs to the lane's interface rules
+  // A round or a frame clear waits for an idle lane, the two never meet, and
+  // the output FIFO never reports more room than its depth.
+  // The table write port and clear stay idle. The port's valid, table,
+  // index and data are free inputs and the valid is held low by assumption.
+  // Constant data would let synthesis fold the table storage into constants
+  // that contradict the preload, which leaves the proof without any trace.
+  always_comb begin
+    no_table_write : assume (!tbl_wr_valid && !tbl_clear);
+    round_when_idle : assume (!round_start || (!first_cycle && idle));
+    clear_when_idle : assume (!frame_clear || (!first_cycle && idle && !round_start));
+    room_fits : assume (cor_room <= BOL_COR_FIFO_DEPTH);
+  end
+
+  // Invariant 1: the frame syndrome is H times the frame, and live equals
+  // the measured syndrome XOR the frame syndrome outside a toggle
+  logic [MAX_GENS-1:0] measured;
+  logic measured_valid = 1'b0;
+  logic [MAX_GENS-1:0] live_before;
+  logic [MAX_GENS-1:0] frame_syndrome_before;
+  logic reload_before = 1'b1;
+
   always_ff @(posedge clk) begin
-    if (step > StepW'(1)) begin
-      frame_syndrome_is_code : assert (u_lane.frame_syndrome == frame_code_syndrome);
+    if (frame_clear) begin
+      measured <= '0;
+      measured_valid <= 1'b1;
+    end else if (track_load) begin
+      measured <= round_syndrome;
+      measured_valid <= 1'b1;
     end
-  end
-
-`ifdef FORMAL_REACH
-  // Reach a selection that follows an applied commit
-  // This check is meant to fail. The step of its trace shows how deep the
-  // bound must be for the proof to cover a full commit and the rescoring
-  // after it.
-  logic commit_seen = 1'b0;
-
-  // The reset cycle is skipped, since the commit's state is free until the
-  // reset takes effect.
-  always_ff @(posedge clk) begin
-    if (rst_n && u_lane.commit_done) begin
-      commit_seen <= 1'b1;
-    end
+    live_before <= live;
+    frame_syndrome_before <= frame_syndrome_bits;
+    reload_before <= first_cycle || frame_clear || track_load;
   end
 
   always_ff @(posedge clk) begin
-    if (rst_n) begin
-      no_selection_after_commit : assert (!(commit_seen && u_lane.sel_start));
+    if (!first_cycle) begin
+      frame_syndrome_is_code : assert (frame_syndrome_bits == frame_code_syndrome);
+    end
+    if (!first_cycle && measured_valid && !track_busy) begin
+      live_matches_frame : assert (live == (measured ^ frame_syndrome_bits));
+      weight_counts_live : assert (live_weight == BOL_NG_W'($countones(live)));
+    end
+    if (!first_cycle && !reload_before) begin
+      toggle_hits_both :
+      assert ((live ^ live_before) == (frame_syndrome_bits ^ frame_syndrome_before));
     end
   end
-`endif
+
+  // Invariant 2: every commit lowers the weight by its positive gain
+  logic [BOL_RANK_W-1:0] chosen_rank;
+  logic [BOL_GAIN_W-1:0] commit_gain;
+  logic [BOL_NG_W-1:0] weight_before;
+  logic commit_pending = 1'b0;
+  logic toggle_seen = 1'b0;
+
+  always_ff @(posedge clk) begin
+    if (sel_done && sel_found) begin
+      chosen_rank <= sel_rank;
+    end
+    if (first_cycle) begin
+      commit_pending <= 1'b0;
+      toggle_seen <= 1'b0;
+    end else if (commit_start) begin
+      weight_before <= live_weight;
+      commit_gain <= bol_rank_gain(chosen_rank);
+      commit_pending <= 1'b1;
+      toggle_seen <= 1'b0;
+    end else if (commit_pending && tog_valid) begin
+      toggle_seen <= 1'b1;
+    end else if (commit_pending && toggle_seen && !track_busy) begin
+      commit_pending <= 1'b0;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!first_cycle && commit_start) begin
+      commit_gain_positive : assert (bol_rank_gain(chosen_rank) != '0);
+    end
+    if (!first_cycle && commit_pending && toggle_seen && !tog_valid && !track_busy) begin
+      commit_lowers_weight : assert (live_weight == weight_before - BOL_NG_W'(commit_gain));
+    end
+  end
+
+  // Invariant 3: score counts since the last selection
+  logic [1:0] score_count[MAX_GENS];
+  logic [1:0] score_count_next[MAX_GENS];
+  logic [MAX_GENS-1:0] live_at_select;
+  logic overflow_seen;
+  logic all_once;
+  wire restart = first_cycle || sel_start || (round_start && idle);
+
+  always_comb begin
+    for (int gen = 0; gen < MAX_GENS; gen++) begin
+      score_count_next[gen] = score_count[gen];
+      for (int engine = 0; engine < NUM_ENGINES; engine++) begin
+        if (upd_valid[engine] && int'(result_gen[engine*BOL_GEN_W+:BOL_GEN_W]) == gen &&
+            score_count_next[gen] != 2'd3) begin
+          score_count_next[gen] = score_count_next[gen] + 2'd1;
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    for (int gen = 0; gen < MAX_GENS; gen++) begin
+      score_count[gen] <= restart ? 2'd0 : score_count_next[gen];
+    end
+    if (restart) begin
+      overflow_seen <= 1'b0;
+    end else if (collector_overflow) begin
+      overflow_seen <= 1'b1;
+    end
+    if (first_cycle || (round_start && idle)) begin
+      live_at_select <= '0;
+    end else if (sel_start) begin
+      live_at_select <= live;
+    end
+  end
+
+  // A generator next to a changed check is scored once, any other at most
+  // once, and every one once after a set overflow
+  always_comb begin
+    all_once = 1'b1;
+    for (int gen = 0; gen < MAX_GENS; gen++) begin
+      if (gen >= int'(num_gens)) begin
+        if (score_count[gen] != 2'd0) begin
+          all_once = 1'b0;
+        end
+      end else if ((|(adjacent[gen] & (live ^ live_at_select))) || overflow_seen) begin
+        if (score_count[gen] != 2'd1) begin
+          all_once = 1'b0;
+        end
+      end else if (score_count[gen] > 2'd1) begin
+        all_once = 1'b0;
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!first_cycle && sel_start) begin
+      scored_once : assert (all_once);
+    end
+  end
+
+  // Progress: a selection follows the collector's done within the bound,
+  // unless the deadline has expired
+  localparam integer ProgressBound = 16;
+  logic selection_due = 1'b0;
+  logic [4:0] selection_wait;
+
+  always_ff @(posedge clk) begin
+    if (first_cycle || sel_start || expired) begin
+      selection_due <= 1'b0;
+    end else if (collector_done) begin
+      selection_due  <= 1'b1;
+      selection_wait <= '0;
+    end else if (selection_due && selection_wait != '1) begin
+      selection_wait <= selection_wait + 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!first_cycle && selection_due) begin
+      selection_in_bound : assert (selection_wait < 5'(ProgressBound));
+    end
+  end
+
+  // Reach points: two commits, a sweep fallback and a deadline stop
+  logic [1:0] commits = '0;
+
+  always_ff @(posedge clk) begin
+    if (!first_cycle && commit_done && commits != 2'd3) begin
+      commits <= commits + 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!first_cycle) begin
+      first_commit : cover (commit_done && commits == 2'd0);
+      second_commit : cover (commit_done && commits == 2'd1);
+      sweep_fallback : cover (collector_overflow);
+      deadline_stop : cover (ev_deadline_stop);
+    end
+  end
 
 endmodule

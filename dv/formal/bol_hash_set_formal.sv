@@ -1,0 +1,231 @@
+// Hash set proof harness
+
+module bol_hash_set_formal #(
+    parameter integer PROBES  = 2,
+    parameter integer INDEX_W = 3
+) (
+    input logic clk,
+    input logic rst_n,
+    input logic clear,
+    input logic probe_insert,
+    input logic [PROBES-1:0] probe_valid,
+    input logic [PROBES*10-1:0] probe_gen,
+    input logic result_room,
+    input logic [(1<<INDEX_W)*2-1:0] first_choice,
+    input logic [(1<<INDEX_W)*2-1:0] second_choice,
+    input logic [INDEX_W-1:0] watched_choice
+);
+
+  localparam integer GenW = 10;
+  localparam integer Gens = 1 << INDEX_W;
+  localparam integer Buckets = 64;
+  localparam integer Ways = 4;
+
+  // Start in reset
+  logic first_cycle = 1'b1;
+
+  always_ff @(posedge clk) begin
+    first_cycle <= 1'b0;
+  end
+
+  always_comb begin
+    if (first_cycle) begin
+      assume (!rst_n);
+    end
+  end
+
+  // Candidate buckets, any fixed pair per generator
+  // The buckets are free constants among the first four rather than the
+  // walk's hashes, so the set fills with few generators. Four buckets give
+  // every pattern of equal and distinct buckets among the probes of a
+  // grant, and keep the reads small enough to solve.
+  logic [Gens*2-1:0] first_bucket;
+  logic [Gens*2-1:0] second_bucket;
+  logic [Gens*2-1:0] first_bucket_reg;
+  logic [Gens*2-1:0] second_bucket_reg;
+
+  assign first_bucket  = first_cycle ? first_choice : first_bucket_reg;
+  assign second_bucket = first_cycle ? second_choice : second_bucket_reg;
+
+  always_ff @(posedge clk) begin
+    first_bucket_reg  <= first_bucket;
+    second_bucket_reg <= second_bucket;
+  end
+
+  // Present the generators of the build only
+  logic [PROBES*6-1:0] probe_first;
+  logic [PROBES*6-1:0] probe_second;
+
+  always_comb begin
+    for (int p = 0; p < PROBES; p++) begin
+      assume (probe_gen[p*GenW+INDEX_W+:GenW-INDEX_W] == '0);
+      probe_first[p*6+:6]  = {4'd0, first_bucket[probe_gen[p*GenW+:INDEX_W]*2+:2]};
+      probe_second[p*6+:6] = {4'd0, second_bucket[probe_gen[p*GenW+:INDEX_W]*2+:2]};
+    end
+  end
+
+  logic probe_ready;
+  logic [PROBES-1:0] result_lanes;
+  logic [PROBES*GenW-1:0] result_gen;
+  logic result_full;
+  logic busy;
+  logic empty;
+
+  bol_hash_set #(
+      .PROBES (PROBES),
+      .INDEX_W(INDEX_W)
+  ) u_set (
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .clear       (clear),
+      .probe_insert(probe_insert),
+      .probe_valid (probe_valid),
+      .probe_gen   (probe_gen),
+      .probe_first (probe_first),
+      .probe_second(probe_second),
+      .probe_ready (probe_ready),
+      .result_room (result_room),
+      .result_lanes(result_lanes),
+      .result_gen  (result_gen),
+      .result_full (result_full),
+      .busy        (busy),
+      .empty       (empty)
+  );
+
+  // Reference contents: the generators queued by inserts since the clear
+  logic [Gens-1:0] queued;
+  logic [Gens-1:0] owed;
+  logic full_seen;
+  logic [Gens-1:0] queued_now;
+  logic twice_now;
+  logic [Gens-1:0] vector_gens;
+  wire load = probe_ready && |probe_valid;
+  wire stage_insert = u_set.stage_insert_reg;
+
+  always_comb begin
+    queued_now  = '0;
+    twice_now   = 1'b0;
+    vector_gens = '0;
+    for (int p = 0; p < PROBES; p++) begin
+      if (result_lanes[p] && stage_insert) begin
+        if (queued_now[result_gen[p*GenW+:INDEX_W]]) begin
+          twice_now = 1'b1;
+        end
+        queued_now[result_gen[p*GenW+:INDEX_W]] = 1'b1;
+      end
+      if (probe_valid[p]) begin
+        vector_gens[probe_gen[p*GenW+:INDEX_W]] = 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || clear) begin
+      queued <= '0;
+      owed <= '0;
+      full_seen <= 1'b0;
+    end else begin
+      queued <= queued | queued_now;
+      if (load && probe_insert) begin
+        owed <= owed | vector_gens;
+      end
+      if (result_full) begin
+        full_seen <= 1'b1;
+      end
+    end
+  end
+
+  // Generator watched by the proof, any one
+  // Fixed values are taken from free inputs in the first cycle and held in
+  // flops with a mux. A flop that only holds itself would be optimised
+  // into an unknown that takes a new value at every use.
+  logic [INDEX_W-1:0] watched;
+  logic [INDEX_W-1:0] watched_reg;
+  logic [8:0] watched_copies;
+  wire [Buckets*Ways-1:0] rows_valid = u_set.valid_rows;
+  wire [Buckets*Ways*INDEX_W-1:0] rows_gen = u_set.gen_rows;
+
+  assign watched = first_cycle ? watched_choice : watched_reg;
+
+  always_ff @(posedge clk) begin
+    watched_reg <= watched;
+  end
+
+  always_comb begin
+    watched_copies = '0;
+    for (int way = 0; way < Buckets * Ways; way++) begin
+      if (rows_valid[way] && rows_gen[way*INDEX_W+:INDEX_W] == watched) begin
+        watched_copies = watched_copies + 1'b1;
+      end
+    end
+  end
+
+  // Set contents, queue once, lookups and fills
+  always_ff @(posedge clk) begin
+    if (rst_n && !first_cycle) begin
+      stored_once : assert (watched_copies == {8'd0, queued[watched]});
+      queued_once : assert (!twice_now && (queued_now & queued) == '0);
+      for (int p = 0; p < PROBES; p++) begin
+        if (result_lanes[p]) begin
+          assert (u_set.stage_valid_reg && u_set.stage_lanes_reg[p]);
+        end
+        if (u_set.stage_valid_reg && result_room && !stage_insert && u_set.stage_lanes_reg[p]) begin
+          assert (result_lanes[p] == !queued[u_set.stage_gen_reg[p*GenW+:INDEX_W]]);
+        end
+      end
+      if (result_full) begin
+        full_only_insert : assert (stage_insert);
+      end
+      if (!busy && !full_seen && !clear) begin
+        nothing_lost : assert ((owed & ~queued) == '0);
+      end
+      if (!full_seen) begin
+        queued_owed : assert ((queued & ~owed) == '0);
+      end
+      empty_matches : assert (empty == (queued == '0));
+    end
+  end
+
+  // Writes go to free ways, one per bucket per cycle
+  for (genvar bucket = 0; bucket < Buckets; bucket++) begin : g_bucket
+    wire [Ways-1:0] write_way = u_set.write_ways[bucket*Ways+:Ways];
+    wire [Ways-1:0] valid_way = u_set.valid_rows[bucket*Ways+:Ways];
+
+    always_ff @(posedge clk) begin
+      if (rst_n && !first_cycle) begin
+        assert ((write_way & valid_way) == '0 && $countones(write_way) <= 1);
+      end
+    end
+  end
+
+  // A fill is reported only when both buckets of a new lane are full
+  logic full_real;
+
+  always_comb begin
+    full_real = 1'b0;
+    for (int p = 0; p < PROBES; p++) begin
+      if (u_set.stage_lanes_reg[p] &&
+          !queued[u_set.stage_gen_reg[p*GenW+:INDEX_W]] &&
+          &u_set.valid_rows[u_set.stage_first_reg[p*6+:6]*Ways+:Ways] &&
+          &u_set.valid_rows[u_set.stage_second_reg[p*6+:6]*Ways+:Ways]) begin
+        full_real = 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (rst_n && !first_cycle && result_full) begin
+      full_when_full : assert (full_real);
+    end
+  end
+
+  // Reach a fill, a replay and a lookup
+  always_ff @(posedge clk) begin
+    if (rst_n && !first_cycle) begin
+      set_fills : cover (result_full);
+      lane_replayed : cover (u_set.replay);
+      lookup_answers : cover (|result_lanes && !stage_insert);
+    end
+  end
+
+endmodule

@@ -1,0 +1,180 @@
+// Tracker proof harness
+
+module bol_tracker_formal #(
+    parameter integer MAX_QUBITS = 8,
+    parameter integer MAX_GENS   = 4
+) (
+    input logic clk,
+    input logic rst_n,
+    input logic frame_clear,
+    input logic round_load,
+    input logic [MAX_GENS-1:0] measured,
+    input logic tog_valid,
+    input logic [8*11-1:0] tog_qubits,
+    input logic [7:0] tog_qubit_mask,
+    input logic [16*10-1:0] tog_checks,
+    input logic [15:0] tog_check_mask,
+    input logic [MAX_GENS*MAX_QUBITS-1:0] check_choice
+);
+
+  `include "bol_defs.vh"
+
+  // Code under proof, a free constant
+  // It is taken from a free input in the first cycle and held in flops with
+  // a mux. A flop that only holds itself would be optimised into an unknown
+  // that takes a new value at every use.
+  logic first_cycle = 1'b1;
+  logic [MAX_GENS*MAX_QUBITS-1:0] check_bits;
+  logic [MAX_GENS*MAX_QUBITS-1:0] check_reg;
+  logic [MAX_QUBITS-1:0] check_row[MAX_GENS];
+
+  always_ff @(posedge clk) begin
+    first_cycle <= 1'b0;
+  end
+
+  assign check_bits = first_cycle ? check_choice : check_reg;
+
+  always_ff @(posedge clk) begin
+    check_reg <= check_bits;
+  end
+
+  always_comb begin
+    for (int check = 0; check < MAX_GENS; check++) begin
+      check_row[check] = check_bits[check*MAX_QUBITS+:MAX_QUBITS];
+    end
+  end
+
+  function automatic logic [MAX_GENS-1:0] code_syndrome(input logic [MAX_QUBITS-1:0] qubits);
+    for (int check = 0; check < MAX_GENS; check++) begin
+      code_syndrome[check] = ^(check_row[check] & qubits);
+    end
+  endfunction
+
+  // Qubit and check sets of a toggle, duplicates cancelling
+  function automatic logic [MAX_QUBITS-1:0] qubit_set(input logic [8*11-1:0] qubits,
+                                                      input logic [7:0] mask);
+    qubit_set = '0;
+    for (int slot = 0; slot < 8; slot++) begin
+      if (mask[slot]) begin
+        qubit_set = qubit_set ^ (MAX_QUBITS'(1) << qubits[slot*11+:11]);
+      end
+    end
+  endfunction
+
+  function automatic logic [MAX_GENS-1:0] check_set(input logic [16*10-1:0] checks,
+                                                    input logic [15:0] mask);
+    check_set = '0;
+    for (int slot = 0; slot < 16; slot++) begin
+      if (mask[slot]) begin
+        check_set = check_set ^ (MAX_GENS'(1) << checks[slot*10+:10]);
+      end
+    end
+  endfunction
+
+  logic [MAX_GENS-1:0] live;
+  logic [BOL_NG_W-1:0] live_weight;
+  logic live_zero;
+  logic busy;
+  logic [MAX_QUBITS-1:0] frame;
+  logic [MAX_GENS-1:0] frame_syndrome;
+
+  bol_tracker #(
+      .MAX_QUBITS(MAX_QUBITS),
+      .MAX_GENS  (MAX_GENS)
+  ) u_tracker (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .frame_clear   (frame_clear),
+      .round_load    (round_load),
+      .measured      (measured),
+      .tog_valid     (tog_valid),
+      .tog_qubits    (tog_qubits),
+      .tog_qubit_mask(tog_qubit_mask),
+      .tog_checks    (tog_checks),
+      .tog_check_mask(tog_check_mask),
+      .live          (live),
+      .live_weight   (live_weight),
+      .live_zero     (live_zero),
+      .busy          (busy),
+      .frame         (frame),
+      .frame_syndrome(frame_syndrome)
+  );
+
+  // Start in reset from any frame with its syndrome
+  // A toggle may be in flight in the reset cycle, since the frame holds
+  // through a reset, but it must be one that the lane could have issued.
+  always_comb begin
+    if (first_cycle) begin
+      assume (!rst_n);
+      assume (frame_syndrome == code_syndrome(frame));
+      assume (!u_tracker.tog_input_valid_reg || check_set(
+          u_tracker.tog_checks_reg, u_tracker.tog_check_mask_reg
+      ) == code_syndrome(
+          qubit_set(u_tracker.tog_qubits_reg, u_tracker.tog_qubit_mask_reg)
+      ));
+    end
+  end
+
+  // Keep the inputs to the lane's rules
+  // A toggle names qubits and checks inside the build, and its checks are
+  // the syndrome of its qubits. A round load or a frame clear comes only
+  // when no toggle is in flight, and never with one.
+  always_comb begin
+    for (int slot = 0; slot < 8; slot++) begin
+      assume (!tog_valid || !tog_qubit_mask[slot] || tog_qubits[slot*11+:11] < MAX_QUBITS);
+    end
+    for (int slot = 0; slot < 16; slot++) begin
+      assume (!tog_valid || !tog_check_mask[slot] || tog_checks[slot*10+:10] < MAX_GENS);
+    end
+    toggle_is_code :
+    assume (!tog_valid || check_set(
+        tog_checks, tog_check_mask
+    ) == code_syndrome(
+        qubit_set(tog_qubits, tog_qubit_mask)
+    ));
+    load_when_quiet : assume (!round_load || (!busy && !tog_valid && !frame_clear));
+    clear_when_quiet : assume (!frame_clear || (!busy && !tog_valid));
+    toggle_after_load :
+    assume (!tog_valid || !(u_tracker.load_group_valid_reg || u_tracker.load_block_valid_reg));
+  end
+
+  // Shadow of the measured syndrome
+  logic [MAX_GENS-1:0] measured_shadow;
+  logic measured_valid = 1'b0;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      measured_valid <= 1'b0;
+    end else if (frame_clear) begin
+      measured_shadow <= '0;
+      measured_valid  <= 1'b1;
+    end else if (round_load) begin
+      measured_shadow <= measured;
+      measured_valid  <= 1'b1;
+    end
+  end
+
+  // Invariant 1
+  always_ff @(posedge clk) begin
+    if (!first_cycle) begin
+      frame_syndrome_is_code : assert (frame_syndrome == code_syndrome(frame));
+    end
+    if (!first_cycle && measured_valid) begin
+      live_matches_frame : assert (live == (measured_shadow ^ frame_syndrome));
+    end
+  end
+
+  // Toggle held for the frame is the code's
+  // This step of the induction ties the registered toggle to the code.
+  always_ff @(posedge clk) begin
+    if (!first_cycle && u_tracker.tog_input_valid_reg) begin
+      held_toggle_is_code :
+      assert (check_set(
+          u_tracker.tog_checks_reg, u_tracker.tog_check_mask_reg
+      ) == code_syndrome(
+          qubit_set(u_tracker.tog_qubits_reg, u_tracker.tog_qubit_mask_reg)
+      ));
+    end
+  end
+
+endmodule

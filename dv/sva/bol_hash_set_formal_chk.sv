@@ -1,0 +1,173 @@
+// Hash set contents checker
+
+module bol_hash_set_formal_chk #(
+    parameter integer PROBES  = 8,
+    parameter integer INDEX_W = 10
+) (
+    input logic clk,
+    input logic rst_n,
+    input logic clear,
+    input logic probe_insert,
+    input logic probe_ready,
+    input logic [PROBES-1:0] probe_valid,
+    input logic [PROBES*10-1:0] probe_gen,
+    input logic result_room,
+    input logic [PROBES-1:0] result_lanes,
+    input logic result_full,
+    input logic busy,
+    input logic stage_valid,
+    input logic stage_insert,
+    input logic [PROBES-1:0] stage_lanes,
+    input logic [PROBES*10-1:0] stage_gen,
+    input logic [PROBES*6-1:0] stage_first,
+    input logic [PROBES*6-1:0] stage_second,
+    input logic [64*4-1:0] valid_rows,
+    input logic [64*4*INDEX_W-1:0] gen_rows,
+    input logic [64*4-1:0] write_ways
+);
+
+  localparam int GenW = 10;
+  localparam int Gens = 1 << INDEX_W;
+  localparam int Ways = 4;
+  localparam int Entries = 64 * Ways;
+
+  // Reference contents: what inserts queued since the clear
+  logic [Gens-1:0] queued;
+  logic [Gens-1:0] owed;
+  logic full_seen;
+  logic [Gens-1:0] queued_now;
+  logic [Gens-1:0] vector_gens;
+  wire fire = stage_valid && result_room;
+
+  always_comb begin
+    queued_now  = '0;
+    vector_gens = '0;
+    for (int p = 0; p < PROBES; p++) begin
+      if (result_lanes[p] && stage_insert) begin
+        queued_now[stage_gen[p*GenW+:INDEX_W]] = 1'b1;
+      end
+      if (probe_valid[p]) begin
+        vector_gens[probe_gen[p*GenW+:INDEX_W]] = 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || clear) begin
+      queued <= '0;
+      owed <= '0;
+      full_seen <= 1'b0;
+    end else begin
+      queued <= queued | queued_now;
+      if (probe_ready && probe_insert && |probe_valid) begin
+        owed <= owed | vector_gens;
+      end
+      if (result_full) begin
+        full_seen <= 1'b1;
+      end
+    end
+  end
+
+  for (genvar p = 0; p < PROBES; p++) begin : g_lane
+    wire [INDEX_W-1:0] gen = stage_gen[p*GenW+:INDEX_W];
+
+    // Queued once per clear
+    a_queued_once :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        result_lanes[p] && stage_insert |-> !queued[gen])
+    else $error("%m: generator %0d queued twice since the clear", gen);
+
+    for (genvar q = 0; q < p; q++) begin : g_earlier
+      a_one_lane_per_gen :
+      assert property (@(posedge clk) disable iff (!rst_n)
+          result_lanes[p] && result_lanes[q] && stage_insert |-> stage_gen[q*GenW+:INDEX_W] != gen)
+      else $error("%m: generator %0d queued by lanes %0d and %0d", gen, q, p);
+    end
+
+    // A lookup returns exactly the lanes not in the set
+    a_lookup_exact :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        fire && !stage_insert && stage_lanes[p] |-> result_lanes[p] == !queued[gen])
+    else $error("%m: lookup of generator %0d answered against the set", gen);
+  end
+
+  // Nothing lost before a fill
+  a_nothing_lost :
+  assert property (@(posedge clk) disable iff (!rst_n || clear)
+      !busy && !full_seen |-> (owed & ~queued) == '0)
+  else $error("%m: an inserted generator was never queued");
+
+  // A fill is reported only when both buckets of a new lane are full
+  logic full_real;
+
+  always_comb begin
+    full_real = 1'b0;
+    for (int p = 0; p < PROBES; p++) begin
+      if (stage_lanes[p] && !queued[stage_gen[p*GenW+:INDEX_W]] &&
+          &valid_rows[stage_first[p*6+:6]*Ways+:Ways] &&
+          &valid_rows[stage_second[p*6+:6]*Ways+:Ways]) begin
+        full_real = 1'b1;
+      end
+    end
+  end
+
+  a_full_when_full :
+  assert property (@(posedge clk) disable iff (!rst_n) result_full |-> stage_insert && full_real)
+  else $error("%m: set reported full with room in a bucket");
+
+  // Every entry is a queued generator, one entry per queued generator
+  logic [Entries-1:0] entry_queued;
+
+  always_comb begin
+    for (int entry = 0; entry < Entries; entry++) begin
+      entry_queued[entry] = !valid_rows[entry] || queued[gen_rows[entry*INDEX_W+:INDEX_W]];
+    end
+  end
+
+  a_entries_queued :
+  assert property (@(posedge clk) disable iff (!rst_n) &entry_queued)
+  else $error("%m: the set holds a generator that was never queued");
+
+  a_entry_count :
+  assert property (@(posedge clk) disable iff (!rst_n) $countones(valid_rows) == $countones(queued))
+  else
+    $error("%m: %0d entries for %0d queued generators", $countones(valid_rows), $countones(queued));
+
+  // Writes go to free ways, at most one per bucket, so no bucket takes a fifth
+  for (genvar bucket = 0; bucket < 64; bucket++) begin : g_bucket
+    a_free_way :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        (write_ways[bucket*Ways+:Ways] & valid_rows[bucket*Ways+:Ways]) == '0 &&
+        $countones(
+        write_ways[bucket*Ways+:Ways]
+    ) <= 1)
+    else $error("%m: bucket %0d written on a taken way or twice", bucket);
+  end
+
+endmodule
+
+bind bol_hash_set bol_hash_set_formal_chk #(
+    .PROBES (PROBES),
+    .INDEX_W(INDEX_W)
+) u_hash_set_formal_chk (
+    .clk(clk),
+    .rst_n(rst_n),
+    .clear(clear),
+    .probe_insert(probe_insert),
+    .probe_ready(probe_ready),
+    .probe_valid(probe_valid),
+    .probe_gen(probe_gen),
+    .result_room(result_room),
+    .result_lanes(result_lanes),
+    .result_full(result_full),
+    .busy(busy),
+    .stage_valid(stage_valid_reg),
+    .stage_insert(stage_insert_reg),
+    .stage_lanes(stage_lanes_reg),
+    .stage_gen(stage_gen_reg),
+    .stage_first(stage_first_reg),
+    .stage_second(stage_second_reg),
+    .valid_rows(valid_rows),
+    .gen_rows(gen_rows),
+    .write_ways(write_ways)
+);
