@@ -1,0 +1,45 @@
+# Bollard-SSF layout settings for ASAP7
+
+LAYOUT_DIR := $(patsubst %/,%,$(dir $(abspath $(lastword $(MAKEFILE_LIST)))))
+
+# Design
+# PNR_UNIT names the module that is laid out (bol_top or one unit of the
+# layout build) and PNR_NETLIST its synthesized netlist.
+export PLATFORM = asap7
+export DESIGN_NAME = $(PNR_UNIT)
+export DESIGN_NICKNAME = $(PNR_UNIT)
+export SYNTH_NETLIST_FILES = $(PNR_NETLIST)
+export VERILOG_FILES = $(PNR_NETLIST)
+export SDC_FILE = $(LAYOUT_DIR)/../bol_top.sdc
+
+# RAM macros
+FAKERAMS = fakeram_32x46 fakeram7_64x28 fakeram7_128x64 fakeram7_256x32 fakeram7_256x34
+export ADDITIONAL_LEFS = $(foreach ram,$(FAKERAMS),$(PLATFORM_DIR)/lef/$(ram).lef)
+export ADDITIONAL_LIBS = $(foreach ram,$(FAKERAMS),$(PLATFORM_DIR)/lib/NLDM/$(ram).lib)
+export MACRO_PLACE_HALO = 2 2
+export GDS_ALLOW_EMPTY = fake.*
+
+# Corners
+export CORNER = WC
+export CORNERS = WC BC
+export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+
+# Floorplan and placement
+export CORE_UTILIZATION = 50
+export CORE_ASPECT_RATIO = 1
+export CORE_MARGIN = 2
+export PLACE_DENSITY = 0.60
+
+# Collector floorplan
+# The hash set's wide bucket buses ran global routing up to 173% of the
+# tracks at 50% utilization, so the collector gets a larger core and a lower
+# placement density.
+ifeq ($(PNR_UNIT),bol_collector)
+export CORE_UTILIZATION = 35
+export PLACE_DENSITY = 0.45
+endif
+
+# Port timing and the corner report
+export PRE_CTS_TCL = $(LAYOUT_DIR)/port_timing.tcl
+export POST_FINAL_REPORT_TCL = $(LAYOUT_DIR)/corner_report.tcl

@@ -1,0 +1,36 @@
+# Port timing before clock tree synthesis
+
+# Pick the reference register
+# Every port of a unit is driven or sampled by a register of a neighbouring
+# unit on the same clock tree, so an edge reaches the port about as late as
+# it reaches this unit's own registers. Counting the port delays from the
+# ideal clock instead would ask for the whole insertion delay in hold
+# buffers on every input.
+set flop_clock_pins [get_pins -quiet -of_objects [get_cells -quiet -filter "ref_name =~ DFF*"] -filter "name == CLK"]
+if { [llength $flop_clock_pins] == 0 } {
+  error "port timing: no flip-flop clock pin to count the port delays from"
+}
+set pin_names {}
+foreach pin $flop_clock_pins {
+  lappend pin_names [get_full_name $pin]
+}
+set reference_pin [lindex [lsort $pin_names] 0]
+puts "port timing: port delays counted from the clock at $reference_pin"
+
+# Count the data port delays from that register
+set data_inputs [delete_from_list [all_inputs] [get_ports {clk rst_n}]]
+foreach side {-max -min} value {500 50} {
+  set_input_delay $side $value -clock clk -reference_pin $reference_pin $data_inputs
+  set_output_delay $side $value -clock clk -reference_pin $reference_pin [all_outputs]
+}
+
+# Time the reset port
+# Placement has buffered the reset fan-out by now, so the clock tree and the
+# repairs that follow see a real reset tree rather than one net to every
+# flop.
+set reset_ports [get_ports -quiet rst_n]
+if { [llength $reset_ports] > 0 } {
+  foreach side {-max -min} value {500 50} {
+    set_input_delay $side $value -clock clk -reference_pin $reference_pin $reset_ports
+  }
+}
