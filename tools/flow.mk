@@ -16,8 +16,7 @@ ASAP7_SLOW_LIBS = $(addprefix $(ASAP7_LIB_DIR)/, \
   asap7sc7p5t_SIMPLE_RVT_SS_nldm_211120.lib.gz)
 # Fractional drive strengths, scan flops and clock gates stay out of the
 # netlist, as in the layout flow's own list for this kit.
-SYNTH_DONT_USE = --dont-use '*x1p*_ASAP7*' --dont-use '*xp*_ASAP7*' \
-  --dont-use 'SDF*' --dont-use 'ICG*'
+SYNTH_DONT_USE_CELLS = *x1p*_ASAP7* *xp*_ASAP7* SDF* ICG*
 
 # RAM macros, one model each in SIM_LIST
 # Their Liberty files give times in ns and the cells' in ps, so they come
@@ -25,7 +24,10 @@ SYNTH_DONT_USE = --dont-use '*x1p*_ASAP7*' --dont-use '*xp*_ASAP7*' \
 SIM_MODELS := $(addprefix rtl/,$(shell sed -e 's,//.*,,' $(SIM_LIST)))
 ASAP7_MACROS := $(basename $(notdir $(SIM_MODELS)))
 ASAP7_MACRO_LIBS = $(addprefix $(ASAP7_LIB_DIR)/,$(addsuffix .lib,$(ASAP7_MACROS)))
-SYNTH_LIB_FLAGS = $(addprefix --lib ,$(ASAP7_SLOW_LIBS) $(ASAP7_MACRO_LIBS)) $(SYNTH_DONT_USE)
+
+# Command-line libraries and excluded cells of the layout units' synthesis
+SYNTH_LIB_FLAGS = $(addprefix --lib ,$(ASAP7_SLOW_LIBS) $(ASAP7_MACRO_LIBS)) \
+  $(foreach cell,$(SYNTH_DONT_USE_CELLS),--dont-use '$(cell)')
 
 # Elaboration reads the macro models as trusted files, not as design
 ELAB_MACRO_FLAGS = $(addprefix --ours ,$(SIM_MODELS))
@@ -47,6 +49,31 @@ tool-elab:
 	  echo "elab: $$b passed"; \
 	done
 
+# Synthesis by tools/synth.tcl, which reads these settings from the
+# environment and writes the netlist and its reports to SYNTH_OUT.
+# SYNTH_KEEP=1 keeps the module borders, with logic optimised across them,
+# for the per-module cell counts; 0 builds flat, which is the timed build.
+SYNTH_THREADS ?= $(NPROC)
+SYNTH_KEEP ?= 0
+SYNTH_PATHS ?= 100000
+SYNTH_ENV = TMPDIR=/tmp SYNTH_LIBS="$(ASAP7_SLOW_LIBS) $(ASAP7_MACRO_LIBS)" \
+  SYNTH_DONT_USE="$(SYNTH_DONT_USE_CELLS)" SYNTH_SDC=syn/bol_top.sdc \
+  SYNTH_THREADS=$(SYNTH_THREADS) SYNTH_KEEP=$(SYNTH_KEEP) SYNTH_PATHS=$(SYNTH_PATHS)
+
+# Reports of one run: summary, cells by unit, failing paths by register
+# The third argument, if given, keeps a missed clock from failing the target.
+define synth_reports
+$(PYTHON) tools/synth_summary.py $(1)/synth.log; summary=$$?; \
+	if [ -n "$(3)" ]; then summary=0; fi; \
+	echo "synth: cells by unit"; \
+	$(PYTHON) tools/cell_table.py $(1)/cell_usage.txt --top $(2) || exit 1; \
+	echo "synth: failing paths (ideal clocks, wires by fan-out)"; \
+	$(PYTHON) tools/failing_paths.py $(1)/failing_ends.txt --limit $(SYNTH_PATHS) || exit 1; \
+	echo "synth: latest paths of the layout estimate"; \
+	awk '/^Module /{module = $$2} /^Path from/ && /slack -/{print module, $$0}' $(1)/estimate.txt; \
+	exit $$summary
+endef
+
 # Synthesis of the whole block at the slow corner
 SYNTH_BUILD ?= lean
 SYNTH_DIR = $(BUILD)/synth/$(SYNTH_BUILD)
@@ -54,11 +81,22 @@ SYNTH_DIR = $(BUILD)/synth/$(SYNTH_BUILD)
 tool-synth:
 	@for f in $(ASAP7_SLOW_LIBS) $(ASAP7_MACRO_LIBS); do test -f $$f || { echo "synth: missing Liberty file $$f"; exit 1; }; done
 	mkdir -p $(SYNTH_DIR)
-	TMPDIR=/tmp $(SYNTH) --top bol_top $(SYNTH_LIB_FLAGS) --sdc syn/bol_top.sdc \
-	  --same-polarity --threads $(NPROC) -F $(LIST_$(SYNTH_BUILD)) $(PARAMS_$(SYNTH_BUILD)) \
-	  -o $(SYNTH_DIR)/bol_top_net.v > $(SYNTH_DIR)/synth.log 2>&1 \
+	$(SYNTH_ENV) SYNTH_TOP=bol_top SYNTH_LIST=$(LIST_$(SYNTH_BUILD)) SYNTH_PARAMS="$(PARAMS_$(SYNTH_BUILD))" \
+	  SYNTH_OUT=$(SYNTH_DIR) $(SYNTH) tools/synth.tcl > $(SYNTH_DIR)/synth.log 2>&1 \
 	  || { tail -30 $(SYNTH_DIR)/synth.log; exit 1; }
-	$(PYTHON) tools/synth_summary.py $(SYNTH_DIR)/synth.log
+	@$(call synth_reports,$(SYNTH_DIR),bol_top)
+
+# The whole block with its module borders kept, for the cells by unit
+# Keeping the borders changes the timing, and gatesyn may relax the clock
+# (FLOW-042), so the slack of this run is printed but not judged.
+SYNTH_CELLS_DIR = $(BUILD)/synth/$(SYNTH_BUILD)-units
+.PHONY: tool-synth-cells
+tool-synth-cells:
+	mkdir -p $(SYNTH_CELLS_DIR)
+	$(SYNTH_ENV) SYNTH_KEEP=1 SYNTH_TOP=bol_top SYNTH_LIST=$(LIST_$(SYNTH_BUILD)) SYNTH_PARAMS="$(PARAMS_$(SYNTH_BUILD))" \
+	  SYNTH_OUT=$(SYNTH_CELLS_DIR) $(SYNTH) tools/synth.tcl > $(SYNTH_CELLS_DIR)/synth.log 2>&1 \
+	  || { tail -30 $(SYNTH_CELLS_DIR)/synth.log; exit 1; }
+	@$(call synth_reports,$(SYNTH_CELLS_DIR),bol_top,cells)
 
 # Synthesis of single units
 UNIT ?= bol_score_engine
@@ -68,19 +106,19 @@ UNIT_DIR = $(BUILD)/synth/$(UNIT)
 .PHONY: tool-synth-unit
 tool-synth-unit:
 	mkdir -p $(UNIT_DIR)
-	TMPDIR=/tmp $(SYNTH) --top $(UNIT) $(SYNTH_LIB_FLAGS) --sdc syn/bol_top.sdc \
-	  --same-polarity --threads $(NPROC) -F $(UNIT_LIST) $(UNIT_PARAMS) \
-	  -o $(UNIT_DIR)/$(UNIT)_net.v > $(UNIT_DIR)/synth.log 2>&1 \
+	$(SYNTH_ENV) SYNTH_TOP=$(UNIT) SYNTH_LIST=$(UNIT_LIST) SYNTH_PARAMS="$(UNIT_PARAMS)" \
+	  SYNTH_OUT=$(UNIT_DIR) $(SYNTH) tools/synth.tcl > $(UNIT_DIR)/synth.log 2>&1 \
 	  || { tail -30 $(UNIT_DIR)/synth.log; exit 1; }
-	$(PYTHON) tools/synth_summary.py $(UNIT_DIR)/synth.log
+	@$(call synth_reports,$(UNIT_DIR),$(UNIT))
 
 # Top-level cocotb tests on Poppy
-# SIM_TOP_TESTS holds MODULE::TEST entries, or a bare MODULE for all of its
-# tests, each run in a simulation of its own. The parameters are those of the
+# SIM_TOP_TESTS holds MODULE::TEST,TEST entries, or a bare MODULE for all of
+# its tests. Each entry is compiled and run as one simulation, so tests of one
+# module share an entry to save a compile. The parameters are those of the
 # testbench's test build.
 SIM_TOP_TESTS ?= test_corners::test_zero_syndrome_latency \
-  test_ports::test_register_access test_reset::test_first_cycle_after_reset \
-  test_reset::test_reset_during_output test_ports::test_random_handshakes \
+  test_ports::test_register_access,test_random_handshakes \
+  test_reset::test_first_cycle_after_reset,test_reset_during_output \
   test_usecases::test_case2_streaming
 SIM_TOP_DIR ?= $(BUILD)/sim-top
 SIM_TOP_SEED ?= 1
@@ -114,3 +152,113 @@ tool-check:
 	@for tool in $(SYNTH) $(SIM) $(EQUIV); do \
 	  command -v $$tool >/dev/null || { echo "tools: $$tool is not installed"; exit 1; }; \
 	done
+
+# Layout of one module of the layout build: synthesis, then the router under
+# OpenROAD-flow-scripts with the settings in syn/layout. The synthesized
+# netlist and SDC are put in place as the flow's own synthesis results, and
+# make gets -o on both, so that the flow does not run its own synthesis.
+PNR_ROUTER ?= laypnr
+PNR_UNIT ?= bol_top
+PNR_PARAMS ?=
+PNR_LIST ?= $(FULL_LIST)
+PNR_THREADS ?= 3
+PNR_DIR = $(abspath $(BUILD))/pnr/$(PNR_UNIT)
+PNR_NETLIST = $(PNR_DIR)/synth/$(PNR_UNIT)_net.v
+PNR_RESULTS = $(PNR_DIR)/results/asap7/$(PNR_UNIT)/base
+PNR_FLOW = $(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile \
+  DESIGN_CONFIG=$(abspath syn/layout/config.mk) WORK_HOME=$(PNR_DIR) \
+  OPENROAD_EXE=$(shell command -v $(PNR_ROUTER)) NUM_CORES=$(PNR_THREADS) \
+  PNR_UNIT=$(PNR_UNIT) PNR_NETLIST=$(PNR_NETLIST)
+
+.PHONY: tool-pnr-synth tool-pnr-flow
+tool-pnr-synth:
+	@for f in $(ASAP7_SLOW_LIBS) $(ASAP7_MACRO_LIBS); do test -f $$f || { echo "pnr: missing Liberty file $$f"; exit 1; }; done
+	@rm -rf $(PNR_DIR)/synth && mkdir -p $(PNR_DIR)/synth
+	@echo "pnr: synthesis of $(PNR_UNIT) $(PNR_PARAMS)"
+	@TMPDIR=/tmp $(SYNTH) --top $(PNR_UNIT) $(SYNTH_LIB_FLAGS) --sdc syn/bol_top.sdc \
+	  --same-polarity --threads $(PNR_THREADS) --stages $(PNR_DIR)/synth/stages \
+	  -F $(PNR_LIST) $(PNR_PARAMS) -o $(PNR_NETLIST) > $(PNR_DIR)/synth/synth.log 2>&1 \
+	  || { tail -30 $(PNR_DIR)/synth/synth.log; exit 1; }
+	@$(PYTHON) tools/synth_summary.py $(PNR_DIR)/synth/synth.log \
+	  || ! grep -q FLOW-042 $(PNR_DIR)/synth/synth.log
+
+tool-pnr-flow:
+	@test -s $(PNR_NETLIST) || { echo "pnr: no netlist $(PNR_NETLIST)"; exit 1; }
+	@command -v $(PNR_ROUTER) >/dev/null || { echo "pnr: $(PNR_ROUTER) is not installed"; exit 1; }
+	@rm -rf $(PNR_DIR)/results $(PNR_DIR)/logs $(PNR_DIR)/reports $(PNR_DIR)/objects
+	@mkdir -p $(PNR_RESULTS)
+	@cp -p $(PNR_NETLIST) $(PNR_RESULTS)/1_2_yosys.v
+	@cp -p syn/bol_top.sdc $(PNR_RESULTS)/1_2_yosys.sdc
+	@echo "pnr: $(PNR_ROUTER) on $(PNR_UNIT), log in $(PNR_DIR)/flow.log"
+	@$(PNR_FLOW) -o $(PNR_RESULTS)/1_2_yosys.v -o $(PNR_RESULTS)/1_2_yosys.sdc finish \
+	  > $(PNR_DIR)/flow.log 2>&1 || { tail -30 $(PNR_DIR)/flow.log; exit 1; }
+	@echo "pnr: $(PNR_UNIT) done"
+
+# Gate-level simulation of a synthesized netlist on Poppy, with the kit's cell
+# models (timing checks off) and the RAM macro models
+ASAP7_CELL_MODEL_DIR ?= $(FLOW_HOME)/platforms/asap7/verilog/stdcell
+ASAP7_CELL_MODELS = $(wildcard $(ASAP7_CELL_MODEL_DIR)/asap7sc7p5t_*_RVT_*.v) $(ASAP7_CELL_MODEL_DIR)/empty.v
+GATE_NETLIST ?= $(abspath $(BUILD))/pnr/bol_top/synth/bol_top_net.v
+GATE_DIR ?= $(BUILD)/gate-sim
+GATE_BUILD ?= bp
+GATE_TEST ?= test_gate_rounds::test_rounds_match_model
+GATE_ENV ?= BOL_GATE_CODE=surface3 BOL_GATE_ROUNDS=3
+GATE_SEED ?= 1
+GATE_THREADS ?= 2
+GATE_FILES = $(abspath $(GATE_NETLIST)) $(abspath $(ASAP7_CELL_MODELS)) $(abspath $(SIM_MODELS))
+
+.PHONY: tool-gate-sim
+tool-gate-sim:
+	@test -s $(GATE_NETLIST) || { echo "gate-sim: no netlist $(GATE_NETLIST)"; exit 1; }
+	@for f in $(ASAP7_CELL_MODELS); do test -f $$f || { echo "gate-sim: missing cell models $$f"; exit 1; }; done
+	@module=$(firstword $(subst ::, ,$(GATE_TEST))); test=$(word 2,$(subst ::, ,$(GATE_TEST))); \
+	  BOL_SEED=$(GATE_SEED) COCOTB_RANDOM_SEED=$(GATE_SEED) \
+	  tools/cocotb_sim.sh $(GATE_DIR)/reset_from_x bol_top test_reset_from_x "" $(CURDIR)/dv/gate \
+	  $(GATE_FILES) -nospecify --seed $(GATE_SEED) --threads $(GATE_THREADS); \
+	  $(PYTHON) dv/gate/check_results.py $(GATE_DIR)/reset_from_x; first=$$?; \
+	  $(GATE_ENV) BOL_BUILD=$(GATE_BUILD) BOL_SEED=$(GATE_SEED) COCOTB_RANDOM_SEED=$(GATE_SEED) \
+	  tools/cocotb_sim.sh $(GATE_DIR)/$$module.$$test bol_top $$module "$$test" $(CURDIR)/dv/gate:$(SIM_TOP_PYTHONPATH) \
+	  $(GATE_FILES) -nospecify --seed $(GATE_SEED) --threads $(GATE_THREADS); \
+	  $(PYTHON) dv/gate/check_results.py $(GATE_DIR)/$$module.$$test; second=$$?; \
+	  test $$first -eq 0 -a $$second -eq 0
+
+# Equivalence of a routed netlist and its RTL
+# The checker refuses inputs in its working folder and paths through links,
+# so it runs in the real folder EQ_DIR with every input copied into in/.
+EQ_DIR = $(PNR_DIR)/eq
+EQ_WALL_S ?= 1800
+EQ_LIBS = $(ASAP7_SLOW_LIBS) $(ASAP7_MACRO_LIBS)
+
+.PHONY: tool-eq
+tool-eq:
+	@test -s $(PNR_RESULTS)/6_final.v || { echo "eq: no routed netlist for $(PNR_UNIT)"; exit 1; }
+	@test -d $(PNR_DIR)/synth/stages || { echo "eq: no synthesis stages for $(PNR_UNIT)"; exit 1; }
+	@rm -rf $(EQ_DIR) && mkdir -p $(EQ_DIR)/in
+	@echo "eq: reference of $(PNR_UNIT) $(PNR_PARAMS)"
+	@TMPDIR=/tmp $(SYNTH) ref --top $(PNR_UNIT) $(addprefix --lib ,$(EQ_LIBS)) \
+	  --findings $(EQ_DIR)/in/findings.txt -o $(EQ_DIR)/in/ref.v -F $(PNR_LIST) $(PNR_PARAMS) \
+	  > $(EQ_DIR)/ref.log 2>&1 || { tail -20 $(EQ_DIR)/ref.log; exit 1; }
+	@cp $(PNR_RESULTS)/6_final.v $(EQ_DIR)/in/net.v
+	@cp -r $(PNR_DIR)/synth/stages $(EQ_DIR)/in/stages
+	@{ echo "input_paths:"; \
+	  echo "  - ['in/ref.v', 'in/ref.v.boxes']"; \
+	  echo "  - ['in/net.v', 'in/ref.v.boxes']"; \
+	  echo "verilog_design1_top: '$(PNR_UNIT)'"; \
+	  echo "verilog_design2_top: '$(PNR_UNIT)'"; \
+	  echo "liberty_files: [$(foreach lib,$(EQ_LIBS),'$(lib)',)]" | sed 's/,]$$/]/'; \
+	  echo "mode: replace"; \
+	  echo "golden_x: free"; \
+	  echo "coarse_cells: true"; \
+	  echo "clock: ['clk']"; \
+	  echo "hints: ['in/stages']"; \
+	  echo "report_json: 'report.json'"; \
+	  echo "budget_wall_s: $(EQ_WALL_S)"; \
+	  echo "threads: $(PNR_THREADS)"; } > $(EQ_DIR)/job.yaml
+	@grep -v -E '^(wire|memory|module|file|box) ' $(EQ_DIR)/in/findings.txt > $(EQ_DIR)/findings.txt; \
+	  echo "eq: $$(wc -l < $(EQ_DIR)/findings.txt) findings of the reference besides names"; \
+	  sed 's/^/  /' $(EQ_DIR)/findings.txt | head -20
+	@echo "eq: checking $(PNR_UNIT), log in $(EQ_DIR)/eq.log"
+	@cd $(EQ_DIR) && $(EQUIV) --config job.yaml > eq.log 2>&1; rc=$$?; \
+	  tail -5 eq.log | sed 's/^/  /'; \
+	  if [ $$rc -eq 0 ]; then echo "eq: $(PNR_UNIT) equivalent"; \
+	  else echo "eq: $(PNR_UNIT) FAILED (exit $$rc)"; exit 1; fi
