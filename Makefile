@@ -22,11 +22,31 @@ LIST_full := $(FULL_LIST)
 export PARAMS_lean PARAMS_layout PARAMS_full LIST_lean LIST_layout LIST_full
 SYNTH_BUILD := full
 
+# Layout units
+# The layout build synthesizes to about 1.55 million cells, far more than the
+# layout flow takes in reasonable time, so make pnr lays out the units of one
+# lane, each with the parameters that the layout build gives it, from the same
+# settings and SDC.
+PNR_UNITS := bol_score_engine bol_collector bol_selector bol_tracker bol_commit bol_term_ctrl bol_code_tables
+PNR_PARAMS_bol_score_engine := -GMAX_GENS=256
+PNR_PARAMS_bol_collector := -GMAX_GENS=256 -GNUM_ENGINES=2
+PNR_PARAMS_bol_selector := -GMAX_GENS=256 -GNUM_ENGINES=2
+PNR_PARAMS_bol_tracker := -GMAX_QUBITS=512 -GMAX_GENS=256
+PNR_PARAMS_bol_commit := -GMAX_QUBITS=512 -GMAX_GENS=256
+PNR_PARAMS_bol_term_ctrl := -GNUM_ENGINES=2 -GHAS_BP=1
+PNR_PARAMS_bol_code_tables := -GMAX_QUBITS=512 -GMAX_GENS=256 -GNUM_ENGINES=2
+PNR_PARAMS_bol_top := $(PARAMS_layout)
+PNR_PARAMS = $(PNR_PARAMS_$(PNR_UNIT))
+
 include tools/flow.mk
 
-.PHONY: all lint test test-bp-full test-case4-full test-case3-full elab coverage mutants mutants-ci mutants-prove formal synth synth-units rank-table model-figures clean
+.PHONY: pnr pnr-unit pnr-check eq gate-sim
+.PHONY: all ci lint test test-bp-full test-case4-full test-case3-full elab coverage mutants mutants-ci mutants-prove formal formal-full synth synth-cells synth-units rank-table model-figures clean
 
 all: lint test elab
+
+# The CI set, as .ci/run calls it
+ci: lint test elab coverage formal mutants-ci
 
 # Lint every shipped build with Verilator and slang, and check formatting
 lint:
@@ -48,7 +68,8 @@ lint:
 	@cc -std=c99 -Wall -Wextra -Werror -pedantic -fsyntax-only -x c sw/bol_regs.h
 	@echo "lint: passed"
 
-# Unit, model and top-level tests
+# Unit, model and top-level tests, built with coverage so that make coverage
+# only has to merge their data
 test:
 	$(PYTHON) dv/run_tests.py --build $(abspath $(BUILD))/test
 
@@ -61,26 +82,35 @@ test-case4-full:
 	BUILD_DIR=$(abspath $(BUILD))/tb BOL_CASE4_PATTERNS=2000 $(PYTHON) dv/tb/run.py --module test_bp \
 	  --testcase test_case4_bp_matches_model
 
-# Use case 3 on the full-size BP build with more shots than CI runs
-# (outside CI)
+# Use case 3 on the 1,600-qubit code of the full-size BP build, with more
+# shots than CI runs on the 400-qubit code (outside CI)
 CASE3_SHOTS ?= 50
 test-case3-full:
 	BUILD_DIR=$(abspath $(BUILD))/tb BOL_CASE3_SHOTS=$(CASE3_SHOTS) $(PYTHON) dv/tb/run.py --module test_readout \
 	  --testcase test_case3_logical_outcomes
 
-# Line and branch coverage of the top-level tests on the test-size build
+# Readout of the 196-operator code on the full-size BP build (outside CI)
+.PHONY: test-readout-196
+test-readout-196:
+	BUILD_DIR=$(abspath $(BUILD))/tb $(PYTHON) dv/tb/run.py --module test_readout \
+	  --testcase test_readout_of_196_operators
+
+# Line and branch coverage of the design over the last make test, which is
+# run first when its data is missing or older than the design
 coverage:
-	BUILD_DIR=$(abspath $(BUILD))/coverage $(PYTHON) dv/tb/run.py --suite ci --coverage --only-build test
+	@$(PYTHON) dv/cover/report.py --data $(abspath $(BUILD))/test --check-data || $(MAKE) test
+	$(PYTHON) dv/cover/report.py --data $(abspath $(BUILD))/test
 
 # Deliberate one-line faults on copies of the RTL, each against its named
 # test, with equivalence proofs rerun where their inputs changed
 mutants:
 	$(PYTHON) scripts/run_mutants.py --build-dir $(abspath $(BUILD))/mutants --jobs 2 --make-jobs 2 --record
 
-# The same rows in CI: two at a time within a wall-clock budget, and only
-# proofs already recorded for the current inputs
+# The same rows in CI: one mutant per core within a wall-clock budget, and
+# only proofs already recorded for the current inputs
+MUTANTS_BUDGET ?= 1800
 mutants-ci:
-	$(PYTHON) scripts/run_mutants.py --ci --budget 5400 --build-dir $(abspath $(BUILD))/mutants-ci
+	$(PYTHON) scripts/run_mutants.py --ci --budget $(MUTANTS_BUDGET) --build-dir $(abspath $(BUILD))/mutants-ci
 
 mutants-prove:
 	$(PYTHON) scripts/run_mutants.py --prove --build-dir $(abspath $(BUILD))/mutants-prove --jobs 2 --make-jobs 2
@@ -91,12 +121,47 @@ elab: tool-elab
 # Synthesis of the full build, and of the engine, selector, BP and readout alone
 synth: tool-synth
 
+# The full build again with its module borders kept, for the cells of each unit
+synth-cells: tool-synth-cells
+
+# Each unit runs even if an earlier one misses the clock
 synth-units:
-	$(MAKE) tool-synth-unit UNIT=bol_score_engine UNIT_PARAMS=-GMAX_GENS=1024
-	$(MAKE) tool-synth-unit UNIT=bol_selector UNIT_PARAMS="-GMAX_GENS=1024 -GNUM_ENGINES=4"
-	$(MAKE) tool-synth-unit UNIT=bol_bp UNIT_PARAMS="-GMAX_QUBITS=2048 -GMAX_GENS=1024" UNIT_LIST=$(FULL_LIST)
+	@status=0; \
+	$(MAKE) tool-synth-unit UNIT=bol_score_engine UNIT_PARAMS=-GMAX_GENS=1024 || status=1; \
+	$(MAKE) tool-synth-unit UNIT=bol_selector UNIT_PARAMS="-GMAX_GENS=1024 -GNUM_ENGINES=4" || status=1; \
+	$(MAKE) tool-synth-unit UNIT=bol_bp UNIT_PARAMS="-GMAX_QUBITS=2048 -GMAX_GENS=1024" \
+	  UNIT_LIST=$(FULL_LIST) || status=1; \
 	$(MAKE) tool-synth-unit UNIT=bol_readout UNIT_PARAMS="-GMAX_QUBITS=2048 -GMAX_GENS=1024 -GMAX_LOGICALS=256" \
-	  UNIT_LIST=$(FULL_LIST)
+	  UNIT_LIST=$(FULL_LIST) || status=1; \
+	exit $$status
+
+# Layout of each unit in PNR_UNITS, then the check of its reports (outside CI)
+# A unit whose flow stops is reported by the check as a missing report.
+pnr:
+	@for unit in $(PNR_UNITS); do \
+	  $(MAKE) --no-print-directory pnr-unit PNR_UNIT=$$unit || echo "pnr: $$unit stopped"; \
+	done
+	@$(MAKE) --no-print-directory pnr-check
+
+pnr-unit: tool-pnr-synth tool-pnr-flow
+
+# PNR_UNIT on the command line narrows the check and the equivalence to one unit
+CHECK_UNITS = $(if $(filter command line,$(origin PNR_UNIT)),$(PNR_UNIT),$(PNR_UNITS))
+
+pnr-check:
+	$(PYTHON) syn/layout/pnr_report.py $(addprefix $(BUILD)/pnr/,$(CHECK_UNITS))
+
+# Equivalence of each routed unit and its RTL (outside CI)
+eq:
+	@failed=0; for unit in $(CHECK_UNITS); do \
+	  $(MAKE) --no-print-directory tool-eq PNR_UNIT=$$unit || failed=$$((failed + 1)); \
+	done; \
+	echo "eq: $$failed of $(words $(CHECK_UNITS)) units failed"; test $$failed -eq 0
+
+# Gate-level simulation of the synthesized layout build (outside CI)
+gate-sim:
+	$(MAKE) --no-print-directory tool-pnr-synth PNR_UNIT=bol_top
+	$(MAKE) --no-print-directory tool-gate-sim
 
 rank-table:
 	$(PYTHON) scripts/gen_rank_table.py
@@ -108,11 +173,19 @@ model-figures:
 clean:
 	rm -rf $(BUILD)
 
-# Bounded proof of the lane invariants on a small build
-FORMAL_DEPTH = $(shell awk '$$1 == "depth" { print $$2 }' dv/formal/bol_lane.sby)
+# Formal proofs and covers. make formal runs the tasks that finish in a few
+# minutes and fails on any task that does not pass, make formal-full runs
+# every task under dv/formal (outside CI).
+FORMAL_JOBS ?= $(shell nproc)
+FORMAL_TIMEOUT ?= 540
+FORMAL_FULL_TIMEOUT ?= 7200
+FORMAL_CI_TASKS = bol_tracker bol_readout_lane bol_hash_set_prove bol_hash_set_cover \
+  bol_collector_prove bol_collector_cover bol_cor_output_prove bol_cor_output_cover
 
 formal:
-	@echo "formal: lane invariants, bounded to $(FORMAL_DEPTH) cycles"
-	sby -f -d $(abspath $(BUILD))/formal dv/formal/bol_lane.sby
-	@grep -q '^PASS' $(abspath $(BUILD))/formal/status || { echo "formal: failed"; exit 1; }
-	@echo "formal: passed, no assertion fails within $(FORMAL_DEPTH) cycles"
+	TMPDIR=/tmp $(PYTHON) scripts/run_formal.py --build-dir $(abspath $(BUILD))/formal --jobs $(FORMAL_JOBS) \
+	  --timeout $(FORMAL_TIMEOUT) $(addprefix --task ,$(FORMAL_CI_TASKS))
+
+formal-full:
+	TMPDIR=/tmp $(PYTHON) scripts/run_formal.py --build-dir $(abspath $(BUILD))/formal-full --jobs $(FORMAL_JOBS) \
+	  --timeout $(FORMAL_FULL_TIMEOUT)
