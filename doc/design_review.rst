@@ -314,3 +314,93 @@ the pipelined epoch, BP with a loaded placement and the readout decoder.
        stop and no overrun. The readout unit tests require the walk length
        in every readout, and ``test_readout_matches_model`` requires it not
        to depend on the data.
+
+Review of the two-stage hash-set probe
+--------------------------------------
+
+The hash-set probe was split into a read stage and a grant stage to meet
+the clock. The change was reviewed from the requirements and the updated
+plan alone, by working cases in which two probe vectors meet on one bucket
+or one generator in consecutive cycles, the set fills, and a clear or an
+abort lands with a vector in flight.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 33 8 30 24
+
+   * - ID
+     - Failing case
+     - Severity
+     - Fix or reason for none
+     - Test or run
+   * - P1
+     - Two checks walked in consecutive cycles name one generator that is
+       not yet in the set. The second probe reads its rows in the cycle in
+       which the first one is granted, before the write lands, so it
+       inserts and queues the generator a second time, and the generator
+       is scored twice in one epoch.
+     - Serious
+     - The grant stage's writes are held for one cycle and forwarded to the
+       vector behind them, which counts a forwarded generator as stored.
+     - ``test_probe_same_generator_back_to_back`` in the collector
+       testbench, and the bound assertion that no generator sits in the
+       set twice.
+   * - P2
+     - A bucket holds three entries. A grant writes its fourth, and in the
+       next cycle a probe whose rows were read before that write sees three
+       entries and takes the same free way, overwriting an entry or making
+       a fifth.
+     - Serious
+     - The forwarded writes are merged into the waiting vector's rows before
+       the bucket choice and the free way are computed.
+     - ``test_bucket_fills_back_to_back``, and the bound assertions that no
+       bucket takes a write on a taken way and holds no more than four.
+   * - P3
+     - The set fills on a bucket written one cycle earlier. If the set-full
+       decision and the sweep's lookups read rows without the forwarded
+       write, the walk goes on past a full bucket, or the sweep does not
+       find a generator that the walk has just queued and dispatches it
+       again.
+     - Serious
+     - The set-full decision is taken in the grant stage on the merged rows,
+       and the sweep starts in the cycle after the grant, when every write
+       has landed or is forwarded.
+     - ``test_set_fills_with_write_in_flight`` and
+       ``test_sweep_fallback_exactly_once``.
+   * - P4
+     - An abort or epoch start clears the set while a vector waits in the
+       grant stage. The stale vector is then granted into the new epoch's
+       set without being queued, so its generators are never scored in that
+       epoch.
+     - Serious
+     - A clear empties the grant stage and the forward registers in the same
+       cycle as the set.
+     - ``test_clear_with_probe_in_read_stage``.
+   * - P5
+     - A lane held back by an earlier lane of the same vector learns so one
+       cycle late, after the walk has moved to the next group, and its
+       generator is lost.
+     - Serious
+     - A held-back lane is replayed in place from the merged rows, and the
+       walk moves on only when the set takes the whole vector.
+     - ``test_hash_set_burst``, ``test_random_epochs`` and the four probe
+       tests, whose epochs must dispatch exactly the model's generators.
+   * - P6
+     - The collector reports the epoch done while a vector is still in the
+       grant stage. Its generators are queued after the selection has
+       started and are scored in the wrong epoch.
+     - Serious
+     - ``done`` waits until the grant stage and the queue's push register
+       are empty.
+     - Every collector test requires ``done`` after the last dispatch and
+       the model's generators exactly.
+   * - P7
+     - The queue has one free slot and two vectors are in flight (one in
+       the grant stage, one on its way into the queue), so a push finds the
+       queue full and is lost.
+     - Moderate
+     - The grant stage's result is registered and pushed into the queue in
+       the next cycle. The grant waits unless the queue has room for both
+       its own vector and the one in the push register.
+     - ``test_random_epochs`` holds the dispatch in random ``adj_hold``
+       bursts. How often the queue is full in those tests was not counted.

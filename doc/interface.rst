@@ -344,7 +344,11 @@ A code is loaded in a fixed sequence:
    violation they find is recorded and refuses the commit. A refused
    commit sets COMMIT_REFUSED and ERRORS bit 3 and leaves the block in load
    mode. Software can write the missing entries and commit again. A
-   recorded violation can only be removed by a new LOAD_REQUEST. An
+   recorded violation can only be removed by a new LOAD_REQUEST.
+   COMMIT_REFUSED and UNWRITTEN keep the verdict of the earlier commit
+   while the next one is evaluated, so STATUS alone does not tell the two
+   apart. To commit again after a refusal, software clears ERRORS bit 3,
+   writes LOAD_COMMIT and waits for CODE_VALID or for ERRORS bit 3. An
    accepted commit sets CODE_VALID and clears LOAD_MODE in the same cycle,
    and the syndrome port accepts frames again.
 
@@ -635,8 +639,10 @@ frame clear is not an overrun.
 
 The per-round parameters (FLIP_CAP, DEADLINE, BP_ITERATIONS, BP_SCALE,
 BP_PRIOR, BP_RESERVE, READOUT_LIMIT) are latched when a frame's first beat
-is accepted and used for that round. A register write that takes effect in
-the same cycle as a first beat, or later, applies to the next frame.
+is accepted and used for that round. A written value is in force from the
+cycle in which BVALID is first asserted for its write. A frame whose first
+beat is accepted in that cycle or later is latched with the new value, and a
+frame whose first beat was accepted in an earlier cycle uses the old value.
 
 Correction port
 ---------------

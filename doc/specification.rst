@@ -149,9 +149,13 @@ gain, and the gain is positive.
 **SPEC-INV-3.** Every generator adjacent to a check changed since the last
 selection is rescored exactly once before the next selection.
 
-These are checked by bound assertions in every simulation, and by a bounded
-proof of the lane to a depth of 30 cycles on every code of up to 16 qubits
-and 8 generators of weight 4 or less (``make formal``).
+These are checked by bound assertions in every simulation. SPEC-INV-1 is
+proved without a bound on the tracker alone, for any code of up to 8 qubits
+and 4 checks (``make formal``). A bounded proof of all three on the lane,
+to a depth of 40 cycles on every code of up to 8 qubits and 8 generators of
+weight 4 or less (``make formal-full``), has not finished. Its last run
+showed no failure in the first 22 cycles, which hold the first selection
+(step 21) but not the end of the first commit (step 31).
 
 Epochs and the candidate collector
 ----------------------------------
@@ -183,7 +187,21 @@ generator that appears twice in one cycle is probed once. A dispatcher takes
 up to one queued generator per scoring engine each cycle, from distinct
 adjacency banks, while the walk goes on.
 
-The set fills when a probe finds both candidate buckets full. The walk then
+A probe takes two cycles. In the first, both candidate rows of every lane
+are read and registered. In the second, the lanes are compared with the
+rows, and each new generator is given a bucket and written. The new
+generators are registered and enter the dispatch queue one cycle later. The
+writes of the second stage are forwarded to the probes behind it, so a
+generator probed in two consecutive cycles is added and queued once, and a
+bucket filled in one cycle is seen as full in the next. A lane held back by
+an earlier lane of the same cycle is probed again in the next cycle from
+its forwarded rows, and the walk moves on to its next group of slots only
+when every lane of the current one has been taken. The second stage waits
+while the dispatch queue has no room for its generators and for those still
+registered ahead of them.
+
+The set fills when a probe finds both candidate buckets full, judged in the
+second stage on the same forwarded rows as the grant. The walk then
 stops, and a sweep visits every generator of the lane in index order, as
 many per cycle as the walk probes, and queues each one that is not in the
 set. The queue still

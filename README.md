@@ -91,57 +91,186 @@ or readout) serves the short top-level tests.
 
 ```
 make lint             # Verilator -Wall, slang, Verible formatting, rank table, register header (three builds)
-make test             # model, unit and top-level tests, all suites side by side
+make test             # model, unit and top-level tests with coverage, suites side by side
 make elab             # elaboration check of the three builds: no latch, loop, undriven or multiply driven net
-make mutants-ci       # the mutant table on copies of the RTL, unit testbenches where they kill
+make coverage         # line and branch coverage of make test's runs, gated at 90%, and the cover points
+make formal           # the formal proofs and covers that finish in a few minutes
+make mutants-ci       # the mutant table on copies of the RTL, one mutant per core within 30 minutes
+make ci               # the six targets above in the order CI runs them
 make synth            # full build synthesized at the slow corner (not in CI)
+make synth-cells      # full build with its module borders kept, for the cells by unit (not in CI)
 make synth-units      # scoring engine, selector, BP and readout alone (not in CI)
 make test-bp-full     # use case 1 with BP and the BP iteration length at full size (not in CI)
 make test-case4-full  # use case 4 on all 2,000 patterns (not in CI)
-make test-case3-full  # use case 3 with 50 shots on the full build (not in CI)
+make test-case3-full  # use case 3 with 50 shots on the 1,600-qubit code (not in CI)
+make test-readout-196 # readout of the 196-operator code on the full BP build (not in CI)
 make model-figures    # the model's BP figures (not in CI)
-make coverage         # line and branch coverage of the top-level tests (not in CI)
 make mutants-prove    # equivalence proofs of the mutant rows that have one (not in CI)
-make formal           # bounded proof of the lane invariants (not in CI)
+make formal-full      # every formal task, the lane proof and covers included (not in CI)
+make pnr              # layout of the layout build's lane units, then make pnr-check (not in CI)
+make pnr-check        # figures of the units already laid out, fails on a miss (not in CI)
+make eq               # equivalence of each routed unit and its RTL (not in CI)
+make gate-sim         # synthesized layout build: reset from unknown state and three decoded rounds (not in CI)
 ```
 
-The test command is `make lint test elab mutants-ci`, which `.ci/run`
-calls after installing cocotb 2.1, pytest, NumPy and galois 0.4.11. `make test` runs the cocotb
-tests on Verilator with the bound assertion checkers, and a short top-level
-set on the team simulator. It ends with `tests: N passed, M failed`, and
-counts the known failures below apart. `doc/verification_plan.rst` says how
-to run single tests, coverage and the mutant table. The commands of the
-team's synthesis, simulation and equivalence tools are in `tools/`, and
-`tools/README.rst` says which tool runs each step.
+CI runs `bash .ci/run` in a fresh clone. It installs ccache from Debian and
+cocotb 2.1, pytest, NumPy and galois 0.4.11 from PyPI, then runs
+`make lint test elab coverage formal mutants-ci` one target at a time and
+prints the time of each. `make test` runs the cocotb tests on Verilator
+with the bound assertion checkers, and a short top-level set on the team
+simulator. It ends with `tests: N passed, M failed`, and counts the known
+failures below apart. The unit benches and the test-size and layout models
+of `make test` are instrumented for coverage, so `make coverage` only merges
+and gates the data of that run, and prints where the annotated sources and
+the list of unreached lines are.
+The runners size their parallel jobs from the cores the process may use, so
+`taskset -c 0,1 bash .ci/run` runs CI on two cores.
+`doc/verification_plan.rst` says how to run single tests, coverage and the
+mutant table. The commands of the team's synthesis, simulation and
+equivalence tools are in `tools/`, and `tools/README.rst` says which tool
+runs each step.
+
+The top-level tests run on four Verilator models, three of them in CI. Each
+test module names the model of each of its tests.
+
+| Model | Size | In CI (`make test`) | Outside CI |
+|---|---|---|---|
+| `test` | 512 qubits, 256 generators, two engines, no BP or readout | the corner, port, reset and host-edge tests, use case 2, the readout frame on a lean build | |
+| `bp` | as `test`, with BP and readout (the layout build) | the BP tests, use case 4 at 100 patterns, the BP wiring smoke, the readout tests, use case 3 at two shots on the 400-qubit code | `make test-case4-full` (2,000 patterns) |
+| `full` | 2,048 qubits, 1,024 generators, four engines, no BP or readout | use case 1 (300 rounds), use case 5, the hash-set burst | |
+| `full_bp` | as `full`, with BP and readout | none | `make test-bp-full` (use case 1 with BP, BP iteration length), `make test-case3-full` (1,600-qubit code, 50 shots), `make test-readout-196` |
 
 ## Measured results
 
 | Figure | Target | Measured | Make target |
 |---|---|---|---|
-| Use case 1, lean build (1,600-qubit code, 0.5%, 300 rounds): rounds within 800 cycles | 99% | 300 of 300 (100%), 99th percentile 739 cycles, mean 533 | `make test` (`test_case1_latency`) |
-| Use case 1, lean build: rounds past 1,000 cycles, output equal to the model | none, bit for bit | none past 1,000 (maximum 776), 300 of 300 equal | `make test` |
-| Use case 1, lean build: epoch after a commit, commit start to commit start | about 30 cycles | mean 30.0 (X) and 31.6 (Z), maximum 46; no epoch after a commit fell back to a sweep; first epoch mean 218 to 231, maximum 256 | `make test` (`test_case1_latency` log) |
-| Use case 1 with BP, full build: rounds within 800 cycles, past 1,000, output | 99%, none, bit for bit | 300 of 300 within 800 (99th percentile 334, maximum 456), none past 1,000, 300 of 300 equal; measured before the readout decoder and the collector's registered dispatch window, not rerun | `make test-bp-full` (`test_case1_with_bp`) |
-| BP iteration, 1,600-qubit code, both lanes | 60 cycles | 60 cycles in both lanes (49 beats, 8 of drain, 3 of overhead); measured before the readout decoder, not rerun | `make test-bp-full` (`test_iteration_length_hgp32`) |
+| Use case 1, lean build (1,600-qubit code, 0.5%, 300 rounds): rounds within 800 cycles | 99% | 297 of 300 (99.0%), 99th percentile 771 cycles | `make test` (`test_case1_latency`) |
+| Use case 1, lean build: rounds past 1,000 cycles, output equal to the model | none, bit for bit | none past 1,000 (maximum 812), 300 of 300 equal | `make test` |
+| Use case 1, lean build: epoch after a commit, commit start to commit start | about 30 cycles | mean 32.0 (X) and 33.6 (Z), maximum 48; none of 4,737 epochs after a commit fell back to a sweep; first epoch mean 220 (X) and 233 (Z), maximum 258 | `make test` (`test_case1_latency` log) |
+| Use case 1 with BP, full build: rounds within 800 cycles, past 1,000, output | 99%, none, bit for bit | 300 of 300 within 800 (99th percentile 334, maximum 456), none past 1,000, 300 of 300 equal | `make test-bp-full` (`test_case1_with_bp`) |
+| BP iteration, 1,600-qubit code, both lanes | 60 cycles | 60 cycles in both lanes (49 beats, 8 of drain, 3 of overhead), three rounds | `make test-bp-full` (`test_iteration_length_hgp32`) |
 | Use case 2 (400-qubit code, 533-cycle period, output stalls) | no overrun, frame equal | 200 rounds at 533 cycles, no overrun, frame equal to the model | `make test` (`test_case2_streaming`) |
-| Use case 3, full build (1,600-qubit code, 0.5%, shots of four rounds, readouts of a random stabilizer plus the error) | parities equal to the model on every run, residuals checked with galois | two shots in CI: no logical failure in either lane, the parities of both readouts equal to the model's, 366 cycles from the readout's last beat to its last parity beat | `make test` (`test_case3_logical_outcomes`, two shots), `make test-case3-full` (not run) |
-| Readout of the 1,666-qubit product of a (3,5)-regular code, 196 operators per lane | every parity beat returned | 4 parity beats per lane, equal to the model | `make test` (`test_readout_of_196_operators`) |
+| Use case 3, full BP build (1,600-qubit code, 0.5%, shots of four rounds, readouts of a random stabilizer plus the error) | parities equal to the model on every run, residuals checked with galois | 50 shots: no logical failure and no nonzero residual syndrome in either lane, the parities of all 50 readouts equal to the model's, 250 rounds and 50 readouts with no mismatch, 385 cycles on average and 432 at most from the readout's last beat to its last parity beat | `make test-case3-full` |
+| Use case 3, bp build (400-qubit code, 0.5%, shots of four rounds, readouts of a random stabilizer plus the error) | parities equal to the model on every run, residuals checked with galois | two shots: no logical failure in either lane, the parities of both readouts equal to the model's, 196 cycles on average and 197 at most from the readout's last beat to its last parity beat | `make test` (`test_case3_logical_outcomes`) |
+| Readout of the 1,666-qubit product of a (3,5)-regular code, 196 operators per lane | every parity beat returned | 4 parity beats per lane, equal to the model; measured when `make test` ran this test, not rerun | `make test-readout-196` |
 | Readout walk, last readout beat taken to the decode start | `n/8` cycles | `ceil(n/8) + 4` whatever the data (204 cycles on the 1,600-qubit code) | `make test` (`test_readout` tests, scoreboard) |
 | Rounds at the 533-cycle period after a readout and the stated gap (layout build, READOUT_LIMIT 1,200) | no overrun, no deadline stop | no overrun and no deadline stop, output equal to the model | `make test` (`test_rounds_after_readout_gap`) |
-| Use case 4, RTL against the bit-accurate model (400-qubit code, 2%) | bit for bit | 2,000 of 2,000 patterns before the readout decoder and on the earlier 50-beat schedules (not rerun); 100 in CI | `make test-case4-full`, `make test` (`test_case4_bp_matches_model`) |
-| Use case 4, bit-accurate BP+SSF failures against floating-point BP+SSF | at most 1.1 times | X lane 237 against 221 (1.07), Z lane 231 against 219 (1.05) | `make model-figures` |
+| Rounds at the 533-cycle period after a readout and the stated gap of 8,017 cycles (layout build, READOUT_LIMIT at its reset value of 8,000) | no overrun, no deadline stop | no overrun and no deadline stop in 24 rounds after two readouts, output equal to the model | `make test` (`test_rounds_after_readout_gap_at_reset_limit`) |
+| Use case 4, RTL against the bit-accurate model (400-qubit code, 2%) | bit for bit | 2,000 of 2,000 patterns equal, no deadline stop, taken on the two-stage hash-set probe before the collector's registered queue push; 100 patterns in CI | `make test-case4-full`, `make test` (`test_case4_bp_matches_model`) |
+| Use case 4, bit-accurate BP+SSF failures against floating-point BP+SSF | at most 1.1 times | tuning seeds (400): X lane 237 against 221 (1.07), Z lane 231 against 219 (1.05); check seeds (4001), which took no part in choosing BP_PRIOR: X lane 253 against 243 (1.04), Z lane 204 against 198 (1.03) | `make model-figures` |
 | Use case 5, smaller code after a larger one (lean build) | no stale entry or frame bit | 50 rounds of the 400-qubit code after the 1,600-qubit code equal to a fresh model, zero round answered in 8 cycles | `make test` (`test_case5_reload`) |
-| BP convergence within 8 iterations, use case 1 noise (model) | none stated | 599 of 600 lane rounds; projected 99th percentile of use case 1 with BP 220 cycles | `make model-figures` |
+| BP convergence within 8 iterations, use case 1 noise (model) | none stated | tuning seed (1600): 599 of 600 lane rounds; check seed (16001): 600 of 600; projected 99th percentile of use case 1 with BP 220 cycles for both | `make model-figures` |
+| Decode at the build limits, lean build (2,048 qubits, 1,024 generators per type, every generator of weight 8 with 16 adjacent checks) | bit for bit | 4 rounds at 0.5% and a probe, equal to the model, all CONVERGED or ZERO | `make test` (`test_decode_at_build_limits`) |
 | Zero syndrome, last syndrome beat to Z status beat | 40 cycles | 8 cycles | `make test` (`test_zero_syndrome_latency`) |
-| Full build (BP, readout, four engines), slow corner, 1.876 ns | no negative slack | -85 ps (estimate), 2,427,316 cells; latest path from the collector's sweep flag into a hash-set bucket | `make synth` |
-| BP pre-decoder alone (2,048 qubits), slow corner | no negative slack | +24 ps (estimate), 458,043 cells | `make synth-units` |
-| Readout decoder alone (2,048 qubits, 256 operators), slow corner | no negative slack | +98 ps (estimate), about 349,000 cells, measured before the last two changes to `bol_readout.v` (the lane start counter and the parity word select) | `make synth-units` |
-| Mutant table (42 one-line faults, deliberate test bugs on copies of the RTL) | every row killed, or proved equivalent, at most two waived | 38 killed, 3 proved equivalent (M21, M24, M39), 1 waived (M46), none survived or undecided; 1,290 s with two at a time on an eight-core machine shared with other jobs | `make mutants-ci` |
-| Lane invariants, bounded proof (codes of up to 16 qubits and 8 generators of weight 4 or less) | proved, depth stated | no assertion fails within 30 cycles (bounded); at this depth no commit is reached | `make formal` |
+| Full build (BP, readout, four engines), slow corner, 1.876 ns | no negative slack | estimate +4 ps (met) in two runs of the same RTL, 2,440,314 cells, 488,876 um2; the timing of the whole netlist with ideal clocks and wires by fan-out, which is stricter, still lists 6,811 endpoints with negative slack (worst -262 ps, see Known issues) | `make synth` |
+| Scoring engine alone (1,024 generators), slow corner | no negative slack | +122 ps (estimate), 40,770 cells | `make synth-units` |
+| Selector alone (1,024 generators, four engines), slow corner | no negative slack | +100 ps (estimate), 135,942 cells | `make synth-units` |
+| BP pre-decoder alone (2,048 qubits), slow corner | no negative slack | +21 ps (estimate), 487,876 cells | `make synth-units` |
+| Readout decoder alone (2,048 qubits, 256 operators), slow corner | no negative slack | +98 ps (estimate), 349,271 cells | `make synth-units` |
+| Mutant table (42 one-line faults, deliberate test bugs on copies of the RTL) | every row killed, or proved equivalent, at most two waived | 38 killed, 3 proved equivalent (M21, M24, M39), 1 waived (M46), none survived or undecided; 1,290 s with two at a time on an eight-core machine shared with other jobs, on the RTL before the unit splits and the collector changes; the rows on the split files were run again one by one, and M24 and M39 proved again (see the verification plan, Mutants) | `make mutants-ci` |
+| Synthesized layout build (1,573,671 cells), reset from unknown state in the simulator with the kit's cell models | every control output known after reset | the 11 valid, ready and `irq` outputs known at the end of 16 reset cycles and in each of the 8 cycles after it (only `irq` is unknown before the first edge) | `make gate-sim` (`test_reset_from_x`) |
+| Synthesized layout build, three decoded rounds with BP of the 13-qubit code surface3, gate level | bit for bit with the model | 3 rounds checked, 0 mismatches, in 2,779 cycles (2,555 of them the code load, as in RTL simulation), 3,688 s of simulation at 0.75 cycles per second on average (0.41 to 1.19 over windows of 100 cycles) on a shared machine | `make gate-sim` (`test_gate_rounds`) |
+| Line and branch coverage of the shipped RTL over the CI tests, unit benches and top level | 90% of lines and of branches, every cover point hit | 1,944 of 1,981 lines (98.1%) and 954 of 962 branches (99.2%), 7 exclusions with their reasons in `dv/cover/exclusions.tsv`; 34 of 36 cover points hit (see Known issues); the full-size models are not instrumented | `make coverage` (after `make test`) |
+| Formal proofs in CI (`make formal`, 8 tasks) | proved, depth stated, every cover reached | SPEC-INV-1 on the tracker and the readout toggle queue proved without a bound; hash set (7 cycles), collector exactly once (11 cycles) and output order (12 cycles) bounded with no failure; every cover reached; 104 s on two cores of a shared machine | `make formal` |
+| Lane invariants and progress, bounded proof (codes of up to 8 qubits and 8 generators of weight 4 or less) | proved, depth stated | not finished: no assertion fails in the first 22 cycles of a run to 40 that was stopped; the covers reached a deadline stop (step 6), a sweep fallback (step 12) and a first commit (step 31), and no second commit within the runs made | `make formal-full` |
 
-Synthesis figures are the synthesis tool's own estimate of the layout. No
-layout has been made. Line and branch coverage was not measured for this
-release.
+Synthesis figures are the synthesis tool's own estimate of the layout. `make synth` also lists every endpoint with negative
+slack in a timing of the whole netlist with ideal clocks and wires by
+fan-out, which is stricter than the estimate, grouped by unit and register.
+
+## Layout
+
+The layout build synthesizes to 1,573,671 cells (281,826 um2, 314,931
+registers, `make gate-sim`), far more than the layout flow takes in reasonable time, so
+`make pnr` lays it out unit by unit. Each unit of one lane is synthesized on
+its own with the parameters that the layout build gives it, then placed and
+routed by the router under the stock OpenROAD-flow-scripts from one
+`syn/layout/config.mk` and one SDC (`syn/bol_top.sdc`), at 1.876 ns with the
+slow (WC) and fast (BC) ASAP7 corners. `tools/README.rst` names the tools.
+
+The SDC gives every data port a maximum delay of 500 ps and a minimum of
+50 ps. Every port of a unit is driven or sampled by a flop of a neighbouring
+unit on the same clock tree, so `syn/layout/port_timing.tcl` counts these
+delays from the clock's arrival at one of the unit's own flops (the first
+flop clock pin by name) just before clock tree synthesis. Counted from the
+ideal clock edge instead, the 50 ps minimum would ask for the whole
+insertion delay of the unit's tree (about 200 ps in the collector) in hold
+buffers on every input path. This assumes that the block's tree reaches
+all units within their hold margins of each other, which only a layout of
+the whole block can check. The reset input fans out to every flop and is
+not buffered until placement, so it is left untimed up to that point, and
+the same script gives it the same two delays, from which point every later
+repair and report times it.
+
+The RAM macros come from the PDK's fakeram set through `ADDITIONAL_LEFS` and
+`ADDITIONAL_LIBS`. Every unit is placed at 50% utilization and 0.60
+placement density, except the collector, whose hash-set buses ran global
+routing out of tracks at 50% and which is placed at 35% and 0.45.
+`syn/layout/pnr_report.py` reads the flow's reports and fails a unit on any
+negative setup or hold slack at either corner, an unrouted net, a router
+DRC violation, or a missing or unparsed report.
+
+| Unit (parameters) | Cells | Area (um2) | Setup WNS/TNS, WC | Hold WNS/TNS, WC | Setup WNS/TNS, BC | Hold WNS/TNS, BC | DRC, unrouted nets | Equivalence |
+|---|---|---|---|---|---|---|---|---|
+| `bol_score_engine` (MAX_GENS 256) | 37,676 | 4,908.9 | +640.4 / 0 ps | +24.7 / 0 ps | +1,016.9 / 0 ps | +5.9 / 0 ps | 0, 0 | equivalent |
+| `bol_collector` (MAX_GENS 256, NUM_ENGINES 2) | 63,119 | 7,968.6 | +339.4 / 0 ps | +18.1 / 0 ps | +706.5 / 0 ps | +5.7 / 0 ps | 0, 0 | equivalent |
+| `bol_selector` (MAX_GENS 256, NUM_ENGINES 2) | 30,939 | 4,323.1 | +631.8 / 0 ps | +14.4 / 0 ps | +994.9 / 0 ps | +3.0 / 0 ps | 0, 0 | equivalent |
+| `bol_tracker` (MAX_QUBITS 512, MAX_GENS 256) | 30,437 | 3,554.7 | +638.8 / 0 ps | +18.1 / 0 ps | +1,001.8 / 0 ps | +0.5 / 0 ps | 0, 0 | equivalent |
+| `bol_commit` (MAX_QUBITS 512, MAX_GENS 256) | 2,669 | 309.6 | +1,029.4 / 0 ps | +26.1 / 0 ps | +1,197.8 / 0 ps | +1.9 / 0 ps | 0, 0 | equivalent |
+| `bol_term_ctrl` (NUM_ENGINES 2, HAS_BP 1) | 1,008 | 116.1 | +560.5 / 0 ps | +24.1 / 0 ps | +703.3 / 0 ps | +1.4 / 0 ps | 0, 0 | equivalent |
+| `bol_code_tables` (MAX_QUBITS 512, MAX_GENS 256, NUM_ENGINES 2, 88 RAM macros) | 23,485 | 11,661.3 | +538.2 / 0 ps | +7.8 / 0 ps | +898.4 / 0 ps | +6.2 / 0 ps | 0, 0 | equivalent |
+
+Cells and area count every placed cell but taps and fillers, after repair
+and clock tree synthesis, and include the RAM macros. The figures were
+measured by `make pnr` (`make pnr-check` prints them) and `make eq`, with
+the port timing above. The code tables' clock tree reaches its flops and macros
+between 202 and 435 ps, and the repairs put 6,014 hold buffers into that
+unit (a quarter of its cells).
+
+`PNR_UNITS` in the Makefile lists the units of a lane's SSF datapath. The
+BP pre-decoder, the readout decoder and the shared host-side units are not
+in the list and have no layout.
+
+## Cells by unit
+
+`make synth-cells` synthesizes the full build with its module borders kept,
+so that the cells can be counted by unit. Logic is still optimised across
+the borders. On the current RTL the run gives 2,437,087 cells, 0.1% fewer
+than the flat run of `make synth`, and its estimate meets the clock by
+60 ps, but its timing is not that of the flat build and is not used as a
+figure of the design. RAM wrappers and FIFOs are counted in the unit that
+holds them, the parts of a split unit are counted together, and each row
+covers every instance in both lanes.
+
+| Unit | Module | Instances | Cells | Flip-flops | RAM macros | Share |
+|---|---|---|---|---|---|---|
+| BP check processors | `bol_bp_proc*` | 64 | 617,586 | 143,442 | 0 | 25.3% |
+| Scoring engines | `bol_score_engine` | 8 | 350,568 | 31,928 | 0 | 14.4% |
+| Readout datapath | `bol_readout_lane` | 2 | 344,464 | 18,708 | 128 | 14.1% |
+| Selector | `bol_selector` | 2 | 271,984 | 37,288 | 0 | 11.2% |
+| BP posterior store | `bol_bp_store` | 2 | 252,670 | 61,186 | 0 | 10.4% |
+| Frame and syndrome tracker | `bol_tracker` | 2 | 212,886 | 9,622 | 0 | 8.7% |
+| Collector hash set | `bol_hash_set` | 2 | 99,798 | 7,814 | 0 | 4.1% |
+| BP table commit check | `bol_bp_check` | 2 | 56,386 | 8,080 | 0 | 2.3% |
+| Collector walk and dispatch | `bol_collector*` | 2 | 40,920 | 5,904 | 0 | 1.7% |
+| Table loader | `bol_table_loader*` | 1 | 37,597 | 9,987 | 0 | 1.5% |
+| Lane glue | `bol_lane` | 2 | 37,470 | 98 | 0 | 1.5% |
+| BP control | `bol_bp` | 2 | 36,476 | 170 | 0 | 1.5% |
+| Syndrome ingest | `bol_syn_ingest` | 1 | 18,821 | 8,682 | 0 | 0.8% |
+| Correction output | `bol_cor_output` | 1 | 15,696 | 4,335 | 0 | 0.6% |
+| Top-level glue | `bol_top` | 1 | 13,694 | 1 | 0 | 0.6% |
+| Code tables | `bol_code_tables` | 2 | 9,008 | 6,700 | 192 | 0.4% |
+| BP schedule and placement tables | `bol_bp_tables` | 2 | 7,626 | 4,288 | 144 | 0.3% |
+| BP seed | `bol_bp_seed` | 2 | 4,754 | 724 | 0 | 0.2% |
+| Commit | `bol_commit` | 2 | 2,770 | 768 | 0 | 0.1% |
+| Readout control | `bol_readout` | 1 | 2,487 | 134 | 0 | 0.1% |
+| Host registers | `bol_host_regs*` | 1 | 2,152 | 469 | 0 | 0.1% |
+| Termination control | `bol_term_ctrl` | 2 | 1,274 | 292 | 0 | 0.1% |
+| Total | | | 2,437,087 | 360,620 | 464 | 100% |
+
+BP takes about 40% of the build. Most flip-flops of its check processors
+are their 128 message RAMs of 32 by 22 bits, which the RAM wrapper keeps in
+flops because they are under its 4,096-bit limit.
 
 ## Known issues
 
@@ -151,17 +280,19 @@ each must fail with, so that `make test` counts them apart from new failures.
 
 | Item | Reason |
 |---|---|
-| The full build misses 533 MHz at the slow corner by 85 ps (synthesis estimate, `make synth`) | Two fixes were made to the collector. Holding the dispatch window and its bank pairs in registers took the full build (without readout) from -135 ps to -26 ps, the best figure; counting the eligible window elements with saturating thermometer codes then cleared the dispatch path, and the latest path moved to the collector's hash-set probe (group select, bucket reads, way compares, bucket choice and same-cycle grant into a bucket write, about 40 gate levels), which is unchanged and must be pipelined. The estimate of that path varies by more than 100 ps between runs of the same RTL (-164 ps and -85 ps). The -85 ps figure includes the readout decoder but was taken before the last change to `bol_readout.v` (the parity word select) |
-| Layout (make pnr), netlist equivalence and gate-level simulation not run | The layout build is offered and passes lint and elaboration, but the layout flow has not been run on it. Its logical-mask RAMs are 64 x 64 bits, small enough that the RAM wrapper keeps them in flops (about 65,000 flops over both lanes) |
-| The proof of the three invariants is bounded to 30 cycles and not in CI | The harness loads the check-to-generator table as well, so 30 cycles no longer reach a commit and the rescoring after it, and invariants 2 and 3 are not exercised by the proof. A depth of about 60 is needed; a run at 70 gave no answer in 30 minutes |
-| Line and branch coverage not measured for this release, not gated | The last figure, 76.2% before the collector and BP, is out of date. No exclusions or functional cover points are written |
-| Full-size tests mostly outside CI | Use case 1 with BP, the BP iteration length and use case 4 on all 2,000 patterns run by `make test-bp-full` and `make test-case4-full`. CI runs use case 3 with two shots and the 196-operator readout once; `make test-case3-full` (50 shots) was not run for this release |
-| CI time past the half-hour aim | `.ci/run` took 68 minutes end to end in a clean clone on an eight-core machine shared with other jobs: about 48 minutes of `make test`, most of it in the top-level suites of the layout and full builds (`top_bp` 2,513 s), and 20 minutes of `make mutants-ci` |
-| Readout gap tested at one limit | The rounds after a readout are run at READOUT_LIMIT 1,200 only, not at the reset value of 8,000 |
-| Readout toggle queue | That the eight-entry toggle queue never overflows rests on the rate at which a lane can seed and commit. A bound assertion checks it in every test, and no test has hit it, but it is not proved |
-| Mutant M46 waived | The fault changes only the reset value of the readout walk row, which the idle state overwrites before any walk; it is equivalent by reasoning, and no proof was run |
-| Files past the split guideline | `bol_table_loader.v` (1,060 lines), `bol_host_regs.v`, `bol_bp_proc.v`, `bol_collector.v`, `bol_top.v` (679) and `bol_lane.v` (635) pass about 600 lines and should be split |
-| Size | BP takes about 458,000 cells per lane and the readout decoder about 349,000 in all, mostly the 64-slot check decode of the walk into 1,024 checks per lane, so the full build is about 2.43 million cells against the plan's 0.9 million |
-| BP_PRIOR reset of 16 | It was chosen on the same seeded patterns that give the use case 1 and 4 figures, so those figures do not confirm it independently. At 32, both BP targets are missed in the model |
+| The full build's timing of the whole netlist fails at the slow corner (`make synth`) | The synthesis estimate meets 1.876 ns by 4 ps (two runs of the same RTL, identical figures), but the stricter timing of the whole netlist with ideal clocks and wires by fan-out lists 6,811 endpoints with negative slack, worst -262 ps. Two attempts were made on this RTL. The hash-set probe was split into a read stage and a grant stage with forwarded writes, which took the estimate from -213 ps to -17 ps. The walk's next check was then picked by a tree instead of a carry chain, the walk's probe outcomes were taken from flops, and the queue push was registered, which gave the +4 ps estimate and cost about 16 cycles at the 99th percentile of use case 1. The paths left are the table loader's write register into the check-to-generator RAM address of each lane (-262 ps, 200 endpoints, a fan-out of the load path) and the hash set's forwarded bucket compare into its stage rows, its buckets and the walk's entry registers (worst -183 ps). The next step is a register on the loader's RAM address and a grant that takes its forwarded rows from a registered compare |
+| Use case 1 meets its target with no margin | On the lean build 297 of 300 rounds end within 800 cycles, exactly the 99% asked for. The registered queue push of the collector's second timing change added about one cycle to each epoch after a commit and 16 cycles at the 99th percentile, so another seed set could miss the target |
+| Layout covers the SSF units of one lane | The BP pre-decoder, the readout decoder and the host-side units have no layout, and the layout build as a whole (1,573,671 cells) was not laid out. Each unit's port delays are counted from the clock at one of its own flops, which holds only if the block's clock tree reaches every unit at about the same time, and no layout of the whole block checks that yet |
+| Gate-level test on a small code only | The 400-qubit code needs 20,924 cycles for its load in RTL simulation (524 of them in the clear at load start) and 24,359 with three rounds, which at the measured 0.75 cycles per second of the layout build's netlist would take about 9 hours. The earlier run of use case 4 on that netlist had 20 minutes of processor time in 86 minutes and was still in the load. The testbench itself costs little, since the same test ran at 100 to 240 cycles per second on the RTL. `make gate-sim` therefore decodes three rounds of the 13-qubit surface3 code, whose load takes 2,555 cycles |
+| Formal bounds short of their events | The hash set proof (7 cycles) stops one step before the first fill, and the collector proof (11 cycles) before the first walk epoch that dispatches a generator (step 11) and the first sweep (step 13); deeper runs did not finish in 10 minutes. The lane proof (`make formal-full`) has not finished. Its 40 cycles would hold only the first commit (step 31), so SPEC-INV-2 and SPEC-INV-3 would be proved for the first commit and the first epoch only, and the second commit lies at about step 58, past the runs made. The lane proof replaces the hash set by a stand-in, so the lane's SPEC-INV-3 rests also on the bounded hash set proof. Until it finishes, SPEC-INV-2 and SPEC-INV-3 rest on the bound assertions in simulation |
+| Readout toggle queue proof rests on an assumption | The proof that the eight-entry queue never overflows assumes that at most six toggles reach it after the last cycle in which it showed room, which is read from the lane's handling of seeds and commits and is not proved on the lane. A bound assertion checks the queue in every test |
+| Two cover points not hit in CI | `cp_sweep_after_commit` is hit only by `test_sweep_fallback::test_sweep_after_commit`, which runs and passes on the full-size lean model, and CI builds that model without coverage. `cp_bp_off_by_register` is not hit by the CI tests of the `bp` model, and the test meant to hit it has not been traced. Both are listed in `dv/cover/known_misses.tsv`, which `make coverage` reports apart, as `make test` does the known failures |
+| Full-size tests mostly outside CI | Use case 1 with BP, the BP iteration length, use case 4 on all 2,000 patterns, use case 3 on the 1,600-qubit code and the 196-operator readout run by `make test-bp-full`, `make test-case4-full`, `make test-case3-full` and `make test-readout-196`, so CI builds no full-size BP model. CI runs use case 3 with two shots on the 400-qubit code. `make test-readout-196` was not run on this tree |
+| CI within 90 minutes on two cores not shown, and likely missed | `.ci/run` of the final RTL was run once on six of the eight cores (`taskset -c 2-7`) of a machine shared with other runs: `make lint` 230 s, `make test` 1,909 s (539 passed), `make elab` 12 s, `make formal` 141 s, `make mutants-ci` 733 s, 3,030 s in all. The suites of `make test` used 9,404 s of CPU, 78 minutes on two cores with no idle time, so the two-core run is expected to take more than 90 minutes; no complete two-core run and no run on eight idle cores was made. The collector's unit bench alone took 1,587 s of CPU. The verification plan (CI and full set) gives the figures |
+| Mutant M46 waived | The fault changes only the reset value of the readout walk row, which the idle state overwrites before any walk; it is equivalent by reasoning. An eqy proof was tried and did not finish, because induction does not settle the readout state machine once the row is left unmatched |
+| Mutant M21 waived | Its eqy proof passed on the rank table header as it was before the header's two unused inverse functions moved to a checker header. The proof on the current header proved 7,558 of its 12,526 partitions equivalent, none failed, and was stopped unfinished, so the row is waived until `make mutants-prove` passes on it. The reason is in `dv/mutants/waivers.tsv` |
+| `bol_top.v` and `bol_lane.v` past 600 lines | They stay whole, because about 50 and 90 of their lines are logic and the rest are ports, declarations and instances |
+| Size | BP takes about 489,000 cells per lane and the readout decoder about 347,000 in all, mostly the 64-slot check decode of the walk into 1,024 checks per lane, so the full build is about 2.43 million cells against the plan's 0.9 million (see Cells by unit) |
+| BP_PRIOR reset of 16 | It was chosen on the tuning seeds after a prior of 32 missed both BP targets there. A second seed set, apart from that choice, meets the use case 4 ratio at 16 as well, but no prior other than 16 and 32 was tried, so 16 is not shown to be the best value |
 | Schedules of codes that are not hypergraph products | The schedule compiler stops its search for them on a time limit, so their schedule length can depend on machine load |
 | Selector masks held in flops, not in a RAM | Up to four engine results write them in one cycle. This costs about 8 kbit of flops per lane at full size |
