@@ -355,7 +355,7 @@ first loads the 1,600-qubit code (70,000 cycles, 130 s of simulation):
 ``test_iteration_length_hgp32`` took 180 s and ``test_case1_with_bp``
 259 s, so the suite would take about 14 minutes. ``make test-case4-full``
 runs use case 4 at all 2,000 patterns on the ``bp`` build, which took
-about 29 minutes with its build on one core. ``make test-case3-full`` runs use case 3 on the 1,600-qubit code of
+about 31 minutes with its build on one core. ``make test-case3-full`` runs use case 3 on the 1,600-qubit code of
 the ``full_bp`` build with ``CASE3_SHOTS`` shots (50 unless set), where CI
 runs two shots on the 400-qubit code, and ``make test-readout-196`` runs the
 readout of the 196-operator code, which needs ``MAX_LOGICALS`` 256. The
@@ -1000,7 +1000,7 @@ use case 1 with BP had all 300 rounds within 800 cycles (99th percentile 334
 cycles, longest 456) and matched the model on every beat, and an iteration
 took 60 cycles in both lanes. Use case 4 at 2,000 patterns
 (``make test-case4-full``) matched the model on every beat on the final RTL,
-with no deadline stop, in about 29 minutes on one core of a loaded machine. The nine ``bp`` tests
+with no deadline stop, in about 31 minutes, its build included, on one core of a loaded machine. The nine ``bp`` tests
 also pass at seed 2.
 
 .. list-table::
