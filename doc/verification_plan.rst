@@ -719,6 +719,23 @@ Sweep after a commit (``test_sweep_fallback``)
        the lanes must end CONVERGED (X) and ZERO (Z), and every beat must
        match the model. The renumbering needs indices up to 767, so the
        test runs on the full-size build.
+   * - ``test_sweep_after_commit_small``
+     - test
+     - The same fill on the test-size build, whose 256 generators never
+       outnumber the set. The product of (4,4)-regular codes of length 16
+       (512 qubits, 256 generators) has its X generators renumbered so that
+       the 100 generators reached from the 16 checks toggled by one subset
+       of generator 0 take first the 64 indices with bits 1 and 5 clear.
+       Only those 64 generators name the 16 buckets with bits 1 and 5
+       clear, so these buckets hold them all only if no probe takes a place
+       that a later one needs. The X syndrome is those 16 checks and the
+       four checks of one qubit apart from them. The walk of the planned
+       commit, probed in order with each new generator placed as the
+       specification states, must fill the set while weight is left, and so
+       must 200 walks with the eight probes of each cycle shuffled. The
+       overflow probe must pulse exactly once in the epoch after that
+       commit, the lanes must end CONVERGED (X) and ZERO (Z), and every beat
+       must match the model.
 
 Reset (``test_reset``)
 ~~~~~~~~~~~~~~~~~~~~~~
@@ -1633,7 +1650,9 @@ tests.
      - ``cp_hash_set_full``, ``cp_sweep_after_commit`` (the set fills in
        an epoch after a commit), ``cp_commit``
      - ``test_corners::test_hash_set_burst``,
-       ``test_sweep_fallback::test_sweep_after_commit``
+       ``test_sweep_fallback::test_sweep_after_commit_small`` (counted), and
+       ``test_sweep_fallback::test_sweep_after_commit`` on the full-size
+       build, which is not instrumented
    * - ``bol_selector_cover_chk``
      - ``cp_tie_across_generators`` (a selection with more than one
        generator at the best rank)
@@ -1806,8 +1825,9 @@ properties are ``checker.property``.
        ``scored_once`` in ``make formal-full``, the collector and hash set
        proofs in ``make formal``, ``test_corners::test_hash_set_burst``
        (the set fills on both lanes, every beat equal to the model),
-       ``test_sweep_fallback::test_sweep_after_commit`` (the set fills in
-       the epoch after a commit),
+       ``test_sweep_fallback::test_sweep_after_commit`` and
+       ``test_sweep_after_commit_small`` (the set fills in the epoch after a
+       commit),
        collector ``test_collector`` (every test: each generator of the walked
        checks dispatched exactly once per epoch, or every generator once
        after the set fills)
@@ -2083,7 +2103,8 @@ and by the collector tests ``test_hash_set_burst`` (epochs of 257 to 1,024
 generators) and ``test_sweep_fallback_exactly_once`` (the set fills while
 ``adj_hold`` keeps the queue full, and queued and swept generators together
 are dispatched exactly once). A fill in an epoch after a commit, not only in
-the first epoch of a round, is covered by ``test_sweep_after_commit``.
+the first epoch of a round, is covered by ``test_sweep_after_commit`` and
+``test_sweep_after_commit_small``.
 The findings of the design review and their tests are listed in the design
 review document.
 
