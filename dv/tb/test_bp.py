@@ -37,6 +37,7 @@ TEST_BUILDS = {
     "test_deadline_inside_seed_non_monotonic": "bp",
     "test_schedule_fault": "bp",
     "test_bp_off_by_register": "bp",
+    "test_bp_off_in_one_lane_by_beats": "bp",
     "test_reload_smaller_code_with_bp": "bp",
     "test_loader_refuses_bad_schedules": "bp",
     "test_reserve_written_mid_round": "bp",
@@ -514,6 +515,31 @@ async def test_bp_off_by_register(dut):
     if not seeded:
         problems.append("no qubit seeded after BP was turned back on")
     finish(tb, problems, "BP off by register")
+
+
+@cocotb.test()
+async def test_bp_off_in_one_lane_by_beats(dut):
+    tb = await open_bench(dut)
+    tb.code = codes.named_code("hgp16")
+    rng = np.random.default_rng(950 + tb.seed)
+    problems = []
+    full = [compile_lane(tb.code, lane, tb.size["max_qubits"]) for lane in (0, 1)]
+
+    # Load the X lane with its placement and BP_BEATS 0, the Z lane whole
+    off = bp.BpTables(beats=0, placement=list(full[0].placement), words=full[0].words)
+    tb.bp_tables = [off, full[1]]
+    await load_bp_code(tb, tb.code, tb.bp_tables)
+    await tb.driver.set_parameters(deadline=NO_DEADLINE)
+    ran = 0
+    for index in range(4):
+        result = await decode(tb, error_pattern(tb.code, rng, 0.02), f"X BP off, round {index}")
+        if result.status[0] is None or result.status[0].bp_iterations or result.status[0].seeded:
+            problems.append(f"round {index} with X BP_BEATS 0: {describe(result)}")
+        if result.status[1] is not None and result.status[1].bp_iterations:
+            ran += 1
+    if not ran:
+        problems.append("BP never ran in the Z lane while the X lane had BP_BEATS 0")
+    finish(tb, problems, "BP off in one lane by BP_BEATS")
 
 
 # Flip cap after the seed
