@@ -1069,6 +1069,12 @@ also pass at seed 2.
      - bp
      - BP_ITERATIONS 0 gives rounds with no BP fields and the plain SSF
        result, and BP works again after it is set back to 8.
+   * - ``test_bp_off_in_one_lane_by_beats``
+     - bp
+     - The 400-qubit code loaded with the X lane's placement and BP_BEATS 0
+       and the Z lane's whole schedule. Four rounds at 2% must give no BP
+       fields in the X lane, BP iterations in the Z lane in at least one
+       round, and every beat equal to the model (SPEC-BP-5).
    * - ``test_flip_cap_after_seed``
      - bp
      - Three patterns whose seed leaves at least two SSF flips per lane, with
@@ -1672,13 +1678,26 @@ tests.
        ``cp_bp_iteration_limit``, ``cp_bp_reserve_cut_before_first``,
        ``cp_bp_reserve_cut`` (a BP run cut by the reserve after at least
        one iteration), ``cp_bp_schedule_fault``
-     - ``test_bp`` (BP off, reserve and schedule fault tests)
+     - ``test_bp`` (reserve and schedule fault tests). ``cp_bp_off_by_register``
+       is not hit at the top level (see below).
    * - ``bol_term_bp_cover_chk``
      - ``cp_bp_fault_stop``, ``cp_seed_cut_stop``,
        ``cp_converged_after_seed``, ``cp_flip_cap_after_seed``,
        ``cp_readout_round``, ``cp_readout_limit`` (a readout that reaches
        READOUT_LIMIT)
      - ``test_bp``, ``test_readout::test_readout_limit_reached``
+
+``cp_bp_off_by_register`` is bound in ``bol_bp`` and counts a start that
+reaches the BP unit while the unit's own enable is low. At the top level the
+lane does not start the BP unit when BP is off, so no top-level test hits
+it. ``test_bp::test_bp_off_by_register`` (20 rounds at BP_ITERATIONS 0 and
+10 after it is set back to 8) and ``test_bp_off_in_one_lane_by_beats``
+(four rounds with the X lane's BP_BEATS at 0) pass on the instrumented
+``bp`` model and leave the point at zero. The BP unit testbench's
+``test_bp_off`` drives such a start, but that bench does not bind the cover
+checker. The point is listed in ``dv/cover/known_misses.tsv`` until it is
+counted in the unit testbench or rewritten as a round that the lane starts
+without BP in a build with BP.
 
 Coverage of the requirements
 ----------------------------
@@ -2012,7 +2031,8 @@ properties are ``checker.property``.
        reference.
    * - SPEC-BP-5
      - ``test_bp::test_reserve_cuts_bp``, ``test_reserve_written_mid_round``,
-       ``test_bp_off_by_register``, BP unit ``test_reserve_cut`` and
+       ``test_bp_off_by_register``, ``test_bp_off_in_one_lane_by_beats``,
+       BP unit ``test_reserve_cut`` and
        ``test_iteration_length``, ``test_bp::test_iteration_length_hgp32``
        (``make test-bp-full``)
      - The iteration length on the 1,600-qubit code is measured only by the
