@@ -1688,12 +1688,13 @@ tests.
      - ``test_bp``, ``test_readout::test_readout_limit_reached``
 
 ``cp_bp_off_by_register`` is bound in ``bol_bp`` and counts a start that
-reaches the BP unit while the unit's own enable is low. At the top level the
-lane does not start the BP unit when BP is off, so no top-level test hits
+reaches the BP unit while the unit's own enable is low. The lane appears
+not to start the BP unit at all when BP is off, so no top-level test hits
 it. ``test_bp::test_bp_off_by_register`` (20 rounds at BP_ITERATIONS 0 and
 10 after it is set back to 8) and ``test_bp_off_in_one_lane_by_beats``
 (four rounds with the X lane's BP_BEATS at 0) pass on the instrumented
-``bp`` model and leave the point at zero. The BP unit testbench's
+``bp`` model and leave the point at zero, as do the BP-off rounds of
+``test_bp_wiring`` and ``test_readout::test_operator_counts`` in CI. The BP unit testbench's
 ``test_bp_off`` drives such a start, but that bench does not bind the cover
 checker. The point is listed in ``dv/cover/known_misses.tsv`` until it is
 counted in the unit testbench or rewritten as a round that the lane starts
