@@ -719,6 +719,23 @@ Sweep after a commit (``test_sweep_fallback``)
        the lanes must end CONVERGED (X) and ZERO (Z), and every beat must
        match the model. The renumbering needs indices up to 767, so the
        test runs on the full-size build.
+   * - ``test_sweep_after_commit_small``
+     - test
+     - The same fill on the test-size build, whose 256 generators never
+       outnumber the set. The product of (4,4)-regular codes of length 16
+       (512 qubits, 256 generators) has its X generators renumbered so that
+       the 100 generators reached from the 16 checks toggled by one subset
+       of generator 0 take first the 64 indices with bits 1 and 5 clear.
+       Only those 64 generators name the 16 buckets with bits 1 and 5
+       clear, so these buckets hold them all only if no probe takes a place
+       that a later one needs. The X syndrome is those 16 checks and the
+       four checks of one qubit apart from them. The walk of the planned
+       commit, probed in order with each new generator placed as the
+       specification states, must fill the set while weight is left, and so
+       must 200 walks with the eight probes of each cycle shuffled. The
+       overflow probe must pulse exactly once in the epoch after that
+       commit, the lanes must end CONVERGED (X) and ZERO (Z), and every beat
+       must match the model.
 
 Reset (``test_reset``)
 ~~~~~~~~~~~~~~~~~~~~~~
@@ -1052,6 +1069,12 @@ also pass at seed 2.
      - bp
      - BP_ITERATIONS 0 gives rounds with no BP fields and the plain SSF
        result, and BP works again after it is set back to 8.
+   * - ``test_bp_off_in_one_lane_by_beats``
+     - bp
+     - The 400-qubit code loaded with the X lane's placement and BP_BEATS 0
+       and the Z lane's whole schedule. Four rounds at 2% must give no BP
+       fields in the X lane, BP iterations in the Z lane in at least one
+       round, and every beat equal to the model (SPEC-BP-5).
    * - ``test_flip_cap_after_seed``
      - bp
      - Three patterns whose seed leaves at least two SSF flips per lane, with
@@ -1633,7 +1656,9 @@ tests.
      - ``cp_hash_set_full``, ``cp_sweep_after_commit`` (the set fills in
        an epoch after a commit), ``cp_commit``
      - ``test_corners::test_hash_set_burst``,
-       ``test_sweep_fallback::test_sweep_after_commit``
+       ``test_sweep_fallback::test_sweep_after_commit_small`` (counted), and
+       ``test_sweep_fallback::test_sweep_after_commit`` on the full-size
+       build, which is not instrumented
    * - ``bol_selector_cover_chk``
      - ``cp_tie_across_generators`` (a selection with more than one
        generator at the best rank)
@@ -1653,13 +1678,27 @@ tests.
        ``cp_bp_iteration_limit``, ``cp_bp_reserve_cut_before_first``,
        ``cp_bp_reserve_cut`` (a BP run cut by the reserve after at least
        one iteration), ``cp_bp_schedule_fault``
-     - ``test_bp`` (BP off, reserve and schedule fault tests)
+     - ``test_bp`` (reserve and schedule fault tests). ``cp_bp_off_by_register``
+       is not hit at the top level (see below).
    * - ``bol_term_bp_cover_chk``
      - ``cp_bp_fault_stop``, ``cp_seed_cut_stop``,
        ``cp_converged_after_seed``, ``cp_flip_cap_after_seed``,
        ``cp_readout_round``, ``cp_readout_limit`` (a readout that reaches
        READOUT_LIMIT)
      - ``test_bp``, ``test_readout::test_readout_limit_reached``
+
+``cp_bp_off_by_register`` is bound in ``bol_bp`` and counts a start that
+reaches the BP unit while the unit's own enable is low. The lane appears
+not to start the BP unit at all when BP is off, so no top-level test hits
+it. ``test_bp::test_bp_off_by_register`` (20 rounds at BP_ITERATIONS 0 and
+10 after it is set back to 8) and ``test_bp_off_in_one_lane_by_beats``
+(four rounds with the X lane's BP_BEATS at 0) pass on the instrumented
+``bp`` model and leave the point at zero, as do the BP-off rounds of
+``test_bp_wiring`` and ``test_readout::test_operator_counts`` in CI. The BP unit testbench's
+``test_bp_off`` drives such a start, but that bench does not bind the cover
+checker. The point is listed in ``dv/cover/known_misses.tsv`` until it is
+counted in the unit testbench or rewritten as a round that the lane starts
+without BP in a build with BP.
 
 Coverage of the requirements
 ----------------------------
@@ -1806,8 +1845,9 @@ properties are ``checker.property``.
        ``scored_once`` in ``make formal-full``, the collector and hash set
        proofs in ``make formal``, ``test_corners::test_hash_set_burst``
        (the set fills on both lanes, every beat equal to the model),
-       ``test_sweep_fallback::test_sweep_after_commit`` (the set fills in
-       the epoch after a commit),
+       ``test_sweep_fallback::test_sweep_after_commit`` and
+       ``test_sweep_after_commit_small`` (the set fills in the epoch after a
+       commit),
        collector ``test_collector`` (every test: each generator of the walked
        checks dispatched exactly once per epoch, or every generator once
        after the set fills)
@@ -1992,7 +2032,8 @@ properties are ``checker.property``.
        reference.
    * - SPEC-BP-5
      - ``test_bp::test_reserve_cuts_bp``, ``test_reserve_written_mid_round``,
-       ``test_bp_off_by_register``, BP unit ``test_reserve_cut`` and
+       ``test_bp_off_by_register``, ``test_bp_off_in_one_lane_by_beats``,
+       BP unit ``test_reserve_cut`` and
        ``test_iteration_length``, ``test_bp::test_iteration_length_hgp32``
        (``make test-bp-full``)
      - The iteration length on the 1,600-qubit code is measured only by the
@@ -2083,7 +2124,8 @@ and by the collector tests ``test_hash_set_burst`` (epochs of 257 to 1,024
 generators) and ``test_sweep_fallback_exactly_once`` (the set fills while
 ``adj_hold`` keeps the queue full, and queued and swept generators together
 are dispatched exactly once). A fill in an epoch after a commit, not only in
-the first epoch of a round, is covered by ``test_sweep_after_commit``.
+the first epoch of a round, is covered by ``test_sweep_after_commit`` and
+``test_sweep_after_commit_small``.
 The findings of the design review and their tests are listed in the design
 review document.
 
