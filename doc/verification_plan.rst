@@ -1629,9 +1629,11 @@ Cover points
 
 The cover points are ``cover property`` statements in
 ``dv/sva/bol_cover_chk.sv``, bound in every top-level build, and
-``dv/sva/bol_cover_bp_chk.sv``, bound in the builds with BP and readout.
-With ``--coverage`` each one is counted, and each must be hit by the CI
-tests.
+``dv/sva/bol_bp_cover_chk.sv`` and ``dv/sva/bol_term_bp_cover_chk.sv``,
+bound in the builds with BP and readout. The BP unit testbench binds
+``bol_bp_cover_chk`` as well. With ``--coverage`` each one is counted,
+and each must be hit by the CI tests, at the top level or in a unit
+testbench.
 
 .. list-table::
    :header-rows: 1
@@ -1679,7 +1681,7 @@ tests.
        ``cp_bp_reserve_cut`` (a BP run cut by the reserve after at least
        one iteration), ``cp_bp_schedule_fault``
      - ``test_bp`` (reserve and schedule fault tests). ``cp_bp_off_by_register``
-       is not hit at the top level (see below).
+       is hit only by the BP unit testbench's ``test_bp_off`` (see below).
    * - ``bol_term_bp_cover_chk``
      - ``cp_bp_fault_stop``, ``cp_seed_cut_stop``,
        ``cp_converged_after_seed``, ``cp_flip_cap_after_seed``,
@@ -1688,17 +1690,14 @@ tests.
      - ``test_bp``, ``test_readout::test_readout_limit_reached``
 
 ``cp_bp_off_by_register`` is bound in ``bol_bp`` and counts a start that
-reaches the BP unit while the unit's own enable is low. The lane appears
-not to start the BP unit at all when BP is off, so no top-level test hits
-it. ``test_bp::test_bp_off_by_register`` (20 rounds at BP_ITERATIONS 0 and
-10 after it is set back to 8) and ``test_bp_off_in_one_lane_by_beats``
-(four rounds with the X lane's BP_BEATS at 0) pass on the instrumented
-``bp`` model and leave the point at zero, as do the BP-off rounds of
-``test_bp_wiring`` and ``test_readout::test_operator_counts`` in CI. The BP unit testbench's
-``test_bp_off`` drives such a start, but that bench does not bind the cover
-checker. The point is listed in ``dv/cover/known_misses.tsv`` until it is
-counted in the unit testbench or rewritten as a round that the lane starts
-without BP in a build with BP.
+reaches the BP unit while the unit's own enable is low. The termination
+control starts the BP unit only when BP is on for the round, so no
+top-level test hits it. ``test_bp::test_bp_off_by_register`` (20 rounds at
+BP_ITERATIONS 0 and 10 after it is set back to 8) and
+``test_bp_off_in_one_lane_by_beats`` (four rounds with the X lane's
+BP_BEATS at 0) pass on the instrumented ``bp`` model and leave the point at
+zero. The BP unit testbench's ``test_bp_off`` drives such a start, and
+its count is the one ``make coverage`` takes.
 
 Coverage of the requirements
 ----------------------------

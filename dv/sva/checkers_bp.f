@@ -2,4 +2,5 @@
 bol_bp_chk.sv
 bol_bp_check_chk.sv
 bol_readout_chk.sv
-bol_cover_bp_chk.sv
+bol_bp_cover_chk.sv
+bol_term_bp_cover_chk.sv

@@ -286,7 +286,6 @@ each must fail with, so that `make test` counts them apart from new failures.
 | Gate-level test on a small code only | The 400-qubit code needs 20,924 cycles for its load in RTL simulation (524 of them in the clear at load start) and 24,359 with three rounds, which at the measured 0.75 cycles per second of the layout build's netlist would take about 9 hours. The earlier run of use case 4 on that netlist had 20 minutes of processor time in 86 minutes and was still in the load. The testbench itself costs little, since the same test ran at 100 to 240 cycles per second on the RTL. `make gate-sim` therefore decodes three rounds of the 13-qubit surface3 code, whose load takes 2,555 cycles |
 | Formal bounds short of their events | The hash set proof (7 cycles) stops one step before the first fill, and the collector proof (11 cycles) before the first walk epoch that dispatches a generator (step 11) and the first sweep (step 13); deeper runs did not finish in 10 minutes. The lane proof (`make formal-full`) has not finished. Its 40 cycles would hold only the first commit (step 31), so SPEC-INV-2 and SPEC-INV-3 would be proved for the first commit and the first epoch only, and the second commit lies at about step 58, past the runs made. The lane proof replaces the hash set by a stand-in, so the lane's SPEC-INV-3 rests also on the bounded hash set proof. Until it finishes, SPEC-INV-2 and SPEC-INV-3 rest on the bound assertions in simulation |
 | Readout toggle queue proof rests on an assumption | The proof that the eight-entry queue never overflows assumes that at most six toggles reach it after the last cycle in which it showed room, which is read from the lane's handling of seeds and commits and is not proved on the lane. A bound assertion checks the queue in every test |
-| `cp_bp_off_by_register` not hit in CI | The lane appears not to start the BP unit at all when BP is off, so this point of the BP unit's cover checker cannot be hit at the top level. `test_bp::test_bp_off_by_register` (BP_ITERATIONS 0) and `test_bp_off_in_one_lane_by_beats` (BP_BEATS 0 in the X lane) pass on the instrumented `bp` model and leave it at zero. The BP unit testbench starts the unit with BP off in `test_bp_off`, but does not bind the cover checker. The point is listed in `dv/cover/known_misses.tsv`, which `make coverage` reports apart, as `make test` does the known failures. |
 | Full-size tests mostly outside CI | Use case 1 with BP, the BP iteration length, use case 4 on all 2,000 patterns, use case 3 on the 1,600-qubit code and the 196-operator readout run by `make test-bp-full`, `make test-case4-full`, `make test-case3-full` and `make test-readout-196`, so CI builds no full-size BP model. CI runs use case 3 with two shots on the 400-qubit code. `make test-readout-196` was not run on this tree |
 | CI within 90 minutes on two cores not shown, and likely missed | `.ci/run` of the final RTL was run once on six of the eight cores (`taskset -c 2-7`) of a machine shared with other runs: `make lint` 230 s, `make test` 1,909 s (539 passed), `make elab` 12 s, `make formal` 141 s, `make mutants-ci` 733 s, 3,030 s in all. The suites of `make test` used 9,404 s of CPU, 78 minutes on two cores with no idle time, so the two-core run is expected to take more than 90 minutes; no complete two-core run and no run on eight idle cores was made. The collector's unit bench alone took 1,587 s of CPU. The verification plan (CI and full set) gives the figures |
 | Mutant M46 waived | The fault changes only the reset value of the readout walk row, which the idle state overwrites before any walk; it is equivalent by reasoning. An eqy proof was tried and did not finish, because induction does not settle the readout state machine once the row is left unmatched |
