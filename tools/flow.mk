@@ -194,33 +194,74 @@ tool-pnr-flow:
 	  > $(PNR_DIR)/flow.log 2>&1 || { tail -30 $(PNR_DIR)/flow.log; exit 1; }
 	@echo "pnr: $(PNR_UNIT) done"
 
-# Gate-level simulation of a synthesized netlist on Poppy, with the kit's cell
-# models (timing checks off) and the RAM macro models
+# Gate-level simulation of a synthesized netlist with the kit's cell models
+# and the RAM macro models. The reset check runs in poppy sim, four-state
+# with timing checks off, so every flop starts at x. The rounds tests run on
+# a model of the same files compiled by poppy verilate, two-state with every
+# flop drawn at random before reset, because the four-state run manages
+# about one cycle per second and the 400-qubit code needs about 24,400.
 ASAP7_CELL_MODEL_DIR ?= $(FLOW_HOME)/platforms/asap7/verilog/stdcell
 ASAP7_CELL_MODELS = $(wildcard $(ASAP7_CELL_MODEL_DIR)/asap7sc7p5t_*_RVT_*.v) $(ASAP7_CELL_MODEL_DIR)/empty.v
 GATE_NETLIST ?= $(abspath $(BUILD))/pnr/bol_top/synth/bol_top_net.v
 GATE_DIR ?= $(BUILD)/gate-sim
 GATE_BUILD ?= bp
 GATE_TEST ?= test_gate_rounds::test_rounds_match_model
-GATE_ENV ?= BOL_GATE_CODE=surface3 BOL_GATE_ROUNDS=3
+GATE_CODES ?= hgp16 surface3
+GATE_ROUNDS ?= 3
 GATE_SEED ?= 1
 GATE_THREADS ?= 2
+GATE_BUILD_JOBS ?= 3
 GATE_FILES = $(abspath $(GATE_NETLIST)) $(abspath $(ASAP7_CELL_MODELS)) $(abspath $(SIM_MODELS))
+GATE_MODEL_DIR = $(GATE_DIR)/model
+GATE_MODEL_FLAGS = --timescale 1ns/1ps -Wno-fatal -Wno-lint -Wno-style -j $(GATE_BUILD_JOBS)
+GATE_PLUSARGS = +verilator+rand+reset+2 +verilator+seed+$(GATE_SEED)
+GATE_MODULE = $(firstword $(subst ::, ,$(GATE_TEST)))
+GATE_CASE = $(word 2,$(subst ::, ,$(GATE_TEST)))
+GATE_PYTHONPATH = $(CURDIR)/dv/gate:$(SIM_TOP_PYTHONPATH)
 
-.PHONY: tool-gate-sim
-tool-gate-sim:
+.PHONY: tool-gate-sim tool-gate-inputs tool-gate-reset tool-gate-model tool-gate-rounds tool-gate-rounds-four-state
+tool-gate-sim: tool-gate-inputs
+	@failed=0; \
+	  $(MAKE) --no-print-directory tool-gate-reset || failed=$$((failed + 1)); \
+	  $(MAKE) --no-print-directory tool-gate-model tool-gate-rounds || failed=$$((failed + 1)); \
+	  echo "gate-sim: $$failed of 2 parts failed"; test $$failed -eq 0
+
+tool-gate-inputs:
 	@test -s $(GATE_NETLIST) || { echo "gate-sim: no netlist $(GATE_NETLIST)"; exit 1; }
 	@for f in $(ASAP7_CELL_MODELS); do test -f $$f || { echo "gate-sim: missing cell models $$f"; exit 1; }; done
-	@module=$(firstword $(subst ::, ,$(GATE_TEST))); test=$(word 2,$(subst ::, ,$(GATE_TEST))); \
-	  BOL_SEED=$(GATE_SEED) COCOTB_RANDOM_SEED=$(GATE_SEED) \
+
+# Reset from unknown state, four-state
+tool-gate-reset: tool-gate-inputs
+	@BOL_SEED=$(GATE_SEED) COCOTB_RANDOM_SEED=$(GATE_SEED) \
 	  tools/cocotb_sim.sh $(GATE_DIR)/reset_from_x bol_top test_reset_from_x "" $(CURDIR)/dv/gate \
 	  $(GATE_FILES) -nospecify --seed $(GATE_SEED) --threads $(GATE_THREADS); \
-	  $(PYTHON) dv/gate/check_results.py $(GATE_DIR)/reset_from_x; first=$$?; \
-	  $(GATE_ENV) BOL_BUILD=$(GATE_BUILD) BOL_SEED=$(GATE_SEED) COCOTB_RANDOM_SEED=$(GATE_SEED) \
-	  tools/cocotb_sim.sh $(GATE_DIR)/$$module.$$test bol_top $$module "$$test" $(CURDIR)/dv/gate:$(SIM_TOP_PYTHONPATH) \
+	  $(PYTHON) dv/gate/check_results.py $(GATE_DIR)/reset_from_x
+
+# Compiled two-state model of the netlist
+tool-gate-model: tool-gate-inputs
+	@tools/cocotb_compiled.sh build $(GATE_MODEL_DIR) bol_top $(GATE_MODEL_FLAGS) $(GATE_FILES)
+
+# Rounds of each code in GATE_CODES against the model, one run each
+tool-gate-rounds:
+	@failed=0; for code in $(GATE_CODES); do \
+	  run=$(GATE_DIR)/$(GATE_MODULE).$$code; \
+	  BOL_GATE_CODE=$$code BOL_GATE_ROUNDS=$(GATE_ROUNDS) BOL_BUILD=$(GATE_BUILD) \
+	    BOL_SEED=$(GATE_SEED) COCOTB_RANDOM_SEED=$(GATE_SEED) \
+	    tools/cocotb_compiled.sh run $(GATE_MODEL_DIR) $$run bol_top $(GATE_MODULE) "$(GATE_CASE)" \
+	    $(GATE_PYTHONPATH) $(GATE_PLUSARGS); \
+	  $(PYTHON) dv/gate/check_results.py $$run || failed=$$((failed + 1)); \
+	done; \
+	echo "gate-sim: rounds on $(words $(GATE_CODES)) codes, $$failed failed"; test $$failed -eq 0
+
+# Rounds of the small code in four states, about an hour
+GATE_FOUR_STATE_CODE ?= surface3
+tool-gate-rounds-four-state: tool-gate-inputs
+	@run=$(GATE_DIR)/$(GATE_MODULE).$(GATE_FOUR_STATE_CODE).four_state; \
+	  BOL_GATE_CODE=$(GATE_FOUR_STATE_CODE) BOL_GATE_ROUNDS=$(GATE_ROUNDS) BOL_BUILD=$(GATE_BUILD) \
+	  BOL_SEED=$(GATE_SEED) COCOTB_RANDOM_SEED=$(GATE_SEED) \
+	  tools/cocotb_sim.sh $$run bol_top $(GATE_MODULE) "$(GATE_CASE)" $(GATE_PYTHONPATH) \
 	  $(GATE_FILES) -nospecify --seed $(GATE_SEED) --threads $(GATE_THREADS); \
-	  $(PYTHON) dv/gate/check_results.py $(GATE_DIR)/$$module.$$test; second=$$?; \
-	  test $$first -eq 0 -a $$second -eq 0
+	  $(PYTHON) dv/gate/check_results.py $$run
 
 # Equivalence of a routed netlist and its RTL
 # The checker refuses inputs in its working folder and paths through links,
