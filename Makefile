@@ -40,7 +40,7 @@ PNR_PARAMS = $(PNR_PARAMS_$(PNR_UNIT))
 
 include tools/flow.mk
 
-.PHONY: pnr pnr-unit pnr-check eq gate-sim
+.PHONY: pnr pnr-unit pnr-check eq gate-sim gate-sim-four-state
 .PHONY: all ci lint test test-bp-full test-case4-full test-case3-full elab coverage mutants mutants-ci mutants-prove formal formal-full synth synth-cells synth-units rank-table model-figures clean
 
 all: lint test elab
@@ -162,6 +162,10 @@ eq:
 gate-sim:
 	$(MAKE) --no-print-directory tool-pnr-synth PNR_UNIT=bol_top
 	$(MAKE) --no-print-directory tool-gate-sim
+
+# Rounds of the small code in four states on the netlist of make gate-sim, about an hour
+gate-sim-four-state:
+	$(MAKE) --no-print-directory tool-gate-rounds-four-state
 
 rank-table:
 	$(PYTHON) scripts/gen_rank_table.py

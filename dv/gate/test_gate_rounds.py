@@ -11,9 +11,10 @@ from cocotb.utils import get_sim_time
 from env import CLOCK_PERIOD_PS
 from test_bp import NO_DEADLINE, decode, error_pattern, finish, open_code, predict_lanes
 
-# The netlist simulates at about one cycle per second, so the code is small by
-# default: its load is the longest part of the run.
-CODE_NAME = os.environ.get("BOL_GATE_CODE", "surface3")
+# The code load is most of the run: 20,924 of about 24,400 cycles on hgp16.
+# The four-state netlist run manages about one cycle per second, so it takes
+# the 13-qubit surface3 code (BOL_GATE_CODE=surface3).
+CODE_NAME = os.environ.get("BOL_GATE_CODE", "hgp16")
 ROUNDS = int(os.environ.get("BOL_GATE_ROUNDS", "3"))
 ERROR_RATE = float(os.environ.get("BOL_GATE_ERROR_RATE", "0.1"))
 RATE_WINDOW_CYCLES = int(os.environ.get("BOL_GATE_RATE_CYCLES", "100"))
@@ -76,4 +77,7 @@ async def test_rounds_match_model(dut):
         problems.append(f"{tb.scoreboard.rounds_checked} rounds checked, {ROUNDS} sent")
     if seeded == 0:
         problems.append("no round seeded a qubit, BP output not exercised")
+    seconds = time.monotonic() - started
+    tb.log.info("gate rounds: %d cycles in %.0f s, %.2f cycles/s", tb.clock.cycle(), seconds,
+                tb.clock.cycle() / seconds)
     finish(tb, problems, f"gate rounds on {CODE_NAME}")
