@@ -110,7 +110,8 @@ make formal-full      # every formal task, the lane proof and covers included (n
 make pnr              # layout of the layout build's lane units, then make pnr-check (not in CI)
 make pnr-check        # figures of the units already laid out, fails on a miss (not in CI)
 make eq               # equivalence of each routed unit and its RTL (not in CI)
-make gate-sim         # synthesized layout build: reset from unknown state and three decoded rounds (not in CI)
+make gate-sim         # synthesized layout build: reset from unknown state, three decoded rounds of the 400-qubit and the 13-qubit code (not in CI)
+make gate-sim-four-state # the 13-qubit rounds in four states on the netlist of make gate-sim, about an hour (not in CI)
 ```
 
 CI runs `bash .ci/run` in a fresh clone. It installs ccache from Debian and
@@ -168,8 +169,10 @@ test module names the model of each of its tests.
 | BP pre-decoder alone (2,048 qubits), slow corner | no negative slack | +21 ps (estimate), 487,876 cells | `make synth-units` |
 | Readout decoder alone (2,048 qubits, 256 operators), slow corner | no negative slack | +98 ps (estimate), 349,271 cells | `make synth-units` |
 | Mutant table (42 one-line faults, deliberate test bugs on copies of the RTL) | every row killed, or proved equivalent, at most two waived | 38 killed, 3 proved equivalent (M21, M24, M39), 1 waived (M46), none survived or undecided; 1,290 s with two at a time on an eight-core machine shared with other jobs, on the RTL before the unit splits and the collector changes; the rows on the split files were run again one by one, and M24 and M39 proved again (see the verification plan, Mutants) | `make mutants-ci` |
-| Synthesized layout build (1,573,671 cells), reset from unknown state in the simulator with the kit's cell models | every control output known after reset | the 11 valid, ready and `irq` outputs known at the end of 16 reset cycles and in each of the 8 cycles after it (only `irq` is unknown before the first edge) | `make gate-sim` (`test_reset_from_x`) |
-| Synthesized layout build, three decoded rounds with BP of the 13-qubit code surface3, gate level | bit for bit with the model | 3 rounds checked, 0 mismatches, in 2,779 cycles (2,555 of them the code load, as in RTL simulation), 3,688 s of simulation at 0.75 cycles per second on average (0.41 to 1.19 over windows of 100 cycles) on a shared machine | `make gate-sim` (`test_gate_rounds`) |
+| Synthesized layout build (1,573,976 cells), reset from unknown state in the simulator with the kit's cell models, four states | every control output known after reset | the 11 valid, ready and `irq` outputs known at the end of 16 reset cycles and in each of the 8 cycles after it (only `irq` is unknown before the first edge) | `make gate-sim` (`test_reset_from_x`) |
+| Synthesized layout build, three decoded rounds with BP of the 400-qubit code hgp16, compiled two-state model of the netlist with the kit's cell models, every flop drawn at random before reset | bit for bit with the model | 3 rounds checked, 0 mismatches, in 24,405 cycles (20,924 of them the code load, as in RTL simulation), 257 s of simulation at 95 cycles per second, after a model build of 960 s with a peak of 12.5 GB; the whole target, synthesis included, took 53 minutes on a shared machine | `make gate-sim` (`test_gate_rounds`, hgp16) |
+| Synthesized layout build, three decoded rounds with BP of the 13-qubit code surface3, compiled two-state model | bit for bit with the model | 3 rounds checked, 0 mismatches, in 2,780 cycles (2,555 of them the code load), 24 s of simulation | `make gate-sim` (`test_gate_rounds`, surface3) |
+| Synthesized layout build, three decoded rounds of surface3, four states | bit for bit with the model | 3 rounds checked, 0 mismatches, in 2,779 cycles, 3,688 s of simulation at 0.75 cycles per second on a shared machine; measured when `make gate-sim` ran this test in four states, not rerun on the current netlist | `make gate-sim-four-state` |
 | Line and branch coverage of the shipped RTL over the CI tests, unit benches and top level | 90% of lines and of branches, every cover point hit | 1,944 of 1,981 lines (98.1%) and 954 of 962 branches (99.2%), 7 exclusions with their reasons in `dv/cover/exclusions.tsv`; 34 of 36 cover points hit (see Known issues); the full-size models are not instrumented | `make coverage` (after `make test`) |
 | Formal proofs in CI (`make formal`, 8 tasks) | proved, depth stated, every cover reached | SPEC-INV-1 on the tracker and the readout toggle queue proved without a bound; hash set (7 cycles), collector exactly once (11 cycles) and output order (12 cycles) bounded with no failure; every cover reached; 104 s on two cores of a shared machine | `make formal` |
 | Lane invariants and progress, bounded proof (codes of up to 8 qubits and 8 generators of weight 4 or less) | proved, depth stated | not finished: no assertion fails in the first 22 cycles of a run to 40 that was stopped; the covers reached a deadline stop (step 6), a sweep fallback (step 12) and a first commit (step 31), and no second commit within the runs made | `make formal-full` |
@@ -180,7 +183,7 @@ fan-out, which is stricter than the estimate, grouped by unit and register.
 
 ## Layout
 
-The layout build synthesizes to 1,573,671 cells (281,826 um2, 314,931
+The layout build synthesizes to 1,573,976 cells (281,827 um2, 314,979
 registers, `make gate-sim`), far more than the layout flow takes in reasonable time, so
 `make pnr` lays it out unit by unit. Each unit of one lane is synthesized on
 its own with the parameters that the layout build gives it, then placed and
@@ -282,8 +285,8 @@ each must fail with, so that `make test` counts them apart from new failures.
 |---|---|
 | The full build's timing of the whole netlist fails at the slow corner (`make synth`) | The synthesis estimate meets 1.876 ns by 4 ps (two runs of the same RTL, identical figures), but the stricter timing of the whole netlist with ideal clocks and wires by fan-out lists 6,811 endpoints with negative slack, worst -262 ps. Two attempts were made on this RTL. The hash-set probe was split into a read stage and a grant stage with forwarded writes, which took the estimate from -213 ps to -17 ps. The walk's next check was then picked by a tree instead of a carry chain, the walk's probe outcomes were taken from flops, and the queue push was registered, which gave the +4 ps estimate and cost about 16 cycles at the 99th percentile of use case 1. The paths left are the table loader's write register into the check-to-generator RAM address of each lane (-262 ps, 200 endpoints, a fan-out of the load path) and the hash set's forwarded bucket compare into its stage rows, its buckets and the walk's entry registers (worst -183 ps). The next step is a register on the loader's RAM address and a grant that takes its forwarded rows from a registered compare |
 | Use case 1 meets its target with no margin | On the lean build 297 of 300 rounds end within 800 cycles, exactly the 99% asked for. The registered queue push of the collector's second timing change added about one cycle to each epoch after a commit and 16 cycles at the 99th percentile, so another seed set could miss the target |
-| Layout covers the SSF units of one lane | The BP pre-decoder, the readout decoder and the host-side units have no layout, and the layout build as a whole (1,573,671 cells) was not laid out. Each unit's port delays are counted from the clock at one of its own flops, which holds only if the block's clock tree reaches every unit at about the same time, and no layout of the whole block checks that yet |
-| Gate-level test on a small code only | The 400-qubit code needs 20,924 cycles for its load in RTL simulation (524 of them in the clear at load start) and 24,359 with three rounds, which at the measured 0.75 cycles per second of the layout build's netlist would take about 9 hours. The earlier run of use case 4 on that netlist had 20 minutes of processor time in 86 minutes and was still in the load. The testbench itself costs little, since the same test ran at 100 to 240 cycles per second on the RTL. `make gate-sim` therefore decodes three rounds of the 13-qubit surface3 code, whose load takes 2,555 cycles |
+| Layout covers the SSF units of one lane | The BP pre-decoder, the readout decoder and the host-side units have no layout, and the layout build as a whole (1,573,976 cells) was not laid out. Each unit's port delays are counted from the clock at one of its own flops, which holds only if the block's clock tree reaches every unit at about the same time, and no layout of the whole block checks that yet |
+| Gate-level rounds in two states only | The rounds tests of `make gate-sim` run on a compiled two-state model of the netlist, so an unknown value that reaches an output during a round cannot show there. Only the reset check runs in four states. The four-state simulator takes about 0.75 cycles per second on this netlist, so the 400-qubit rounds (24,405 cycles) would take about 9 hours in it and were not run. `make gate-sim-four-state` runs the 13-qubit rounds in four states in about an hour and was not run on the current netlist |
 | Formal bounds short of their events | The hash set proof (7 cycles) stops one step before the first fill, and the collector proof (11 cycles) before the first walk epoch that dispatches a generator (step 11) and the first sweep (step 13); deeper runs did not finish in 10 minutes. The lane proof (`make formal-full`) has not finished. Its 40 cycles would hold only the first commit (step 31), so SPEC-INV-2 and SPEC-INV-3 would be proved for the first commit and the first epoch only, and the second commit lies at about step 58, past the runs made. The lane proof replaces the hash set by a stand-in, so the lane's SPEC-INV-3 rests also on the bounded hash set proof. Until it finishes, SPEC-INV-2 and SPEC-INV-3 rest on the bound assertions in simulation |
 | Readout toggle queue proof rests on an assumption | The proof that the eight-entry queue never overflows assumes that at most six toggles reach it after the last cycle in which it showed room, which is read from the lane's handling of seeds and commits and is not proved on the lane. A bound assertion checks the queue in every test |
 | Two cover points not hit in CI | `cp_sweep_after_commit` is hit only by `test_sweep_fallback::test_sweep_after_commit`, which runs and passes on the full-size lean model, and CI builds that model without coverage. `cp_bp_off_by_register` is not hit by the CI tests of the `bp` model, and the test meant to hit it has not been traced. Both are listed in `dv/cover/known_misses.tsv`, which `make coverage` reports apart, as `make test` does the known failures |
