@@ -366,12 +366,13 @@ there as a failure. For their measured figures, see the README's Measured result
 What is not run
 ~~~~~~~~~~~~~~~
 
-- An unbounded proof of the invariants. The proof below is bounded.
-- The layout flow. No routed netlist exists, so there are no timing results
-  after layout.
-- Equivalence checking of a netlist against the RTL.
-- Gate-level simulation of the synthesized netlist, including the start
-  from X.
+- A layout of the whole layout build. It is laid out unit by unit (see the
+  README, Layout), so the clock tree across units and the port delays
+  between them are not checked by a layout.
+- A four-state gate-level run of the 400-qubit code. The start from X runs
+  in four states, and the rounds of the 400-qubit code run on the
+  simulator's compiled two-state model of the netlist, where an unknown
+  value during a round cannot show (see the README, Known issues).
 - Use case 1 with BP, the BP iteration length on the 1,600-qubit code,
   use case 4 at 2,000 patterns, use case 3 on the 1,600-qubit code and the
   196-operator readout in CI. They run by ``make test-bp-full``,
@@ -381,8 +382,6 @@ What is not run
   the selector unit bench at 1,024 generators in CI. The smaller sizes with
   the same engine counts reach the same lines, and the full-size model runs
   both units with four engines and their checkers.
-- A readout at the reset value of READOUT_LIMIT (8,000) followed by rounds
-  at the stated gap. The gap test uses a limit of 1,200.
 - The readout unit bench at full size in CI (``dv/unit/readout/run.py
   full``).
 - Line and branch coverage of the full-size models, and of the score
