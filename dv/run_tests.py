@@ -4,6 +4,7 @@
 import argparse
 import os
 import shutil
+import signal
 import subprocess
 import sys
 import time
@@ -159,11 +160,22 @@ def start_suite(suite, build_root, coverage, cache):
     log.flush()
     with PRINT_LOCK:
         print(f"run_tests: suite {suite['name']}: started, log in {build_dir / 'suite.log'}", flush=True)
-    process = subprocess.Popen(argv, cwd=ROOT, env=env, stdout=log, stderr=subprocess.STDOUT)
+    process = subprocess.Popen(argv, cwd=ROOT, env=env, stdout=log, stderr=subprocess.STDOUT,
+                               start_new_session=True)
     return process, log, time.time(), build_dir
 
 
-def run_all(suites, build_root, cores, coverage):
+def end_suites(running):
+    # Each suite runs in a process group of its own, so ending the group ends
+    # its builds and simulators too
+    for suite in running.values():
+        try:
+            os.killpg(suite["process"][0].pid, signal.SIGKILL)
+        except ProcessLookupError:
+            pass
+
+
+def run_all(suites, build_root, cores, coverage, suite_timeout):
     # Start suites in list order as cores come free, each once its model is
     # built; a suite holds as many cores as it has make jobs
     cache = compiler_cache(build_root)
@@ -171,6 +183,15 @@ def run_all(suites, build_root, cores, coverage):
     running = {}
     finished = {}
     cpu_total = [0.0]
+
+    # Take the suites down with the runner when CI's time limit ends it
+    def stop(number, _frame):
+        print(f"run_tests: stopped by signal {number}, ending {len(running)} running suites", flush=True)
+        end_suites(running)
+        os._exit(128 + number)
+
+    signal.signal(signal.SIGTERM, stop)
+    signal.signal(signal.SIGINT, stop)
     while pending or running:
         used = sum(suite["weight"] for suite in running.values())
         for suite in list(pending):
@@ -192,6 +213,12 @@ def run_all(suites, build_root, cores, coverage):
         time.sleep(1)
         for name, suite in list(running.items()):
             process, log, started, build_dir = suite["process"]
+            if suite_timeout and time.time() - started > suite_timeout and not suite.get("timed_out"):
+                print(f"run_tests: suite {name}: TIMED OUT after {suite_timeout} s, ended", flush=True)
+                log.write(f"\nrun_tests: suite timed out after {suite_timeout} s and was ended\n")
+                log.flush()
+                suite["timed_out"] = True
+                os.killpg(process.pid, signal.SIGKILL)
             # Reap the suite with its resource use, which covers every
             # process it waited for
             pid, status, usage = os.wait4(process.pid, os.WNOHANG)
@@ -202,9 +229,14 @@ def run_all(suites, build_root, cores, coverage):
             seconds = time.time() - started
             cpu = usage.ru_utime + usage.ru_stime
             del running[name]
+            if suite.get("timed_out"):
+                # A suite cut off by its time limit is broken, whatever it left
+                code = None
             finished[name] = (code, seconds, build_dir)
             cpu_total[0] += cpu
             print(f"run_tests: suite {name}: exit {code}, {seconds:.0f} s, {cpu:.0f} s of CPU", flush=True)
+            with open(build_root / "times.tsv", "a") as times:
+                times.write(f"{name}\t{code}\t{seconds:.0f}\t{cpu:.0f}\n")
     print(f"run_tests: {cpu_total[0]:.0f} s of CPU in all suites", flush=True)
     return finished
 
@@ -216,6 +248,8 @@ def main():
     parser.add_argument("--jobs", type=int, default=None,
                         help="cores to use, default those this process may run on")
     parser.add_argument("--no-coverage", action="store_true", help="build without coverage")
+    parser.add_argument("--suite-timeout", type=int, default=int(os.environ.get("BOL_SUITE_TIMEOUT", "2700")),
+                        help="wall-clock seconds for one suite, 0 for none; a suite past it fails")
     args = parser.parse_args()
 
     build_root = Path(args.build).resolve()
@@ -241,7 +275,7 @@ def main():
     (build_root / "models").mkdir(exist_ok=True)
     print(f"run_tests: {len(suites)} suites and {len(builds)} top-level models on {jobs} cores, "
           f"{build_jobs} make jobs per model, coverage {'on' if coverage else 'off'}", flush=True)
-    results = run_all(builds + suites, build_root, jobs, coverage)
+    results = run_all(builds + suites, build_root, jobs, coverage, args.suite_timeout)
     finished = [(suite["name"],) + results[suite["name"]] for suite in builds + suites]
 
     passed = failed = known_failed = 0

@@ -223,6 +223,10 @@ def mutated_line(row, current):
 # Commands
 
 
+LIVE = set()
+LIVE_LOCK = threading.Lock()
+
+
 def execute(command, timeout, **options):
     # Run a command in its own process group and end the whole group on a
     # time-out, so no build or simulator outlives its job. Returns the exit
@@ -230,6 +234,8 @@ def execute(command, timeout, **options):
     if timeout <= 0:
         return None
     process = subprocess.Popen(command, start_new_session=True, **options)
+    with LIVE_LOCK:
+        LIVE.add(process.pid)
     try:
         return process.wait(timeout=timeout)
     except subprocess.TimeoutExpired:
@@ -239,6 +245,22 @@ def execute(command, timeout, **options):
     except BaseException:
         os.killpg(process.pid, signal.SIGKILL)
         raise
+    finally:
+        with LIVE_LOCK:
+            LIVE.discard(process.pid)
+
+
+def stop(number, _frame):
+    # End every running build and test with the runner, since they sit in
+    # process groups of their own that CI's time limit does not reach
+    say(f"stopped by signal {number}, ending {len(LIVE)} running jobs")
+    with LIVE_LOCK:
+        for pid in LIVE:
+            try:
+                os.killpg(pid, signal.SIGKILL)
+            except ProcessLookupError:
+                pass
+    os._exit(128 + number)
 
 
 # Trees and top-level builds
@@ -834,6 +856,8 @@ def main():
     parser.add_argument("--prune", action="store_true",
                         help="drop table rows that do not build or whose line is gone")
     args = parser.parse_args()
+    signal.signal(signal.SIGTERM, stop)
+    signal.signal(signal.SIGINT, stop)
     if args.optimize is None and args.search:
         args.optimize = ""
     cores = len(os.sched_getaffinity(0))
