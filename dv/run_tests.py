@@ -71,10 +71,14 @@ COVERAGE_MODELS = {"test", "bp"}
 
 # Unit benches whose simulations are short next to their builds, compiled
 # without optimization: the score engine took 90 s of CPU at -O0 against
-# 151 s at the default -Os. The BP and lane benches simulate for minutes and
-# keep -Os.
+# 151 s at the default -Os.
 QUICK_BUILDS = {"score_engine", "selector", "collector", "loader", "bp_check", "readout", "ingest", "cor_output",
                 "host_regs", "commit"}
+
+# Every other model, the top-level ones included, is compiled at -O1. At the
+# default -Os the compiler spent more than 4 minutes on the input settle
+# function of the lane bench and was stopped, against 11 s at -O1.
+OPT_FAST = "-O1"
 COVERAGE_FLAGS = f"--coverage-line --coverage-user {DV_DIR / 'cover' / 'coverage.vlt'}"
 
 
@@ -146,6 +150,8 @@ def start_suite(suite, build_root, coverage, cache):
                MAKEFLAGS=f"-j{suite['weight']}", BOL_BUILD_JOBS=str(suite["weight"]), **cache)
     if suite["name"] in QUICK_BUILDS:
         env["MAKEFLAGS"] += " -- OPT_FAST=-O0"
+    else:
+        env["MAKEFLAGS"] += f" -- OPT_FAST={OPT_FAST}"
     if suite["top"] or suite["kind"] == "build":
         env["BUILD_DIR"] = str(build_root / "models")
     if suite["top"]:

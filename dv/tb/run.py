@@ -247,8 +247,12 @@ def build(build_name, build_root, use_checkers, waves, coverage):
         + [str(path) for path in sources]
     )
 
-    # Rebuild only when a source or the command changed
-    digest = hashlib.sha256(json.dumps(command).encode())
+    # Compile the per-cycle code at -O1, which took less than half the time
+    # of the default -Os on the largest files of the full-size model
+    optimize = os.environ.get("BOL_OPT_FAST", "-O1")
+
+    # Rebuild only when a source, the command or the optimization changed
+    digest = hashlib.sha256(json.dumps(command + [optimize]).encode())
     digest.update(control_file.read_bytes())
     if coverage:
         for path in COVERAGE_FLAGS[2:]:
@@ -276,7 +280,8 @@ def build(build_name, build_root, use_checkers, waves, coverage):
         if result.returncode == 0:
             jobs = os.environ.get("BOL_BUILD_JOBS", str(len(os.sched_getaffinity(0))))
             result = subprocess.run(
-                ["make", "-j", jobs, "-C", str(build_dir), "-f", "Vtop.mk", f"VM_TRACE={int(waves)}"],
+                ["make", "-j", jobs, "-C", str(build_dir), "-f", "Vtop.mk", f"VM_TRACE={int(waves)}",
+                 f"OPT_FAST={optimize}"],
                 stdout=log,
                 stderr=subprocess.STDOUT,
             )
