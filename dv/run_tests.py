@@ -42,10 +42,11 @@ SUITES = [
     ("top_sim", ["make", "-s", "-C", str(ROOT), "tool-sim-top", "BUILD={build}"], None),
     ("bp", [PYTHON, str(DV_DIR / "unit" / "bp" / "run.py"), "small"], None),
     ("lane", [PYTHON, str(DV_DIR / "unit" / "lane" / "run.py"), "engines2", "tracker"], None),
-    # The collector at 1,024 generators with two engines and the selector at
-    # 1,024 run outside CI. The smaller sizes with the same engine counts
-    # reach the same lines, and the full-size models run both units.
-    ("collector", [PYTHON, str(DV_DIR / "unit" / "collector" / "run.py"), "64x1", "64x4", "300x2", "1024x4"], None),
+    # The collector and the selector at 1,024 generators run outside CI. The
+    # smaller sizes with the same engine counts reach the same lines, 300x2
+    # runs the tests that fill the set, and the full-size models run both
+    # units.
+    ("collector", [PYTHON, str(DV_DIR / "unit" / "collector" / "run.py"), "64x1", "64x4", "300x2"], None),
     ("selector", [PYTHON, str(DV_DIR / "unit" / "selector" / "run_selector.py"),
                   "--config", "64x1", "--config", "64x2", "--config", "64x4"], None),
     ("loader", [PYTHON, str(DV_DIR / "unit" / "loader" / "run.py"), "small4", "small2", "odd1", "bp"], None),
