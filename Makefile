@@ -48,16 +48,13 @@ all: lint test elab
 # The CI set, as .ci/run calls it
 ci: lint test elab coverage formal mutants-ci
 
-# Lint every shipped build with Verilator and slang, and check formatting
+# Cores this process may run on, which taskset limits
+CORES := $(shell $(PYTHON) -c 'import os; print(len(os.sched_getaffinity(0)))')
+
+# Lint every shipped build with Verilator and slang, one build per core, and
+# check formatting
 lint:
-	@for b in $(BUILDS); do \
-	  params=$$(eval echo \$$PARAMS_$$b); \
-	  list=$$(eval echo \$$LIST_$$b); \
-	  echo "lint: verilator $$b"; \
-	  verilator --lint-only -Wall $(LINT_WAIVERS) -F $$list -F $(SIM_LIST) --top-module bol_top $$params || exit 1; \
-	  echo "lint: slang $$b"; \
-	  slang -q -F $$list -F $(SIM_LIST) --top bol_top $$params || exit 1; \
-	done
+	@$(MAKE) --no-print-directory -j$(CORES) -O $(addprefix lint-build-,$(BUILDS))
 	@echo "lint: Verible formatting"
 	@for f in rtl/*.v rtl/*.vh rtl/sim/*.v; do \
 	  verible-verilog-format --verify $$f > /dev/null 2>&1 || { echo "lint: $$f is not formatted"; exit 1; }; \
@@ -67,6 +64,12 @@ lint:
 	@echo "lint: register header"
 	@cc -std=c99 -Wall -Wextra -Werror -pedantic -fsyntax-only -x c sw/bol_regs.h
 	@echo "lint: passed"
+
+lint-build-%:
+	@echo "lint: verilator $*"
+	@verilator --lint-only -Wall $(LINT_WAIVERS) -F $(LIST_$*) -F $(SIM_LIST) --top-module bol_top $(PARAMS_$*)
+	@echo "lint: slang $*"
+	@slang -q -F $(LIST_$*) -F $(SIM_LIST) --top bol_top $(PARAMS_$*)
 
 # Unit, model and top-level tests, built with coverage so that make coverage
 # only has to merge their data
@@ -176,7 +179,7 @@ clean:
 # Formal proofs and covers. make formal runs the tasks that finish in a few
 # minutes and fails on any task that does not pass, make formal-full runs
 # every task under dv/formal (outside CI).
-FORMAL_JOBS ?= $(shell nproc)
+FORMAL_JOBS ?= $(CORES)
 FORMAL_TIMEOUT ?= 540
 FORMAL_FULL_TIMEOUT ?= 7200
 FORMAL_CI_TASKS = bol_tracker bol_readout_lane bol_hash_set_prove bol_hash_set_cover \
