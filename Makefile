@@ -110,10 +110,12 @@ mutants:
 	$(PYTHON) scripts/run_mutants.py --build-dir $(abspath $(BUILD))/mutants --jobs 2 --make-jobs 2 --record
 
 # The same rows in CI: one mutant per core within a wall-clock budget, and
-# only proofs already recorded for the current inputs
+# only proofs already recorded for the current inputs. The unmutated
+# baseline of a top-level test runs on make test's model when it is current.
 MUTANTS_BUDGET ?= 1800
 mutants-ci:
-	$(PYTHON) scripts/run_mutants.py --ci --budget $(MUTANTS_BUDGET) --build-dir $(abspath $(BUILD))/mutants-ci
+	$(PYTHON) scripts/run_mutants.py --ci --budget $(MUTANTS_BUDGET) --build-dir $(abspath $(BUILD))/mutants-ci \
+	  --base-models $(abspath $(BUILD))/test/models
 
 mutants-prove:
 	$(PYTHON) scripts/run_mutants.py --prove --build-dir $(abspath $(BUILD))/mutants-prove --jobs 2 --make-jobs 2

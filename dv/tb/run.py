@@ -181,9 +181,12 @@ def make_plan(modules, testcases, forced_build):
 # Build
 
 
-def build(build_name, build_root, use_checkers, waves, coverage):
-    # Coverage quadruples the generated model, so it gets a build of its own
+def build(build_name, build_root, use_checkers, waves, coverage, check_only=False):
+    # Coverage quadruples the generated model, so it gets a build of its own.
+    # With check_only, return the build only if it is up to date, else None.
     build_dir = build_root / (f"{build_name}_cov" if coverage else build_name)
+    if check_only and not (build_dir / "build.stamp").exists():
+        return None
     build_dir.mkdir(parents=True, exist_ok=True)
     rtl_list, checker_list = FILE_LISTS.get(build_name, (RTL_LIST, CHECKER_LIST))
     if not rtl_list.exists():
@@ -267,6 +270,8 @@ def build(build_name, build_root, use_checkers, waves, coverage):
     if binary.exists() and stamp.exists() and stamp.read_text() == digest.hexdigest():
         say(f"{build_name} build is up to date in {build_dir}")
         return build_dir
+    if check_only:
+        return None
 
     say(
         f"building {build_name} ({' '.join(parameters)}{', coverage' if coverage else ''}) in {build_dir}"
