@@ -241,7 +241,8 @@ def run_all(suites, build_root, cores, coverage, suite_timeout):
                 code = None
             finished[name] = (code, seconds, build_dir)
             cpu_total[0] += cpu
-            print(f"run_tests: suite {name}: exit {code}, {seconds:.0f} s, {cpu:.0f} s of CPU", flush=True)
+            outcome = "timed out" if suite.get("timed_out") else f"exit {code}"
+            print(f"run_tests: suite {name}: {outcome}, {seconds:.0f} s, {cpu:.0f} s of CPU", flush=True)
             with open(build_root / "times.tsv", "a") as times:
                 times.write(f"{name}\t{code}\t{seconds:.0f}\t{cpu:.0f}\n")
     print(f"run_tests: {cpu_total[0]:.0f} s of CPU in all suites", flush=True)
