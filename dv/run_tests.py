@@ -44,9 +44,10 @@ SUITES = [
     ("lane", [PYTHON, str(DV_DIR / "unit" / "lane" / "run.py"), "engines2", "tracker"], None),
     # The collector and the selector at 1,024 generators run outside CI. The
     # smaller sizes with the same engine counts reach the same lines, 300x2
-    # runs the tests that fill the set, and the full-size models run both
-    # units.
-    ("collector", [PYTHON, str(DV_DIR / "unit" / "collector" / "run.py"), "64x1", "64x4", "300x2"], None),
+    # runs only the tests that fill the set, which 64 generators cannot, and
+    # the full-size models run both units.
+    ("collector", [PYTHON, str(DV_DIR / "unit" / "collector" / "run.py"), "64x1", "64x4", "300x2", "--fill-only"],
+     None),
     ("selector", [PYTHON, str(DV_DIR / "unit" / "selector" / "run_selector.py"),
                   "--config", "64x1", "--config", "64x2", "--config", "64x4"], None),
     ("loader", [PYTHON, str(DV_DIR / "unit" / "loader" / "run.py"), "small4", "small2", "odd1", "bp"], None),

@@ -77,6 +77,8 @@ def main():
     parser.add_argument("--rtl", default=str(ROOT / "rtl"), help="design folder, default rtl/ of this tree")
     parser.add_argument("--seed", type=int, default=1)
     parser.add_argument("--no-checker", action="store_true", help="leave out bol_collector_chk")
+    parser.add_argument("--fill-only", action="store_true",
+                        help=f"above {SET_ENTRIES} generators run only the tests that fill the set")
     args = parser.parse_args()
 
     selected = args.configs or DEFAULT_CONFIGS
@@ -96,6 +98,8 @@ def main():
     for name in selected:
         max_gens, engines = (int(part) for part in name.split("x"))
         tests = [test for test in TESTS if max_gens > SET_ENTRIES or test not in FILL_TESTS]
+        if args.fill_only and max_gens > SET_ENTRIES:
+            tests = [test for test in tests if test in FILL_TESTS]
         if args.test:
             tests = [test for test in tests if test in args.test]
             if not tests:
