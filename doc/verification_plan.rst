@@ -121,8 +121,8 @@ are built once.
      - Rank table tests, then the engine at ``MAX_GENS`` 1024
    * - collector
      - ``dv/unit/collector/run.py``
-     - ``MAX_GENS`` x engines 64x1, 64x4, 300x2 and 1024x4. The tests that
-       fill the set run only where ``MAX_GENS`` is above 256.
+     - ``MAX_GENS`` x engines 64x1 and 64x4, and at 300x2 only the tests
+       that fill the set, which run only where ``MAX_GENS`` is above 256.
    * - selector
      - ``dv/unit/selector/run_selector.py``
      - 64 generators with 1, 2 or 4 engines (64x1, 64x2, 64x4)
@@ -292,52 +292,246 @@ packages, then runs ``make lint``, ``make test``, ``make elab``,
 and prints the time of each. A failed target fails the run at its end, so
 the later targets still report. ``make coverage`` is skipped, and counted as
 failed, after a failed ``make test``. ``make ci`` runs the same targets
-in the same order but stops at the first that fails. CI aims at 30 minutes on eight cores and must end within
-90 minutes on two (``taskset -c 0,1 bash .ci/run``), so every runner takes
-its number of parallel jobs from the cores it may use.
+in the same order but stops at the first that fails. CI aims at 30 minutes
+on eight cores and must end within 90 minutes on two
+(``taskset -c 0,1 bash .ci/run``).
+
+Every runner takes its number of parallel jobs from the cores that the
+process may use, so ``taskset`` limits the whole run:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 78
+
+   * - Target
+     - Parallel jobs
+   * - ``make lint``
+     - One build per core, the three builds side by side.
+   * - ``make test``
+     - One suite per core (``dv/run_tests.py``), and one make job per four
+       cores in each top-level model build.
+   * - ``make formal``
+     - One task per core (``FORMAL_JOBS``).
+   * - ``make mutants-ci``
+     - One mutant per core, each built with one make job.
+
+Each target runs under a wall-clock limit, and no target runs past 7,200
+seconds from the start of the run (``CI_LIMIT``), so a hang fails CI
+instead of holding it. A target that reaches its limit is ended with all
+its processes and reported as timed out.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 18 60
+
+   * - Target
+     - Limit (s)
+     - Inner limits
+   * - ``make lint``
+     - 900
+     -
+   * - ``make test``
+     - 4,800
+     - 2,700 s per suite (``BOL_SUITE_TIMEOUT``). A suite past it is ended
+       and counts as failed.
+   * - ``make elab``
+     - 600
+     -
+   * - ``make coverage``
+     - 900
+     -
+   * - ``make formal``
+     - 2,400
+     - 540 s per task (``FORMAL_TIMEOUT``), which ends a task first.
+   * - ``make mutants-ci``
+     - 2,400
+     - 1,800 s for the whole run (``MUTANTS_BUDGET``). Rows not decided
+       within it fail the run.
 
 ``make test`` is the CI set and runs every suite above, with use case 1 at
 300 rounds on the full-size lean build, use cases 2 and 5, use case 3 at two
 shots on the 400-qubit code of the ``bp`` build and use case 4 at 100
-patterns. ``make coverage`` adds no simulation when ``make test`` has run. ``make mutants-ci`` runs one mutant per core
-and fails when its budget (``MUTANTS_BUDGET``, 1,800 seconds) is spent
-before every row is decided.
+patterns. ``make coverage`` adds no simulation when ``make test`` has run.
+``make mutants-ci`` runs the unmutated baseline of a top-level test on the
+model that ``make test`` built, when that model is up to date for the
+current sources, so CI builds each top-level model for the baseline only
+once.
+
+The unit benches whose simulations are short next to their builds are
+compiled at ``-O0`` (``QUICK_BUILDS`` in ``dv/run_tests.py``). Every other
+model, the top-level ones included, is compiled at ``-O1``
+(``BOL_OPT_FAST`` sets another level for ``dv/tb/run.py``). The default
+``-Os`` of the simulator's make files took about twice as long as ``-O1``
+on the largest files of the full-size model and did not finish the input
+settle function of the lane bench in 4 minutes of CPU, which ``-O1`` compiled in
+11 s.
 
 Measured CI time
 ~~~~~~~~~~~~~~~~
 
-``.ci/run`` was run once on the final RTL, in a clean clone with an empty
-HOME, restricted to six of the eight cores (``taskset -c 2-7``) while other
-runs (full-size BP tests and a synthesis run) used the other two and
-shared the machine. ``make lint`` took 230 s, ``make test`` 1,909 s (539
-passed, none failed), ``make elab`` 12 s and ``make formal`` 141 s (8 tasks
-passed). In that run ``make coverage`` failed on two cover points that the
-CI tests do not hit and on three files that hold instances alone, and the
-gate was then changed to report the first as known misses and to expect no
-point in the second; run again on the same data it passes. ``make
-mutants-ci`` took 733 s: 38 rows killed and M46 waived, while M21, M24 and
-M39 counted as survivors because the move of the rank table's inverse
-functions had changed a header in their proof fingerprints (see Mutants
-below for how the records were brought back). The whole run took 3,030 s.
+The figures below were taken on a shared eight-core machine at a load of
+20 to 25. A suite's CPU time covers every process that it started, and it
+compares across the runs (the two suites run in both took 234 and 240 s,
+and 52 s each), while wall times depend on the share of the machine that
+each run had.
 
-No run on eight idle cores and no complete run on two cores was made. A
-two-core run of an earlier tree (``taskset -c 0,1``, on a machine at a load
-of about 20) reached the end of the top-level suites: ``make lint`` took
-275 s, and the three top-level models took 797 s (``full``), 783 s
-(``bp``) and 389 s (``test``) of CPU to build. The suite CPU times of the
-six-core run add up to 9,404 s for ``make test`` alone, which is 78
-minutes on two cores with no idle time, so ``.ci/run`` is expected to take
-more than 90 minutes on two cores. This is an estimate, not a measurement.
-The largest suites were the collector's unit bench (1,587 s), the lane
-bench (808 s), the three model builds (822, 774 and 515 s), ``top_readout``
-(756 s), the BP unit bench (738 s) and ``top_bp`` (687 s).
+``.ci/run`` of the tree before the changes described in CI and full set ran
+on two cores (``taskset -c 0,1``) in a clean clone with an empty HOME and a
+cold ccache. ``make lint`` took 147 s, ``make test`` 5,112 s (539 passed,
+none failed, 9,895 s of CPU in its suites), ``make elab`` 17 s,
+``make coverage`` 4 s, ``make formal`` 203 s (8 tasks passed) and
+``make mutants-ci`` 1,454 s (38 rows killed, 2 proved equivalent, 2
+waived), in which the baseline of ``test_bp`` alone, most of it the build
+of the ``bp`` model, took 555 s. The run passed in 6,943 s (116 minutes).
+
+The suites that these changes touch were then run again on this tree, one
+suite per core on three of the cores 2 to 6, with a cold ccache and under
+the same load. The other suites were not run again. A complete ``make
+test`` of this tree was started the same way and stopped after the model
+builds, ``top_corners`` and ``top_case3``, because it would not have
+finished in the time available. ``make lint`` of this tree took 234 s of
+CPU on one core.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 24 16 18 42
+
+   * - Suite
+     - CPU before (s)
+     - CPU after (s)
+     - Change
+   * - ``collector``
+     - 1,814
+     - 792
+     - 1,024x4 left out, and only the set-filling tests at 300x2
+   * - ``lane``
+     - 852
+     - 498
+     - compiled at ``-O1``
+   * - ``build_full``
+     - 734
+     - 633
+     - compiled at ``-O1``
+   * - ``build_bp``
+     - 703
+     - 565
+     - compiled at ``-O1``
+   * - ``build_test``
+     - 423
+     - 395
+     - compiled at ``-O1``
+   * - ``bp``
+     - 685
+     - 678
+     - compiled at ``-O1``
+   * - ``top_corners``
+     - 234
+     - 240
+     - none, on the ``-O1`` model
+   * - ``top_case3``
+     - 52
+     - 52
+     - none, on the ``-O1`` model
+   * - ``top_readout``
+     - 776
+     - not run again
+     -
+   * - ``top_bp``
+     - 724
+     - not run again
+     -
+   * - ``top_full``
+     - 415
+     - not run again
+     -
+   * - ``loader``
+     - 390
+     - not run again
+     -
+   * - ``top_full_corners``
+     - 338
+     - not run again
+     -
+   * - ``bp_check``
+     - 292
+     - not run again
+     -
+   * - ``top``
+     - 277
+     - not run again
+     -
+   * - ``selector``
+     - 210
+     - not run again
+     -
+   * - ``score_engine``
+     - 181
+     - not run again
+     -
+   * - ``top_sim``
+     - 169
+     - not run again
+     -
+   * - ``bp_smoke``
+     - 165
+     - not run again
+     - compiled at ``-O1``, not run again
+   * - ``model``
+     - 146
+     - not run again
+     -
+   * - ``readout``
+     - 136
+     - not run again
+     -
+   * - ``ingest``
+     - 106
+     - not run again
+     -
+   * - ``host_regs``
+     - 40
+     - not run again
+     -
+   * - ``cor_output``
+     - 26
+     - not run again
+     -
+   * - ``commit``
+     - 9
+     - not run again
+     -
+   * - All suites
+     - 9,895
+     - about 8,253
+     - suites not run again counted at their earlier figure
+
+Coverage was checked on the data of the two-core run with the collector's
+data replaced by that of its new set (64x1, 64x4, and at 300x2 only the
+tests that fill the set). ``dv/cover/report.py`` gives the same figures as
+on the full data: 1,944 of 1,981 lines (98.1%), 954 of 962 branches
+(99.2%) and 34 of 36 cover points, the two misses being the known ones.
+Leaving out only the collector's 1,024x4 run gives the same figures too.
+
+The whole of ``.ci/run`` on two cores is estimated, not measured, since no
+two-core run of this tree was made. The two-core run kept both cores busy
+through ``make test`` (1.94 cores on average), so about 8,250 s of CPU for
+the suites take about 4,250 s. ``make lint`` should take about 100 s with
+its three builds side by side, and ``make elab``, ``make coverage`` and
+``make formal`` their earlier 224 s. ``make mutants-ci`` should take about
+1,350 s: the baseline of ``test_bp`` no longer builds the ``bp`` model and
+M35 has a shorter test, while M33, the longest row, now starts first but no
+longer finds the objects of the baseline's build in ccache. The run would
+then take about 99 minutes on two cores, which is still over the 90-minute
+limit and far from the aim of 70 minutes. ``make test`` alone would take
+about 71 minutes, and its top-level suites take over a third of it (2,991 s
+of CPU).
 
 Outside CI you run the configurations that ``make test`` leaves out:
 
 .. code-block:: sh
 
    python3 dv/unit/selector/run_selector.py
-   python3 dv/unit/collector/run.py 64x2 1024x1 1024x2
+   python3 dv/unit/collector/run.py 64x2 300x2 1024x1 1024x2 1024x4
    python3 dv/unit/loader/run.py
    python3 dv/unit/lane/run.py
    python3 dv/unit/bp/run.py rows2 full
@@ -377,10 +571,11 @@ What is not run
   196-operator readout in CI. They run by ``make test-bp-full``,
   ``make test-case4-full``, ``make test-case3-full`` and
   ``make test-readout-196``.
-- The collector unit bench at 1,024 generators with one or two engines and
-  the selector unit bench at 1,024 generators in CI. The smaller sizes with
-  the same engine counts reach the same lines, and the full-size model runs
-  both units with four engines and their checkers.
+- The collector unit bench at 1,024 generators (one, two or four engines),
+  the collector's tests other than those that fill the set at 300
+  generators, and the selector unit bench at 1,024 generators in CI. The
+  smaller sizes reach the same lines, and the full-size model runs both
+  units with four engines and their checkers.
 - A readout at the reset value of READOUT_LIMIT (8,000) followed by rounds
   at the stated gap. The gap test uses a limit of 1,200.
 - The readout unit bench at full size in CI (``dv/unit/readout/run.py
