@@ -181,9 +181,12 @@ def make_plan(modules, testcases, forced_build):
 # Build
 
 
-def build(build_name, build_root, use_checkers, waves, coverage):
-    # Coverage quadruples the generated model, so it gets a build of its own
+def build(build_name, build_root, use_checkers, waves, coverage, check_only=False):
+    # Coverage quadruples the generated model, so it gets a build of its own.
+    # With check_only, return the build only if it is up to date, else None.
     build_dir = build_root / (f"{build_name}_cov" if coverage else build_name)
+    if check_only and not (build_dir / "build.stamp").exists():
+        return None
     build_dir.mkdir(parents=True, exist_ok=True)
     rtl_list, checker_list = FILE_LISTS.get(build_name, (RTL_LIST, CHECKER_LIST))
     if not rtl_list.exists():
@@ -247,8 +250,12 @@ def build(build_name, build_root, use_checkers, waves, coverage):
         + [str(path) for path in sources]
     )
 
-    # Rebuild only when a source or the command changed
-    digest = hashlib.sha256(json.dumps(command).encode())
+    # Compile the per-cycle code at -O1, which took less than half the time
+    # of the default -Os on the largest files of the full-size model
+    optimize = os.environ.get("BOL_OPT_FAST", "-O1")
+
+    # Rebuild only when a source, the command or the optimization changed
+    digest = hashlib.sha256(json.dumps(command + [optimize]).encode())
     digest.update(control_file.read_bytes())
     if coverage:
         for path in COVERAGE_FLAGS[2:]:
@@ -263,6 +270,8 @@ def build(build_name, build_root, use_checkers, waves, coverage):
     if binary.exists() and stamp.exists() and stamp.read_text() == digest.hexdigest():
         say(f"{build_name} build is up to date in {build_dir}")
         return build_dir
+    if check_only:
+        return None
 
     say(
         f"building {build_name} ({' '.join(parameters)}{', coverage' if coverage else ''}) in {build_dir}"
@@ -276,7 +285,8 @@ def build(build_name, build_root, use_checkers, waves, coverage):
         if result.returncode == 0:
             jobs = os.environ.get("BOL_BUILD_JOBS", str(len(os.sched_getaffinity(0))))
             result = subprocess.run(
-                ["make", "-j", jobs, "-C", str(build_dir), "-f", "Vtop.mk", f"VM_TRACE={int(waves)}"],
+                ["make", "-j", jobs, "-C", str(build_dir), "-f", "Vtop.mk", f"VM_TRACE={int(waves)}",
+                 f"OPT_FAST={optimize}"],
                 stdout=log,
                 stderr=subprocess.STDOUT,
             )
