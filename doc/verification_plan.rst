@@ -331,7 +331,7 @@ its processes and reported as timed out.
      - 900
      -
    * - ``make test``
-     - 4,800
+     - 6,000
      - 2,700 s per suite (``BOL_SUITE_TIMEOUT``). A suite past it is ended
        and counts as failed.
    * - ``make elab``
