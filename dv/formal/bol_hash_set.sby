@@ -4,13 +4,13 @@ prove
 cover
 
 [options]
-prove: mode bmc
-prove: depth 7
+prove: mode prove
+prove: depth 2
 cover: mode cover
 cover: depth 12
 
 [engines]
-prove: abc bmc3
+prove: smtbmc bitwuzla
 cover: smtbmc yices
 
 [script]
@@ -18,8 +18,8 @@ read_slang --top bol_hash_set_formal bol_hash_set.v bol_hash_set_formal.sv
 prep -top bol_hash_set_formal
 flatten
 opt -fast
-techmap
-opt -fast
+cover: techmap
+cover: opt -fast
 setundef -anyseq
 
 [files]

@@ -219,6 +219,126 @@ module bol_hash_set_formal #(
     end
   end
 
+  // Strengthening invariants for induction
+  // Every entry is a distinct queued generator in one of its own buckets,
+  // every forwarded write is in the rows, and the stage's rows merged with
+  // the forwarded writes are the rows of the stage's buckets.
+  localparam integer UsedBuckets = 4;
+  logic [Gens-1:0] held;
+  logic distinct;
+  logic [Gens-1:0] pending;
+  wire [PROBES*6-1:0] stage_first = u_set.stage_first_reg;
+  wire [PROBES*6-1:0] stage_second = u_set.stage_second_reg;
+  wire [PROBES*GenW-1:0] stage_gen = u_set.stage_gen_reg;
+  wire [PROBES-1:0] forward_valid = u_set.forward_valid_reg;
+  wire [PROBES*6-1:0] forward_bucket = u_set.forward_bucket_reg;
+  wire [PROBES*Ways-1:0] forward_way = u_set.forward_way_reg;
+  wire [PROBES*INDEX_W-1:0] forward_gen = u_set.forward_gen_reg;
+
+  always_comb begin
+    held = '0;
+    distinct = 1'b1;
+    for (int way = 0; way < Buckets * Ways; way++) begin
+      if (rows_valid[way]) begin
+        if (held[rows_gen[way*INDEX_W+:INDEX_W]]) begin
+          distinct = 1'b0;
+        end
+        held[rows_gen[way*INDEX_W+:INDEX_W]] = 1'b1;
+      end
+    end
+    pending = '0;
+    for (int p = 0; p < PROBES; p++) begin
+      if (u_set.stage_valid_reg && stage_insert && u_set.stage_lanes_reg[p]) begin
+        pending[stage_gen[p*GenW+:INDEX_W]] = 1'b1;
+      end
+    end
+  end
+
+  // Rows hold the reference contents, each entry in a home bucket
+  always_ff @(posedge clk) begin
+    if (rst_n && !first_cycle) begin
+      rows_match : assert (distinct && held == queued);
+      if (!full_seen) begin
+        owed_pending : assert ((owed & ~queued & ~pending) == '0);
+        pending_owed : assert ((pending & ~owed) == '0);
+      end
+    end
+  end
+
+  for (genvar bucket = 0; bucket < Buckets; bucket++) begin : g_home
+    for (genvar way = 0; way < Ways; way++) begin : g_way
+      wire [INDEX_W-1:0] gen = rows_gen[(bucket*Ways+way)*INDEX_W+:INDEX_W];
+
+      always_ff @(posedge clk) begin
+        if (rst_n && !first_cycle && rows_valid[bucket*Ways+way]) begin
+          assert (bucket < UsedBuckets && (first_bucket[gen*2+:2] == bucket ||
+                                     second_bucket[gen*2+:2] == bucket));
+        end
+      end
+    end
+  end
+
+  // Forwarded writes are in the rows, one per bucket
+  for (genvar q = 0; q < PROBES; q++) begin : g_forward
+    wire [5:0] bucket = forward_bucket[q*6+:6];
+    wire [Ways-1:0] way = forward_way[q*Ways+:Ways];
+
+    always_ff @(posedge clk) begin
+      if (rst_n && !first_cycle && forward_valid[q]) begin
+        assert ($countones(way) == 1 && (rows_valid[bucket*Ways+:Ways] & way) == way);
+        for (int w = 0; w < Ways; w++) begin
+          if (way[w]) begin
+            assert (rows_gen[(bucket*Ways+w)*INDEX_W+:INDEX_W] == forward_gen[q*INDEX_W+:INDEX_W]);
+          end
+        end
+        for (int r = 0; r < q; r++) begin
+          if (forward_valid[r]) begin
+            assert (forward_bucket[r*6+:6] != bucket);
+          end
+        end
+      end
+    end
+  end
+
+  // The stage's lanes carry their own buckets and see the rows
+  for (genvar p = 0; p < PROBES; p++) begin : g_stage
+    wire [INDEX_W-1:0] gen = stage_gen[p*GenW+:INDEX_W];
+    wire [5:0] first = stage_first[p*6+:6];
+    wire [5:0] second = stage_second[p*6+:6];
+
+    always_ff @(posedge clk) begin
+      if (rst_n && !first_cycle && u_set.stage_valid_reg) begin
+        assert (stage_gen[p*GenW+INDEX_W+:GenW-INDEX_W] == '0);
+        assert (first == {4'd0, first_bucket[gen*2+:2]} && second == {4'd0, second_bucket[gen*2+:2]});
+        assert (u_set.merged_first_valid[p*Ways+:Ways] == rows_valid[first*Ways+:Ways]);
+        assert (u_set.merged_second_valid[p*Ways+:Ways] == rows_valid[second*Ways+:Ways]);
+        for (int w = 0; w < Ways; w++) begin
+          if (u_set.stage_first_valid_reg[p*Ways+w]) begin
+            assert (u_set.stage_first_gens_reg[(p*Ways+w)*INDEX_W+:INDEX_W] ==
+                    rows_gen[(first*Ways+w)*INDEX_W+:INDEX_W]);
+          end
+          if (u_set.stage_second_valid_reg[p*Ways+w]) begin
+            assert (u_set.stage_second_gens_reg[(p*Ways+w)*INDEX_W+:INDEX_W] ==
+                    rows_gen[(second*Ways+w)*INDEX_W+:INDEX_W]);
+          end
+          if (u_set.merged_first_valid[p*Ways+w]) begin
+            assert (u_set.merged_first_gens[(p*Ways+w)*INDEX_W+:INDEX_W] ==
+                    rows_gen[(first*Ways+w)*INDEX_W+:INDEX_W]);
+          end
+          if (u_set.merged_second_valid[p*Ways+w]) begin
+            assert (u_set.merged_second_gens[(p*Ways+w)*INDEX_W+:INDEX_W] ==
+                    rows_gen[(second*Ways+w)*INDEX_W+:INDEX_W]);
+          end
+        end
+        for (int q = 0; q < p; q++) begin
+          assert (u_set.stage_pair_same_reg[4*(p*(p-1)/2+q)+:4] == {
+                  second == stage_second[q*6+:6], second == stage_first[q*6+:6],
+                  first == stage_second[q*6+:6], first == stage_first[q*6+:6]});
+        end
+      end
+    end
+  end
+
   // Reach a fill, a replay and a lookup
   always_ff @(posedge clk) begin
     if (rst_n && !first_cycle) begin
