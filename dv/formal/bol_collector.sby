@@ -2,18 +2,31 @@
 [tasks]
 prove
 cover
+prove_full
+cover_full
 
 [options]
 prove: mode bmc
-prove: depth 11
+prove: depth 15
 cover: mode cover
-cover: depth 24
+cover: depth 15
+prove_full: mode bmc
+prove_full: depth 14
+cover_full: mode cover
+cover_full: depth 14
 
 [engines]
-smtbmc yices
+prove: abc bmc3
+prove_full: abc bmc3
+cover: smtbmc yices
+cover_full: smtbmc yices
 
 [script]
-read_slang --top bol_collector_formal bol_hash_set_abstract.sv bol_collector_walk.v bol_collector_dispatch.v bol_collector.v bol_collector_formal.sv
+# Two generators in CI, four in the full run
+prove: read_slang -G MAX_GENS=2 --top bol_collector_formal bol_hash_set_abstract.sv bol_collector_walk.v bol_collector_dispatch.v bol_collector.v bol_collector_formal.sv
+cover: read_slang -G MAX_GENS=2 --top bol_collector_formal bol_hash_set_abstract.sv bol_collector_walk.v bol_collector_dispatch.v bol_collector.v bol_collector_formal.sv
+prove_full: read_slang -G MAX_GENS=4 --top bol_collector_formal bol_hash_set_abstract.sv bol_collector_walk.v bol_collector_dispatch.v bol_collector.v bol_collector_formal.sv
+cover_full: read_slang -G MAX_GENS=4 --top bol_collector_formal bol_hash_set_abstract.sv bol_collector_walk.v bol_collector_dispatch.v bol_collector.v bol_collector_formal.sv
 # Free the stand-in's choices before any optimisation can fold them
 hierarchy -top bol_collector_formal
 setundef -undriven -anyseq
