@@ -93,7 +93,57 @@ def run_task(job, build_dir, timeout):
     passed = code == 0 and not timed_out
     line = f"{name:28s} {mode:6s} {bound:10s} {result:22s} {seconds:7.0f} s"
     print(f"formal: {'done' if passed else 'FAILED'} {line}", flush=True)
-    return line, passed
+    return line, passed, reached_steps(build_dir / f"{name}.log") if mode == "cover" else {}
+
+
+def reached_steps(log_path):
+    """Return the step at which each cover of a cover task was first reached."""
+    steps = {}
+    text = log_path.read_text(errors="replace") if log_path.exists() else ""
+    for match in re.finditer(r"reached cover statement (\S+) at \S+ step (\d+)", text):
+        name = match.group(1).rsplit(".", 1)[-1]
+        steps[name] = min(int(match.group(2)), steps.get(name, int(match.group(2))))
+    return steps
+
+
+def covers_within_bounds(jobs, results):
+    """Check that a job's covers are reached inside the depth of its bounded proof.
+
+    A bounded proof says nothing about the events past its depth, so every
+    cover of a cover task must be reached at a step that the job's bounded
+    proof checks (steps 0 to depth - 1). A cover task pairs with the proof
+    task of the same name with prove for cover (cover_full with prove_full),
+    or with the job's only bounded proof.
+    """
+    lines = []
+    failed = 0
+    bounds = {}
+    for job in jobs:
+        sby_file, task, mode, depth, _, _ = job
+        if mode == "bmc":
+            bounds.setdefault(sby_file, {})[task] = int(depth)
+    for job, (_, passed, steps) in zip(jobs, results):
+        sby_file, task, mode, _, _, _ = job
+        if mode != "cover" or sby_file not in bounds or not passed:
+            continue
+        proofs = bounds[sby_file]
+        pair = (task or "").replace("cover", "prove")
+        if pair in proofs:
+            bound = proofs[pair]
+        elif len(proofs) == 1:
+            bound = next(iter(proofs.values()))
+        else:
+            continue
+        if not steps:
+            lines.append(f"{sby_file.stem}: no reached cover found in the cover log")
+            failed += 1
+            continue
+        for name, step in sorted(steps.items(), key=lambda item: item[1]):
+            inside = step < bound
+            failed += 0 if inside else 1
+            where = "inside" if inside else "OUTSIDE"
+            lines.append(f"{sby_file.stem}: cover {name} at step {step}, {where} the proof depth {bound}")
+    return lines, failed
 
 
 def main():
@@ -137,11 +187,15 @@ def main():
         results = list(pool.map(lambda job: run_task(job, build_dir, args.timeout), jobs))
 
     print("formal: summary")
-    for line, _ in results:
+    for line, _, _ in results:
         print(f"  {line}")
-    failed = sum(1 for _, passed in results if not passed)
-    print(f"formal: {len(results) - failed} passed, {failed} failed in {time.monotonic() - start:.0f} s")
-    return 1 if failed else 0
+    failed = sum(1 for _, passed, _ in results if not passed)
+    cover_lines, outside = covers_within_bounds(jobs, results)
+    for line in cover_lines:
+        print(f"  {line}")
+    print(f"formal: {len(results) - failed} passed, {failed} failed, {outside} covers past their proof depth"
+          f" in {time.monotonic() - start:.0f} s")
+    return 1 if failed or outside else 0
 
 
 if __name__ == "__main__":
