@@ -199,6 +199,56 @@ module bol_collector_chk #(
     return count;
   endfunction
 
+  // Generators dispatched in this cycle, and of the epoch's range
+  logic [MAX_GENS-1:0] dispatched_now;
+  logic [MAX_GENS-1:0] epoch_range;
+  logic dispatch_twice;
+
+  always_comb begin
+    dispatched_now = '0;
+    dispatch_twice = 1'b0;
+    for (int e = 0; e < NUM_ENGINES; e++) begin
+      if (disp_valid[e] && int'(disp_gen[e*GenW+:GenW]) < MAX_GENS) begin
+        dispatch_twice = dispatch_twice || dispatched_now[disp_gen[e*GenW+:GenW]];
+        dispatched_now[disp_gen[e*GenW+:GenW]] = 1'b1;
+      end
+    end
+    for (int g = 0; g < MAX_GENS; g++) begin
+      epoch_range[g] = g < int'(epoch_gens);
+    end
+  end
+
+  // Every dispatch inside an epoch, in range and new in the epoch
+  a_dispatch_in_epoch :
+  assert property (@(posedge clk) disable iff (!rst_n) disp_valid != '0 |-> epoch_active)
+  else $error("dispatch outside an epoch");
+
+  for (genvar e = 0; e < NUM_ENGINES; e++) begin : g_dispatch
+    a_dispatch_range :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        disp_valid[e] |-> int'(disp_gen[e*GenW+:GenW]) < int'(epoch_gens))
+    else $error("generator %0d dispatched past num_gens %0d", disp_gen[e*GenW+:GenW], epoch_gens);
+  end
+
+  a_dispatch_once :
+  assert property (@(posedge clk) disable iff (!rst_n) !dispatch_twice && (seen & dispatched_now) == '0)
+  else $error("a generator dispatched twice in one epoch");
+
+  // At done every expected generator dispatched, or all after a fill
+  a_dispatch_all :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      done |-> (epoch_range & (epoch_overflow ? {MAX_GENS{1'b1}} : expected) & ~seen) == '0)
+  else $error("a generator never dispatched before done");
+
+  a_dispatch_expected :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      done && !epoch_overflow |-> (seen & ~expected) == '0)
+  else $error("a generator dispatched but adjacent to no walked check");
+
+  a_done_in_epoch :
+  assert property (@(posedge clk) disable iff (!rst_n) done |-> epoch_active)
+  else $error("done outside an epoch");
+
   always @(posedge clk) begin
     if (!rst_n) begin
       epoch_active <= 1'b0;
@@ -213,29 +263,11 @@ module bol_collector_chk #(
       changed_seen <= 1'b0;
       fetch_pending <= 1'b0;
     end else begin
-      for (int e = 0; e < NUM_ENGINES; e++) begin
-        if (disp_valid[e]) begin
-          a_dispatch_in_epoch :
-          assert (epoch_active)
-          else $error("engine %0d dispatch outside an epoch", e);
-          a_dispatch_range :
-          assert (int'(disp_gen[e*GenW+:GenW]) < int'(epoch_gens))
-          else
-            $error(
-                "generator %0d dispatched past num_gens %0d", disp_gen[e*GenW+:GenW], epoch_gens
-            );
-          if (int'(disp_gen[e*GenW+:GenW]) < MAX_GENS) begin
-            a_dispatch_once :
-            assert (!seen[disp_gen[e*GenW+:GenW]])
-            else $error("generator %0d dispatched twice in one epoch", disp_gen[e*GenW+:GenW]);
-            seen[disp_gen[e*GenW+:GenW]] <= 1'b1;
-          end
-        end
-      end
+      seen <= seen | dispatched_now;
 
       // Follow the walk through the check-to-generator reads
       fetch_pending <= c2g_rd_en;
-      fetch_check   <= c2g_rd_index;
+      fetch_check <= c2g_rd_index;
       if (c2g_rd_en) begin
         a_fetch_in_epoch :
         assert (epoch_active)
@@ -269,26 +301,11 @@ module bol_collector_chk #(
       end
 
       if (done) begin
-        for (int g = 0; g < MAX_GENS; g++) begin
-          if (g < int'(epoch_gens) && (epoch_overflow || expected[g])) begin
-            a_dispatch_all :
-            assert (seen[g])
-            else $error("generator %0d never dispatched before done", g);
-          end
-          if (!epoch_overflow && !expected[g]) begin
-            a_dispatch_expected :
-            assert (!seen[g])
-            else $error("generator %0d dispatched but adjacent to no walked check", g);
-          end
-        end
         if (!epoch_overflow) begin
           a_walk_complete :
           assert (fetched == walk_list)
           else $error("walk ended with listed checks unread");
         end
-        a_done_in_epoch :
-        assert (epoch_active)
-        else $error("done outside an epoch");
         epoch_active <= 1'b0;
       end
 

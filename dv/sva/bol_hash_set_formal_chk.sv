@@ -23,7 +23,22 @@ module bol_hash_set_formal_chk #(
     input logic [PROBES*6-1:0] stage_second,
     input logic [64*4-1:0] valid_rows,
     input logic [64*4*INDEX_W-1:0] gen_rows,
-    input logic [64*4-1:0] write_ways
+    input logic [64*4-1:0] write_ways,
+    input logic [PROBES*6-1:0] probe_first,
+    input logic [PROBES*6-1:0] probe_second,
+    input logic [PROBES*4-1:0] stage_first_valid,
+    input logic [PROBES*4-1:0] stage_second_valid,
+    input logic [PROBES*4*INDEX_W-1:0] stage_first_gens,
+    input logic [PROBES*4*INDEX_W-1:0] stage_second_gens,
+    input logic [PROBES*4-1:0] merged_first_valid,
+    input logic [PROBES*4-1:0] merged_second_valid,
+    input logic [PROBES*4*INDEX_W-1:0] merged_first_gens,
+    input logic [PROBES*4*INDEX_W-1:0] merged_second_gens,
+    input logic [4*PROBES*(PROBES-1)/2-1:0] stage_pair_same,
+    input logic [PROBES-1:0] forward_valid,
+    input logic [PROBES*6-1:0] forward_bucket,
+    input logic [PROBES*4-1:0] forward_way,
+    input logic [PROBES*INDEX_W-1:0] forward_gen
 );
 
   localparam int GenW = 10;
@@ -133,6 +148,150 @@ module bol_hash_set_formal_chk #(
   else
     $error("%m: %0d entries for %0d queued generators", $countones(valid_rows), $countones(queued));
 
+  // Entries are the queued generators, one entry each
+  logic [Gens-1:0] held;
+  logic distinct;
+  logic [Gens-1:0] pending;
+
+  always_comb begin
+    held = '0;
+    distinct = 1'b1;
+    for (int entry = 0; entry < Entries; entry++) begin
+      if (valid_rows[entry]) begin
+        distinct = distinct && !held[gen_rows[entry*INDEX_W+:INDEX_W]];
+        held[gen_rows[entry*INDEX_W+:INDEX_W]] = 1'b1;
+      end
+    end
+    pending = '0;
+    for (int p = 0; p < PROBES; p++) begin
+      if (stage_valid && stage_insert && stage_lanes[p]) begin
+        pending[stage_gen[p*GenW+:INDEX_W]] = 1'b1;
+      end
+    end
+  end
+
+  a_rows_match :
+  assert property (@(posedge clk) disable iff (!rst_n) distinct && held == queued)
+  else $error("%m: the entries are not the queued generators, one each");
+
+  // Inserted generators not yet queued are in the grant stage
+  a_owed_pending :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      !full_seen |-> (owed & ~queued & ~pending) == '0 && (pending & ~owed) == '0)
+  else $error("%m: an inserted generator is neither queued nor in the grant stage");
+
+  // Buckets each generator was probed with since the clear
+  logic [5:0] home_first[Gens];
+  logic [5:0] home_second[Gens];
+  logic [Gens-1:0] homed;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || clear) begin
+      homed <= '0;
+    end else if (probe_ready) begin
+      for (int p = 0; p < PROBES; p++) begin
+        if (probe_valid[p]) begin
+          homed[probe_gen[p*GenW+:INDEX_W]] <= 1'b1;
+          home_first[probe_gen[p*GenW+:INDEX_W]] <= probe_first[p*6+:6];
+          home_second[probe_gen[p*GenW+:INDEX_W]] <= probe_second[p*6+:6];
+        end
+      end
+    end
+  end
+
+  for (genvar p = 0; p < PROBES; p++) begin : g_fixed_home
+    wire [INDEX_W-1:0] probe_index = probe_gen[p*GenW+:INDEX_W];
+
+    // The proof holds each generator's buckets fixed, and so must the walk
+    a_fixed_home :
+    assert property (@(posedge clk) disable iff (!rst_n || clear)
+        probe_valid[p] && homed[probe_index] |->
+        probe_first[p*6+:6] == home_first[probe_index] &&
+        probe_second[p*6+:6] == home_second[probe_index])
+    else $error("%m: generator %0d probed with other buckets", probe_index);
+  end
+
+  for (genvar entry = 0; entry < Entries; entry++) begin : g_home
+    wire [INDEX_W-1:0] gen = gen_rows[entry*INDEX_W+:INDEX_W];
+
+    a_home_bucket :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        valid_rows[entry] |-> homed[gen] &&
+        (home_first[gen] == entry / Ways || home_second[gen] == entry / Ways))
+    else $error("%m: generator %0d stored outside its buckets", gen);
+  end
+
+  // Forwarded writes are in the rows, one per bucket
+  for (genvar q = 0; q < PROBES; q++) begin : g_forward
+    wire [5:0] bucket = forward_bucket[q*6+:6];
+    wire [Ways-1:0] way = forward_way[q*Ways+:Ways];
+    logic gen_match;
+
+    always_comb begin
+      gen_match = 1'b1;
+      for (int w = 0; w < Ways; w++) begin
+        if (way[w] && gen_rows[(bucket*Ways+w)*INDEX_W+:INDEX_W] != forward_gen[q*INDEX_W+:INDEX_W]) begin
+          gen_match = 1'b0;
+        end
+      end
+      for (int r = 0; r < q; r++) begin
+        if (forward_valid[r] && forward_bucket[r*6+:6] == bucket) begin
+          gen_match = 1'b0;
+        end
+      end
+    end
+
+    a_forward_in_rows :
+    assert property (@(posedge clk) disable iff (!rst_n) forward_valid[q] |-> $onehot(
+        way
+    ) && (valid_rows[bucket*Ways+:Ways] & way) == way && gen_match)
+    else $error("%m: forwarded write %0d is not in the rows", q);
+  end
+
+  // The stage's rows, merged with the forwarded writes, are the set's rows
+  for (genvar p = 0; p < PROBES; p++) begin : g_stage
+    wire [5:0] first = stage_first[p*6+:6];
+    wire [5:0] second = stage_second[p*6+:6];
+    logic view_match;
+
+    always_comb begin
+      view_match = merged_first_valid[p*Ways+:Ways] == valid_rows[first*Ways+:Ways] &&
+          merged_second_valid[p*Ways+:Ways] == valid_rows[second*Ways+:Ways];
+      for (int w = 0; w < Ways; w++) begin
+        if (stage_first_valid[p*Ways+w] && stage_first_gens[(p*Ways+w)*INDEX_W+:INDEX_W] !=
+            gen_rows[(first*Ways+w)*INDEX_W+:INDEX_W]) begin
+          view_match = 1'b0;
+        end
+        if (stage_second_valid[p*Ways+w] && stage_second_gens[(p*Ways+w)*INDEX_W+:INDEX_W] !=
+            gen_rows[(second*Ways+w)*INDEX_W+:INDEX_W]) begin
+          view_match = 1'b0;
+        end
+        if (merged_first_valid[p*Ways+w] && merged_first_gens[(p*Ways+w)*INDEX_W+:INDEX_W] !=
+            gen_rows[(first*Ways+w)*INDEX_W+:INDEX_W]) begin
+          view_match = 1'b0;
+        end
+        if (merged_second_valid[p*Ways+w] && merged_second_gens[(p*Ways+w)*INDEX_W+:INDEX_W] !=
+            gen_rows[(second*Ways+w)*INDEX_W+:INDEX_W]) begin
+          view_match = 1'b0;
+        end
+      end
+      for (int q = 0; q < p; q++) begin
+        if (stage_pair_same[4*(p*(p-1)/2+q)+:4] != {
+                second == stage_second[q*6+:6],
+                second == stage_first[q*6+:6],
+                first == stage_second[q*6+:6],
+                first == stage_first[q*6+:6]
+            }) begin
+          view_match = 1'b0;
+        end
+      end
+    end
+
+    a_stage_view :
+    assert property (@(posedge clk) disable iff (!rst_n) stage_valid |-> view_match)
+    else $error("%m: lane %0d of the grant stage sees rows the set does not hold", p);
+  end
+
   // Writes go to free ways, at most one per bucket, so no bucket takes a fifth
   for (genvar bucket = 0; bucket < 64; bucket++) begin : g_bucket
     a_free_way :
@@ -169,5 +328,20 @@ bind bol_hash_set bol_hash_set_formal_chk #(
     .stage_second(stage_second_reg),
     .valid_rows(valid_rows),
     .gen_rows(gen_rows),
-    .write_ways(write_ways)
+    .write_ways(write_ways),
+    .probe_first(probe_first),
+    .probe_second(probe_second),
+    .stage_first_valid(stage_first_valid_reg),
+    .stage_second_valid(stage_second_valid_reg),
+    .stage_first_gens(stage_first_gens_reg),
+    .stage_second_gens(stage_second_gens_reg),
+    .merged_first_valid(merged_first_valid),
+    .merged_second_valid(merged_second_valid),
+    .merged_first_gens(merged_first_gens),
+    .merged_second_gens(merged_second_gens),
+    .stage_pair_same(stage_pair_same_reg),
+    .forward_valid(forward_valid_reg),
+    .forward_bucket(forward_bucket_reg),
+    .forward_way(forward_way_reg),
+    .forward_gen(forward_gen_reg)
 );
