@@ -18,8 +18,6 @@ read_slang --top bol_hash_set_formal bol_hash_set.v bol_hash_set_formal.sv
 prep -top bol_hash_set_formal
 flatten
 opt -fast
-cover: techmap
-cover: opt -fast
 setundef -anyseq
 
 [files]
