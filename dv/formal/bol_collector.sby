@@ -11,9 +11,9 @@ prove: depth 15
 cover: mode cover
 cover: depth 15
 prove_full: mode bmc
-prove_full: depth 14
+prove_full: depth 15
 cover_full: mode cover
-cover_full: depth 14
+cover_full: depth 15
 
 [engines]
 prove: abc bmc3
