@@ -1812,7 +1812,8 @@ properties are ``checker.property``.
        checks dispatched exactly once per epoch, or every generator once
        after the set fills)
      - The lane proof is bounded to 40 cycles, which hold the first epoch
-       only, the collector proof to 11 and the hash set proof to 7. The
+       only, and the collector proof to 15 cycles (two generators in
+       ``make formal``, four in ``make formal-full``). The
        share of epochs after a
        commit that fall back to a sweep is reported by
        ``test_usecases::test_case1_latency`` and not checked.
@@ -2102,7 +2103,10 @@ every use.
 ``make formal`` runs the tasks that finish within a few minutes, as many
 at a time as ``nproc`` reports (``FORMAL_JOBS``), gives each task 540 s, prints each task's mode,
 bound, result and run time, and fails on any failed, undecided or
-timed-out task and on any cover that is not reached. ``make formal-full``
+timed-out task and on any cover that is not reached. It also fails when a
+cover of a job is first reached at a step past the depth of the same job's
+bounded proof (steps 0 to depth minus 1), because the proof would then say
+nothing about the event that the cover stands for. ``make formal-full``
 runs every task, the lane tasks included, with a time-out of two hours, and
 is not part of CI. A task that cannot close an unbounded proof is run as a
 bounded one, and its depth is given below.
@@ -2145,8 +2149,9 @@ bounded one, and its depth is given below.
        (``lookup_exact``), nothing inserted is lost before a fill
        (``nothing_lost``), a fill is reported only when both buckets of a new
        lane are full (``full_when_full``), and every write goes to a free way,
-       one per bucket, so no bucket holds more than four
-     - BMC, 7 cycles
+       one per bucket, so no bucket holds more than four. The invariants
+       that carry the induction are proved with them (below).
+     - k-induction (depth 2), unbounded
      - Two probes, 8 generators, each with a fixed pair of candidate buckets
        chosen freely among the first four. Four buckets give every pattern of
        equal and distinct buckets among the probes of a grant.
@@ -2161,8 +2166,8 @@ bounded one, and its depth is given below.
        epoch and expected (``dispatch_once``, ``dispatch_expected``), and at
        the end of the epoch every expected generator dispatched, or every
        generator after a fill (``dispatch_all``)
-     - BMC, 11 cycles
-     - ``MAX_GENS`` 4 (four probes), two engines, any check-to-generator
+     - BMC, 15 cycles
+     - ``MAX_GENS`` 2 (four probes), two engines, any check-to-generator
        table. The hash set is replaced by a stand-in
        (``dv/formal/bol_hash_set_abstract.sv``) with the same ports and
        grant stage, which answers lookups exactly but may hold back any new
@@ -2170,10 +2175,21 @@ bounded one, and its depth is given below.
        shows that the real set keeps the stand-in's rules.
      - ``make formal``
    * - ``bol_collector`` ``cover``
-     - An epoch ends after a walk, and after a sweep
-     - cover, 24 cycles
+     - An epoch that dispatches a generator ends after its walk, and an
+       epoch whose set filled ends after the sweep
+     - cover, 15 cycles
      - As above.
      - ``make formal``
+   * - ``bol_collector`` ``prove_full``
+     - As ``prove``
+     - BMC, 15 cycles
+     - ``MAX_GENS`` 4 (four probes), otherwise as above.
+     - ``make formal-full``
+   * - ``bol_collector`` ``cover_full``
+     - As ``cover``
+     - cover, 15 cycles
+     - As ``prove_full``.
+     - ``make formal-full``
    * - ``bol_lane`` ``prove``
      - SPEC-INV-1 (``frame_syndrome_is_code``, ``live_matches_frame``,
        ``weight_counts_live``, ``toggle_hits_both``), SPEC-INV-2
@@ -2222,6 +2238,29 @@ inputs are now free and only its valid is held low. The cover task guards
 against such a contradiction, since a cover cannot be reached without a
 trace that meets the assumptions.
 
+The hash set proof closes by induction because its harness asserts, with
+the properties, the invariants that the set keeps between any two cycles:
+
+- The valid entries hold distinct generators, and they are exactly the
+  generators queued since the clear (``rows_match``).
+- Every entry lies in one of its generator's two buckets, and no bucket
+  past the first four holds an entry.
+- Every forwarded write is in the rows, on one way, with its generator, and
+  no two forwarded writes share a bucket.
+- While the grant stage holds a vector, each lane carries its generator's
+  own two buckets, the stage rows agree with the set at every way that they
+  show valid, the stage rows merged with the forwarded writes are exactly
+  the set's rows of those buckets, and the stored bucket comparisons of
+  every pair of lanes match the buckets.
+- Before a fill, every inserted generator is either queued or waiting in
+  an insert vector of the grant stage, and every such waiting generator was
+  inserted (``owed_pending``, ``pending_owed``).
+
+As a check that these invariants do not hide a fault, the proof was run on
+a copy of the set whose grant no longer holds back a lane whose bucket an
+earlier lane fills. Its induction failed on four of the assertions, so the
+task did not pass.
+
 The toggle queue proof of ``bol_readout_lane`` assumes that at most six
 toggles reach the queue after the last cycle in which it showed room. This
 is read from the lane's handling of seeds and commits and is not proved on
@@ -2230,21 +2269,30 @@ the lane. With twelve such toggles the proof fails.
 Each property is also a concurrent assertion in a bound checker, so it runs
 in every simulation: the invariants in ``bol_lane_chk``, progress in
 ``bol_lane_formal_chk``, the collector's rule in ``bol_collector_chk``
-(``a_dispatch_once``, ``a_dispatch_all``), the hash set's in
+(``a_dispatch_in_epoch``, ``a_dispatch_range``, ``a_dispatch_once``,
+``a_dispatch_expected``, ``a_dispatch_all``, ``a_done_in_epoch``), the
+hash set's in
 ``bol_hash_set_formal_chk`` (``a_queued_once``, ``a_lookup_exact``,
 ``a_nothing_lost``, ``a_full_when_full``, ``a_entries_queued``,
-``a_entry_count``, ``a_free_way``), the output order in
+``a_entry_count``, ``a_free_way``, and the induction invariants as
+``a_rows_match``, ``a_owed_pending``, ``a_home_bucket``,
+``a_forward_in_rows`` and ``a_stage_view``), the output order in
 ``bol_cor_output_formal_chk``, and the queue in ``bol_readout_chk``
 (``a_queue_no_overflow``). Only ``frame_syndrome_is_code`` has no bound
 form, because it needs the code. The tracker test ``test_tracker_random``
-checks it instead.
+checks it instead. In simulation the hash set's buckets come from the
+walk's hashes rather than from free constants, so the checker records the
+buckets that each generator was probed with since the clear, checks the
+entries against them, and checks with ``a_fixed_home`` that a generator is
+never probed with other buckets, which the proof takes as given.
 
 Results
 ~~~~~~~
 
 The last runs gave these results. ``make formal`` was run on two cores
-(``taskset -c 1,2``, ``FORMAL_JOBS=2``) of an eight-core machine shared with
-other jobs, and the lane tasks alone, one core each. Run times are
+(``taskset -c 5,6``, ``FORMAL_JOBS=2``) of an eight-core machine shared with
+other jobs (load average about 27), and the lane tasks and the
+four-generator collector tasks alone, one core each. Run times are
 wall-clock times under that load.
 
 .. list-table::
@@ -2258,35 +2306,44 @@ wall-clock times under that load.
    * - ``bol_tracker``
      - unbounded
      - proved (k-induction)
-     - 9 s
+     - 24 s
    * - ``bol_readout_lane``
      - unbounded
      - proved (PDR)
-     - 3 s
+     - 6 s
    * - ``bol_cor_output`` ``prove``
      - 12 cycles
      - no assertion fails
-     - 31 s
+     - 84 s
    * - ``bol_cor_output`` ``cover``
      - 12 cycles
-     - every cover reached
-     - 1 s
+     - every cover reached (a round close at step 5)
+     - 3 s
    * - ``bol_hash_set`` ``prove``
-     - 7 cycles
-     - no assertion fails
-     - 24 s
+     - unbounded
+     - proved (k-induction)
+     - 109 s
    * - ``bol_hash_set`` ``cover``
      - 12 cycles
      - lookup answer and replay at step 3, set fill at step 7
-     - 20 s
+     - 21 s (see below)
    * - ``bol_collector`` ``prove``
-     - 11 cycles
+     - 15 cycles
      - no assertion fails
-     - 39 s
+     - 190 s
    * - ``bol_collector`` ``cover``
-     - 24 cycles
-     - walk end at step 11, sweep end at step 13
-     - 72 s
+     - 15 cycles
+     - walk end at step 12, sweep end at step 14
+     - 63 s
+   * - ``bol_collector`` ``prove_full``
+     - 15 cycles
+     - not finished: no assertion fails in steps 0 to 12, when the run
+       was stopped in step 13
+     - 18 minutes, stopped
+   * - ``bol_collector`` ``cover_full``
+     - 15 cycles
+     - walk end at step 12, sweep end at step 14
+     - 300 s
    * - ``bol_lane`` ``prove``
      - 40 cycles
      - not finished: no assertion fails in steps 0 to 21, when the run
@@ -2300,21 +2357,34 @@ wall-clock times under that load.
        to 40 cycles reached the same three at the same steps.
      - 25 minutes, of which about 7 building the model
 
-The whole of ``make formal`` took 104 s and passed.
+The whole of ``make formal`` took 428 s of wall-clock time and 344 s of
+CPU time, and passed. In that run the hash set cover took 239 s, four
+minutes of which went into mapping its model to gates, which the SMT solver
+does not need. The mapping was then dropped from the cover task, which alone
+took 21 s, together with 125 s for the hash set proof.
 
-Several bounds stop short of the events that their properties are meant
-for. The hash set first fills at step 7, one step past its proof, and
-runs to 9 and 10 cycles were stopped in step 7 after 6 and 10 minutes. The
-collector's first walk epoch with a generator to dispatch ends at step 11
-and the first sweep at step 13, so ``dispatch_all`` is proved only for
-epochs that end earlier, which dispatch nothing. A run to 14 cycles
-reached its 600 s time-out in step 11. In the lane, the first commit completes at step
+The hash set proof has no bound, so it holds across the first fill (step 7
+from reset in the cover) and every later one. The collector's bounds reach
+their events. At two generators the first walk epoch that dispatches a
+generator ends at step 12 and the first epoch that falls back to a sweep
+ends at step 14, both inside the 15 cycles of the CI proof. At four
+generators on the present RTL the same events come at steps 12 and 14 as
+well (a cover run to 14 cycles did not reach the sweep), so the
+four-generator tasks also run to 15 cycles. The four-generator proof has
+not been run to its end: the AIG engine finished step 12 after 9 minutes
+and had not finished step 13 after 9 more, when the run was stopped, so
+its run time is not known. Earlier runs of the
+four-generator proof with the SMT solver reached a 600 s time-out in step
+11 of 14, which is why CI runs the two-generator build with the AIG
+engine. Beyond these bounds the collector
+is checked only in simulation, and no epoch is proved that needs a second
+probe vector for its sweep. In the lane, the first commit completes at step
 31. The epoch after it, with the rescore and the second selection, and the
 second commit (about step 58 by the timeline of the first) lie past the
 lane proof's 40 cycles, so even a finished run proves SPEC-INV-3 for the
 first epoch only and SPEC-INV-2 for the first commit only. The lane proof
-uses the hash set stand-in, so its SPEC-INV-3 rests also on the bounded
-hash set proof.
+uses the hash set stand-in, whose rules the unbounded hash set proof shows
+the real set keeps.
 
 Mutants
 -------
@@ -2461,7 +2531,7 @@ change to those files, CI fails on the row until ``make mutants-prove`` is
 run and its record committed.
 
 At most two rows can be waived, each in ``dv/mutants/waivers.tsv`` with its
-reason. Two are waived, M21 (below) and M46. M46 changes only the reset value of the readout
+reason. One is waived, M46. M46 changes only the reset value of the readout
 walk's row register. The decoder leaves reset in its idle state, which
 loads row 0 in every cycle, and the lanes read the row only while the walk
 is enabled, so no test can tell the two apart. It is equivalent by this
@@ -2470,7 +2540,22 @@ compared behind the read select, the RAM wrappers as black boxes and the
 row register unmatched. The row then differs at internal nets that carry it
 unselected, and once those and the state register are unmatched too, SAT
 induction at depth 8 does not settle the partitions that hold the state
-machine. The run was stopped unfinished, so the row stays waived.
+machine. The run was stopped unfinished. A second script wrapped the
+decoder so that each walk row is seen only in the cycles whose read enable
+is high, kept the RAM wrappers as black boxes, left the row register, its
+copies in the lanes and the state register unmatched, and handed the
+partitions that SAT induction (depth 4, 30 s) did not settle to PDR. The
+test-size build has no readout decoder, so it used the readout bench's
+small build (128 qubits, 64 generators, 256 logicals). Partitioning took
+34 minutes and gave 13,590 partitions, 96 of which hold the row or the state
+register. Of the first seven of those, one was proved by SAT induction, and
+for the other six SAT induction ended unknown and PDR returned a
+counterexample. In the one examined (the ``idle`` output), the mutated
+copy's output becomes undefined under the miter's X-propagation after a
+reset while the original's stays defined. It was not traced further, so it
+is not known whether this is an effect of the cut partition or a real
+difference. The run was stopped, the script is not committed, and the row
+stays waived.
 
 Three rows are proved equivalent by eqy at the test-size build: M21, M24
 and M39 (below). The fingerprints recorded in ``proved.tsv`` match the
@@ -2488,10 +2573,12 @@ includes the rank table, so the proofs of M24 and M39 read the same bytes
 before and after that move: with the old header put back, the earlier rule
 gives their recorded fingerprints, and the present rule gives one value
 with either header. Their records were moved to the present rule without a
-new proof. M21 reads the scoring engine, so its proof was run again. That
-run proved 7,558 of its 12,526 partitions equivalent, with none failed,
-and was stopped unfinished, so M21 is waived with its reason until it is
-proved again.
+new proof. M21 reads the scoring engine, so its proof was run again on the
+present header (``python3 scripts/run_mutants.py --prove --ids M21 --record
+--make-jobs 2 --proof-timeout 7200``). Every one of its 12,526 partitions
+was proved equivalent by SAT induction, in 3,818 s of wall-clock time with
+two eqy jobs on a shared machine (2,072 s of process time), and its record
+in ``proved.tsv`` was replaced.
 
 Adding rows
 ~~~~~~~~~~~
