@@ -291,8 +291,7 @@ each must fail with, so that `make test` counts them apart from new failures.
 | Readout toggle queue proof rests on an assumption | The proof that the eight-entry queue never overflows assumes that at most six toggles reach it after the last cycle in which it showed room, which is read from the lane's handling of seeds and commits and is not proved on the lane. A bound assertion checks the queue in every test |
 | Full-size tests mostly outside CI | Use case 1 with BP, the BP iteration length, use case 4 on all 2,000 patterns, use case 3 on the 1,600-qubit code and the 196-operator readout run by `make test-bp-full`, `make test-case4-full`, `make test-case3-full` and `make test-readout-196`, so CI builds no full-size BP model. CI runs use case 3 with two shots on the 400-qubit code. `make test-readout-196` was not run on this tree |
 | CI within 90 minutes on two cores not shown, and likely missed | `.ci/run` of the final RTL was run once on six of the eight cores (`taskset -c 2-7`) of a machine shared with other runs: `make lint` 230 s, `make test` 1,909 s (539 passed), `make elab` 12 s, `make formal` 141 s, `make mutants-ci` 733 s, 3,030 s in all. The suites of `make test` used 9,404 s of CPU, 78 minutes on two cores with no idle time, so the two-core run is expected to take more than 90 minutes; no complete two-core run and no run on eight idle cores was made. The collector's unit bench alone took 1,587 s of CPU. The verification plan (CI and full set) gives the figures |
-| Mutant M46 waived | The fault changes only the reset value of the readout walk row, which the idle state overwrites before any walk; it is equivalent by reasoning. An eqy proof was tried and did not finish, because induction does not settle the readout state machine once the row is left unmatched |
-| Mutant M21 waived | Its eqy proof passed on the rank table header as it was before the header's two unused inverse functions moved to a checker header. The proof on the current header proved 7,558 of its 12,526 partitions equivalent, none failed, and was stopped unfinished, so the row is waived until `make mutants-prove` passes on it. The reason is in `dv/mutants/waivers.tsv` |
+| Mutant M46 waived | The fault changes only the reset value of the readout walk row, which the idle state overwrites before any walk; it is equivalent by reasoning. An eqy proof was tried and did not finish, because induction does not settle the readout state machine once the row is left unmatched. A second eqy attempt at the readout bench's small build left the partitions that hold the state machine undecided, and its PDR engine reported counterexamples that were not traced |
 | `bol_top.v` and `bol_lane.v` past 600 lines | They stay whole, because about 50 and 90 of their lines are logic and the rest are ports, declarations and instances |
 | Size | BP takes about 489,000 cells per lane and the readout decoder about 347,000 in all, mostly the 64-slot check decode of the walk into 1,024 checks per lane, so the full build is about 2.43 million cells against the plan's 0.9 million (see Cells by unit) |
 | BP_PRIOR reset of 16 | It was chosen on the tuning seeds after a prior of 32 missed both BP targets there. A second seed set, apart from that choice, meets the use case 4 ratio at 16 as well, but no prior other than 16 and 32 was tried, so 16 is not shown to be the best value |
