@@ -33,6 +33,9 @@ opt -fast
 # stands for.
 memory_map -formal
 opt -fast
+opt -full
+wreduce
+opt_clean
 prove: techmap
 prove: opt -fast
 setundef -anyseq

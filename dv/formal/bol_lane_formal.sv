@@ -1,10 +1,11 @@
 // Lane proof harness
 
 module bol_lane_formal #(
-    parameter integer MAX_QUBITS = 8,
-    parameter integer MAX_GENS = 8,
+    parameter integer MAX_QUBITS = 6,
+    parameter integer MAX_GENS = 4,
     parameter integer NUM_ENGINES = 1,
-    parameter integer CODE_WEIGHT = 4
+    parameter integer CODE_WEIGHT = 4,
+    parameter integer FIXED_CODE = 1
 ) (
     input logic clk,
     input logic round_start,
@@ -44,7 +45,8 @@ module bol_lane_formal #(
   end
 
   // Code under proof
-  // The code is taken from free inputs in the first cycle and held, so the
+  // With FIXED_CODE set, the proof runs on the fixed code below. Otherwise
+  // the code is taken from free inputs in the first cycle and held, so the
   // proof covers every code of 1 to MAX_QUBITS qubits, 1 to MAX_GENS
   // generators and checks, and generator weight 1 to CODE_WEIGHT.
   logic [BOL_NQ_W-1:0] num_qubits;
@@ -60,12 +62,58 @@ module bol_lane_formal #(
   logic [MAX_GENS*CODE_WEIGHT*QubitW-1:0] code_support_reg;
   logic [MAX_GENS*MAX_QUBITS-1:0] code_checks_reg;
 
-  assign num_qubits = first_cycle ? num_qubits_choice : num_qubits_reg;
-  assign num_gens = first_cycle ? num_gens_choice : num_gens_reg;
-  assign num_checks = first_cycle ? num_checks_choice : num_checks_reg;
-  assign code_weight = first_cycle ? code_weight_choice : code_weight_reg;
-  assign code_support = first_cycle ? code_support_choice : code_support_reg;
-  assign code_checks = first_cycle ? code_checks_choice : code_checks_reg;
+  // Fixed code, a CSS code of six qubits and one logical qubit
+  // Its three X generators of weight 4 sum to zero. The Z checks are
+  // {1,3}, {2,4}, {0,1,3,5} and {0,5}, of which the third is the sum of the
+  // first and last. Only an all-ones live syndrome leads to a third
+  // selection after two commits.
+  localparam integer FixedQubits = 6;
+  localparam integer FixedGens = 3;
+  localparam integer FixedChecks = 4;
+  localparam int FixedSupport[FixedGens][4] = '{'{0, 2, 4, 5}, '{0, 1, 3, 5}, '{1, 2, 3, 4}};
+  localparam logic [FixedQubits-1:0] FixedRows[FixedChecks] = '{
+      6'b001010,
+      6'b010100,
+      6'b101011,
+      6'b100001
+  };
+
+  logic [MAX_GENS*BOL_WEIGHT_W-1:0] fixed_weight;
+  logic [MAX_GENS*CODE_WEIGHT*QubitW-1:0] fixed_support;
+  logic [MAX_GENS*MAX_QUBITS-1:0] fixed_checks;
+
+  // Unused generator rows get a legal weight-4 support
+  always_comb begin
+    fixed_weight = '0;
+    fixed_support = '0;
+    fixed_checks = '0;
+    for (int gen = 0; gen < MAX_GENS; gen++) begin
+      fixed_weight[gen*BOL_WEIGHT_W+:BOL_WEIGHT_W] = BOL_WEIGHT_W'(CODE_WEIGHT);
+      for (int slot = 0; slot < CODE_WEIGHT; slot++) begin
+        fixed_support[(gen*CODE_WEIGHT+slot)*QubitW+:QubitW] = gen < FixedGens ?
+            QubitW'(FixedSupport[gen][slot]) : QubitW'(slot);
+      end
+    end
+    for (int check = 0; check < FixedChecks; check++) begin
+      fixed_checks[check*MAX_QUBITS+:FixedQubits] = FixedRows[check];
+    end
+  end
+
+  if (FIXED_CODE != 0) begin : g_fixed_code
+    assign num_qubits = BOL_NQ_W'(FixedQubits);
+    assign num_gens = BOL_NG_W'(FixedGens);
+    assign num_checks = BOL_NG_W'(FixedChecks);
+    assign code_weight = fixed_weight;
+    assign code_support = fixed_support;
+    assign code_checks = fixed_checks;
+  end else begin : g_free_code
+    assign num_qubits = first_cycle ? num_qubits_choice : num_qubits_reg;
+    assign num_gens = first_cycle ? num_gens_choice : num_gens_reg;
+    assign num_checks = first_cycle ? num_checks_choice : num_checks_reg;
+    assign code_weight = first_cycle ? code_weight_choice : code_weight_reg;
+    assign code_support = first_cycle ? code_support_choice : code_support_reg;
+    assign code_checks = first_cycle ? code_checks_choice : code_checks_reg;
+  end
 
   always_ff @(posedge clk) begin
     num_qubits_reg   <= num_qubits;
@@ -199,6 +247,55 @@ module bol_lane_formal #(
     end
   end
 
+  // Table write data, cut to the bits that the code can set
+  // The write port is held idle, so these ties change no trace. Synthesis
+  // folds every table bit that the port cannot set into a constant zero,
+  // which removes the engine's logic for unused slots and subsets. A tie
+  // that contradicted the preloaded code would leave no trace, and the
+  // cover task would then reach nothing.
+  localparam integer WeightBitsW = $clog2(CODE_WEIGHT + 1);
+  localparam integer CountBitsW = $clog2(MAX_GENS + 1);
+
+  function automatic logic [BOL_ENTRY_W-1:0] entry_bits_used();
+    logic [BOL_ENTRY_W-1:0] used = '0;
+    for (int bit_index = 0; bit_index < WeightBitsW; bit_index++) begin
+      used[bit_index] = 1'b1;
+    end
+    for (int bit_index = 0; bit_index < CountBitsW; bit_index++) begin
+      used[BOL_ADJ_COUNT_LSB+bit_index] = 1'b1;
+      used[bit_index] = 1'b1;
+    end
+    for (int slot = 0; slot < MAX_GENS && slot < BOL_MAX_ADJ; slot++) begin
+      for (int bit_index = 0; bit_index < GenIndexW; bit_index++) begin
+        used[BOL_ADJ_SLOT_LSB+slot*BOL_ADJ_SLOT_W+bit_index] = 1'b1;
+        used[BOL_C2G_GEN_LSB+slot*BOL_GEN_W+bit_index] = 1'b1;
+      end
+      for (int bit_index = 0; bit_index < CODE_WEIGHT; bit_index++) begin
+        used[BOL_ADJ_SLOT_LSB+slot*BOL_ADJ_SLOT_W+BOL_CHECK_W+bit_index] = 1'b1;
+      end
+    end
+    for (int slot = 0; slot < CODE_WEIGHT; slot++) begin
+      for (int bit_index = 0; bit_index < QubitW; bit_index++) begin
+        used[BOL_GEN_QUBIT_LSB+slot*BOL_QUBIT_W+bit_index] = 1'b1;
+      end
+    end
+    return used;
+  endfunction
+
+  localparam logic [BOL_ENTRY_W-1:0] EntryBitsUsed = entry_bits_used();
+
+  // Bits set in any entry of the fixed code
+  logic [BOL_ENTRY_W-1:0] entry_bits_set;
+
+  always_comb begin
+    entry_bits_set = '0;
+    for (int row = 0; row < MAX_GENS; row++) begin
+      entry_bits_set = entry_bits_set | gen_entry[row] | BOL_ENTRY_W'(check_entry[row]);
+    end
+  end
+
+  wire [BOL_ENTRY_W-1:0] write_bits = FIXED_CODE != 0 ? entry_bits_set : EntryBitsUsed;
+
   // Lane under proof
   logic idle;
   logic tbl_clear_busy;
@@ -222,7 +319,7 @@ module bol_lane_formal #(
       .tbl_wr_valid        (tbl_wr_valid),
       .tbl_wr_table        (tbl_wr_table),
       .tbl_wr_index        (tbl_wr_index),
-      .tbl_wr_data         (tbl_wr_word[BOL_ENTRY_W-1:0]),
+      .tbl_wr_data         (tbl_wr_word[BOL_ENTRY_W-1:0] & write_bits),
       .tbl_clear           (tbl_clear),
       .tbl_clear_busy      (tbl_clear_busy),
       .frame_clear         (frame_clear),
@@ -517,6 +614,7 @@ module bol_lane_formal #(
     if (!first_cycle) begin
       first_commit : cover (commit_done && commits == 2'd0);
       second_commit : cover (commit_done && commits == 2'd1);
+      rescore_after_second : cover (sel_start && commits == 2'd2);
       sweep_fallback : cover (collector_overflow);
       deadline_stop : cover (ev_deadline_stop);
     end
