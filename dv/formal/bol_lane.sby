@@ -1,34 +1,50 @@
-# Lane invariants and progress on a small build, and the points the bound
-# must reach
+# Lane invariants and progress on a small build with one fixed code, and
+# the points the bound must reach
 # The lane's RTL files are listed here twice, in the read_slang line and
 # under [files]. The hash set is replaced by its stand-in, which can fill at
-# any time, so the sweep fallback is reachable with few generators.
+# any time, so the sweep fallback is reachable with few generators. The
+# commit covers run on a guided harness (GUIDE_COMMITS) whose traces also
+# meet the proof's assumptions, and the early covers on the proof's own.
 [tasks]
 prove
+prove_inv3
 cover
+cover_commits
 
 [options]
 prove: mode bmc
-prove: depth 40
+prove: depth 80
+prove_inv3: mode bmc
+prove_inv3: depth 80
 cover: mode cover
-cover: depth 60
+cover: depth 40
+cover_commits: mode cover
+cover_commits: depth 80
 
 [engines]
 prove: abc bmc3
+prove_inv3: abc bmc3
 cover: smtbmc yices
+cover_commits: smtbmc yices
 
 [script]
-read_slang --top bol_lane_formal bol_ram_sp.v bol_code_tables.v bol_tracker.v bol_score_engine.v bol_selector.v bol_hash_set_abstract.sv bol_collector_walk.v bol_collector_dispatch.v bol_collector.v bol_commit.v bol_term_ctrl.v bol_lane.v bol_lane_formal.sv
+cover_commits: read_slang -G GUIDE_COMMITS=1 --top bol_lane_formal bol_ram_sp.v bol_code_tables.v bol_tracker.v bol_score_engine.v bol_selector.v bol_hash_set_abstract.sv bol_collector_walk.v bol_collector_dispatch.v bol_collector.v bol_commit.v bol_term_ctrl.v bol_lane.v bol_lane_formal.sv
+~cover_commits: read_slang --top bol_lane_formal bol_ram_sp.v bol_code_tables.v bol_tracker.v bol_score_engine.v bol_selector.v bol_hash_set_abstract.sv bol_collector_walk.v bol_collector_dispatch.v bol_collector.v bol_commit.v bol_term_ctrl.v bol_lane.v bol_lane_formal.sv
 hierarchy -top bol_lane_formal
 proc
 flatten
+# Keep only SPEC-INV-3 in its own task, and the points each cover task
+# is meant to reach
+prove_inv3: chformal -assert -remove c:* c:scored_once %d
+cover: chformal -cover -remove c:second_commit c:rescore_after_second
+cover_commits: chformal -cover -remove c:sweep_fallback c:deadline_stop
 setundef -undriven -anyseq
 opt -full
 wreduce
 peepopt
 opt -fast
 # Map the table RAMs and the rank table ROMs of the engine to flops and
-# logic. The prove task lowers to gates for the AIGER writer, which takes no
+# logic. The prove tasks lower to gates for the AIGER writer, which takes no
 # x, so every undefined bit is freed, and a free value covers whatever the x
 # stands for.
 memory_map -formal
@@ -36,8 +52,8 @@ opt -fast
 opt -full
 wreduce
 opt_clean
-prove: techmap
-prove: opt -fast
+prove prove_inv3: techmap
+prove prove_inv3: opt -fast
 setundef -anyseq
 
 [files]

@@ -5,7 +5,8 @@ module bol_lane_formal #(
     parameter integer MAX_GENS = 4,
     parameter integer NUM_ENGINES = 1,
     parameter integer CODE_WEIGHT = 4,
-    parameter integer FIXED_CODE = 1
+    parameter integer FIXED_CODE = 1,
+    parameter integer GUIDE_COMMITS = 0
 ) (
     input logic clk,
     input logic round_start,
@@ -601,7 +602,40 @@ module bol_lane_formal #(
     end
   end
 
-  // Reach points: two commits, a sweep fallback and a deadline stop
+  // Search guidance for the commit covers
+  // The cover task of the commits narrows the inputs to one decode round
+  // that starts as early as the lane allows, on an all-ones live syndrome,
+  // with room and time to spare and a hash set that takes every new
+  // generator. Every trace it finds also meets the assumptions above, so a
+  // cover reached here is reached by the proof's own model.
+  if (GUIDE_COMMITS != 0) begin : g_guide
+    logic round_seen = 1'b0;
+
+    always_ff @(posedge clk) begin
+      if (round_start) begin
+        round_seen <= 1'b1;
+      end
+    end
+
+    always_comb begin
+      if (!first_cycle) begin
+        guide_one_round : assume (round_start == (!round_seen && idle));
+        guide_decode : assume (round_kind == BOL_ROUND_DECODE && !frame_clear);
+        guide_room : assume (cor_room == BOL_COR_ROOM_W'(BOL_COR_FIFO_DEPTH));
+        guide_limits :
+        assume (round_params[BOL_PRM_FLIP_CAP_LSB+:BOL_FLIPS_W] == BOL_FLIPS_W'(8) &&
+            round_params[BOL_PRM_DEADLINE_LSB+:BOL_CYCLES_W] == BOL_CYCLES_W'(1000) &&
+            round_elapsed == '0);
+        guide_live : assume (round_syndrome == (frame_syndrome_bits ^ '1));
+        guide_set_takes_all :
+        assume (u_lane.u_collector.u_hash_set.choose_add == '1 &&
+            u_lane.u_collector.u_hash_set.choose_full == '0);
+      end
+    end
+  end
+
+  // Reach points: two commits, the selection after them, a sweep fallback
+  // and a deadline stop
   logic [1:0] commits = '0;
 
   always_ff @(posedge clk) begin
