@@ -6,14 +6,17 @@
 # commit covers run on a guided harness (GUIDE_COMMITS) whose traces also
 # meet the proof's assumptions, and the early covers on the proof's own.
 [tasks]
-prove
-prove_inv3
-cover
-cover_commits
+prove free_round gates
+prove_round one_round gates
+prove_inv3 free_round gates
+cover free_round
+cover_commits guided
 
 [options]
 prove: mode bmc
 prove: depth 80
+prove_round: mode bmc
+prove_round: depth 80
 prove_inv3: mode bmc
 prove_inv3: depth 80
 cover: mode cover
@@ -23,13 +26,15 @@ cover_commits: depth 80
 
 [engines]
 prove: abc bmc3
+prove_round: abc bmc3
 prove_inv3: abc bmc3
 cover: smtbmc yices
 cover_commits: smtbmc yices
 
 [script]
-cover_commits: read_slang -G GUIDE_COMMITS=1 --top bol_lane_formal bol_ram_sp.v bol_code_tables.v bol_tracker.v bol_score_engine.v bol_selector.v bol_hash_set_abstract.sv bol_collector_walk.v bol_collector_dispatch.v bol_collector.v bol_commit.v bol_term_ctrl.v bol_lane.v bol_lane_formal.sv
-~cover_commits: read_slang --top bol_lane_formal bol_ram_sp.v bol_code_tables.v bol_tracker.v bol_score_engine.v bol_selector.v bol_hash_set_abstract.sv bol_collector_walk.v bol_collector_dispatch.v bol_collector.v bol_commit.v bol_term_ctrl.v bol_lane.v bol_lane_formal.sv
+guided: read_slang -G GUIDE_COMMITS=1 --top bol_lane_formal bol_ram_sp.v bol_code_tables.v bol_tracker.v bol_score_engine.v bol_selector.v bol_hash_set_abstract.sv bol_collector_walk.v bol_collector_dispatch.v bol_collector.v bol_commit.v bol_term_ctrl.v bol_lane.v bol_lane_formal.sv
+one_round: read_slang -G ONE_ROUND=1 --top bol_lane_formal bol_ram_sp.v bol_code_tables.v bol_tracker.v bol_score_engine.v bol_selector.v bol_hash_set_abstract.sv bol_collector_walk.v bol_collector_dispatch.v bol_collector.v bol_commit.v bol_term_ctrl.v bol_lane.v bol_lane_formal.sv
+free_round: read_slang --top bol_lane_formal bol_ram_sp.v bol_code_tables.v bol_tracker.v bol_score_engine.v bol_selector.v bol_hash_set_abstract.sv bol_collector_walk.v bol_collector_dispatch.v bol_collector.v bol_commit.v bol_term_ctrl.v bol_lane.v bol_lane_formal.sv
 hierarchy -top bol_lane_formal
 proc
 flatten
@@ -52,8 +57,8 @@ opt -fast
 opt -full
 wreduce
 opt_clean
-prove prove_inv3: techmap
-prove prove_inv3: opt -fast
+gates: techmap
+gates: opt -fast
 setundef -anyseq
 
 [files]

@@ -6,6 +6,7 @@ module bol_lane_formal #(
     parameter integer NUM_ENGINES = 1,
     parameter integer CODE_WEIGHT = 4,
     parameter integer FIXED_CODE = 1,
+    parameter integer ONE_ROUND = 0,
     parameter integer GUIDE_COMMITS = 0
 ) (
     input logic clk,
@@ -602,25 +603,35 @@ module bol_lane_formal #(
     end
   end
 
-  // Search guidance for the commit covers
-  // The cover task of the commits narrows the inputs to one decode round
-  // that starts as early as the lane allows, on an all-ones live syndrome,
-  // with room and time to spare and a hash set that takes every new
-  // generator. Every trace it finds also meets the assumptions above, so a
-  // cover reached here is reached by the proof's own model.
-  if (GUIDE_COMMITS != 0) begin : g_guide
-    logic round_seen = 1'b0;
+  // One decode round from reset
+  // With ONE_ROUND set, the round starts in the first cycle in which the
+  // lane is idle, and no other round or frame clear follows. Its flip cap,
+  // deadline and measured syndrome stay free.
+  logic round_seen = 1'b0;
 
-    always_ff @(posedge clk) begin
-      if (round_start) begin
-        round_seen <= 1'b1;
-      end
+  always_ff @(posedge clk) begin
+    if (round_start) begin
+      round_seen <= 1'b1;
     end
+  end
 
+  if (ONE_ROUND != 0 || GUIDE_COMMITS != 0) begin : g_one_round
     always_comb begin
       if (!first_cycle) begin
-        guide_one_round : assume (round_start == (!round_seen && idle));
-        guide_decode : assume (round_kind == BOL_ROUND_DECODE && !frame_clear);
+        one_round : assume (round_start == (!round_seen && idle));
+        one_round_decode : assume (round_kind == BOL_ROUND_DECODE && !frame_clear);
+      end
+    end
+  end
+
+  // Search guidance for the commit covers
+  // The cover task of the commits also fixes an all-ones live syndrome, room
+  // and time to spare and a hash set that takes every new generator. Every
+  // trace it finds meets the assumptions above, so a cover reached here is
+  // reached by the proof's own model.
+  if (GUIDE_COMMITS != 0) begin : g_guide
+    always_comb begin
+      if (!first_cycle) begin
         guide_room : assume (cor_room == BOL_COR_ROOM_W'(BOL_COR_FIFO_DEPTH));
         guide_limits :
         assume (round_params[BOL_PRM_FLIP_CAP_LSB+:BOL_FLIPS_W] == BOL_FLIPS_W'(8) &&
