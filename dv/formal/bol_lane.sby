@@ -5,6 +5,8 @@
 # any time, so the sweep fallback is reachable with few generators. The
 # commit covers run on a guided harness (GUIDE_COMMITS) whose traces also
 # meet the proof's assumptions, and the early covers on the proof's own.
+# A depth of 77 holds the selection after the second commit, which the
+# commit cover reaches at step 76.
 [tasks]
 prove free_round gates
 prove_round one_round gates
@@ -14,15 +16,15 @@ cover_commits guided
 
 [options]
 prove: mode bmc
-prove: depth 80
+prove: depth 77
 prove_round: mode bmc
-prove_round: depth 80
+prove_round: depth 77
 prove_inv3: mode bmc
-prove_inv3: depth 80
+prove_inv3: depth 77
 cover: mode cover
 cover: depth 40
 cover_commits: mode cover
-cover_commits: depth 80
+cover_commits: depth 77
 
 [engines]
 prove: abc bmc3
