@@ -1789,15 +1789,17 @@ properties are ``checker.property``.
        in ``make formal``, and ``live_matches_frame``, ``toggle_hits_both``,
        ``weight_counts_live`` and ``frame_syndrome_is_code`` on the lane in
        ``make formal-full``
-     - The tracker proof is unbounded. The lane proof is bounded to 40
-       cycles.
+     - The tracker proof is unbounded. The lane proof is stated to
+       77 cycles on one code and has not finished (see Formal
+       proof).
    * - SPEC-INV-2
      - ``bol_lane_chk.a_commit_gain_positive``,
        ``bol_lane_chk.a_commit_lowers_weight`` in every top-level and lane
        test, model ``test_ssf`` weight checks, and ``commit_gain_positive``
        and ``commit_lowers_weight`` in ``make formal-full``
-     - The lane proof is bounded to 40 cycles, which hold the first commit
-       only.
+     - The lane proof is stated to 77 cycles, which hold the second
+       commit, and has not finished. Its runs hold the first commit only
+       (see Formal proof).
    * - SPEC-INV-3
      - ``bol_lane_chk.a_scored_once``,
        ``bol_collector_chk.a_dispatch_once``,
@@ -1811,8 +1813,10 @@ properties are ``checker.property``.
        collector ``test_collector`` (every test: each generator of the walked
        checks dispatched exactly once per epoch, or every generator once
        after the set fills)
-     - The lane proof is bounded to 40 cycles, which hold the first epoch
-       only, the collector proof to 11 and the hash set proof to 7. The
+     - The lane proof is stated to 77 cycles, which hold the rescore
+       after the second commit, and has not finished. Its runs hold the
+       first epoch only. The collector proof is bounded to 11 cycles and
+       the hash set proof to 7. The
        share of epochs after a
        commit that fall back to a sweep is reported by
        ``test_usecases::test_case1_latency`` and not checked.
@@ -2181,26 +2185,112 @@ bounded one, and its depth is given below.
        (``scored_once``), and progress (``selection_in_bound``: a selection
        within 16 cycles of the collector's done for the epoch, unless the
        deadline has expired)
-     - BMC, 40 cycles
-     - Lane without BP or readout, ``MAX_QUBITS`` 8, ``MAX_GENS`` 8, one
-       engine, the hash set stand-in. Every code of 1 to 8 qubits, 1 to 8
-       generators and checks and generator weight 1 to 4, and any frame with
-       its syndrome.
+     - BMC, 77 cycles
+     - Lane without BP or readout, ``MAX_QUBITS`` 6, ``MAX_GENS`` 4, one
+       engine, the hash set stand-in. One fixed code (below), any frame with
+       its syndrome, any measured syndrome, round kind, flip cap, deadline
+       and output room, and any choice of the stand-in.
+     - ``make formal-full``
+   * - ``bol_lane`` ``prove_round``
+     - As ``prove``
+     - BMC, 77 cycles
+     - As above, for one decode round that starts in the first cycle in
+       which the lane is idle, with no later round or frame clear
+       (``ONE_ROUND``).
+     - ``make formal-full``
+   * - ``bol_lane`` ``prove_inv3``
+     - SPEC-INV-3 (``scored_once``) alone
+     - BMC, 77 cycles
+     - As ``prove``.
      - ``make formal-full``
    * - ``bol_lane`` ``cover``
-     - A first commit, a second commit, a sweep fallback and a deadline stop
-     - cover, 60 cycles
+     - A first commit, a sweep fallback and a deadline stop
+     - cover, 40 cycles
      - As above.
      - ``make formal-full``
+   * - ``bol_lane`` ``cover_commits``
+     - A first commit, a second commit and the selection after the second
+       commit, which checks the rescore that followed it
+     - cover, 77 cycles
+     - As above, narrowed to one guided round (below).
+     - ``make formal-full``
 
-The lane harness (``dv/formal/bol_lane_formal.sv``) takes the code from free
-inputs in the first cycle and writes the generator, adjacency and
-check-to-generator entries straight into the table RAMs in that cycle, so a
-round can start in the second cycle. Adjacent checks are written in
-ascending order, as the loader requires. The lane proof also assumes that
-rounds and frame clears come only on an idle lane, that the two never meet,
-and that the output room is at most the FIFO depth. The lane's RTL files
-are listed in ``dv/formal/bol_lane.sby``.
+The lane harness (``dv/formal/bol_lane_formal.sv``) runs the lane on one
+code, a CSS code of six qubits that encodes one logical qubit. Its three X
+generators have weight 4 and sum to zero:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 40 40
+
+   * - Index
+     - X generator support
+     - Z check support
+   * - 0
+     - 0, 2, 4, 5
+     - 1, 3
+   * - 1
+     - 0, 1, 3, 5
+     - 2, 4
+   * - 2
+     - 1, 2, 3, 4
+     - 0, 1, 3, 5
+   * - 3
+     - (none)
+     - 0, 5
+
+The harness writes the code's generator, adjacency and check-to-generator
+entries straight into the table RAMs in the first cycle, so a round can
+start in the second cycle. Adjacent checks are written in ascending order,
+as the loader requires. The code was chosen so that a round can make two
+commits and then select again. In a reference run of the algorithm, only an
+all-ones live syndrome does this, with two commits and a third selection
+that finds no positive gain. ``FIXED_CODE`` set to 0 restores the free code
+of earlier runs (every code up to the build's size, taken from free inputs
+in the first cycle), which was not run to the stated depth.
+
+Each assumption of the lane proof is one that the rest of the block
+guarantees:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Assumption
+     - Basis
+   * - ``round_when_idle``
+     - A round starts only on a finished, clean lane (SPEC-RND-4).
+   * - ``clear_when_idle``
+     - A frame clear takes effect between rounds (SPEC-RND-8) and never
+       meets a round start.
+   * - ``room_fits``
+     - The output FIFO never reports more room than its 32 entries.
+   * - ``no_table_write``
+     - A code load waits for an idle block, so the tables do not change
+       while the lane decodes. The harness preloads the tables instead.
+   * - ``frame_consistent``, ``frame_in_geometry``
+     - The frame left by earlier rounds has the syndrome of the code
+       (SPEC-INV-1, proved without a bound on the tracker) and no bit past
+       the qubit count.
+   * - ``no_toggle_held``, ``no_clear_held``
+     - The lane is in reset in the first cycle.
+
+The table write port is held idle, and its data bits that no entry of the
+code sets are tied to zero. Synthesis then folds those bits of the table
+storage into constant zeros, which removes most of the engine's logic for
+unused slots and subsets without changing any trace. A tie that
+contradicted the preloaded code would leave no trace at all, and the cover
+tasks would then reach nothing.
+
+The covers of the commits run in their own task on a guided harness
+(``GUIDE_COMMITS``). It narrows the inputs to one decode round that starts
+as early as the lane allows, on an all-ones live syndrome, with a flip cap
+of 8, a deadline of 1,000 cycles, a full output FIFO's room, and a stand-in
+hash set that takes every new generator at once. The guidance only narrows
+the search, so every trace it finds also meets the proof's assumptions.
+Without it, a cover run that skipped the first 50 steps reached the
+deadline stop and the sweep fallback at step 50, and had not decided the
+commit covers there when it was stopped after 20 minutes.
 
 The lane model used to take more than 30 minutes to build. Two parts of it
 were the cause. The harness placed each adjacent check at a slot index
@@ -2210,17 +2300,19 @@ position. The engine also holds 255 copies of the rank table, a 512 by 7
 bit ROM, which become 919,648 bits of memory before mapping. Optimising
 before the memories are mapped folds the constant subset size into each
 ROM's address, and the model then has about 24,000 cells before it is
-lowered. On the shared machine a model build still took 4 to 7 minutes
-for the cover task and about 16 minutes for the prove task, which also
-lowers it to gates and writes AIGER, so the lane tasks stay outside CI.
+lowered. With the unused table bits tied off, the fixed code's model has
+about 6,800 cells before it is lowered. Its build took about 2 minutes of
+CPU time for a cover task and about 3 for a proof task, which also lowers
+it to gates and writes AIGER. On the loaded shared machine that was 10 to
+15 minutes of wall-clock time.
 
-Earlier forms of the lane harness tied the table write port's data to zero.
-Synthesis then folded the table storage into constant zeros, which
-contradicted the preloaded code, so no trace met the assumptions and any
-bounded proof of the lane would have passed on nothing. The write port's
-inputs are now free and only its valid is held low. The cover task guards
-against such a contradiction, since a cover cannot be reached without a
-trace that meets the assumptions.
+Earlier forms of the lane harness tied all of the table write port's data
+to zero. Synthesis then folded the whole table storage into constant zeros,
+which contradicted the preloaded code, so no trace met the assumptions and
+any bounded proof of the lane would have passed on nothing. Only the bits
+that no entry sets are tied now, and the cover tasks guard against such a
+contradiction, since a cover cannot be reached without a trace that meets
+the assumptions.
 
 The toggle queue proof of ``bol_readout_lane`` assumes that at most six
 toggles reach the queue after the last cycle in which it showed room. This
@@ -2244,8 +2336,12 @@ Results
 
 The last runs gave these results. ``make formal`` was run on two cores
 (``taskset -c 1,2``, ``FORMAL_JOBS=2``) of an eight-core machine shared with
-other jobs, and the lane tasks alone, one core each. Run times are
-wall-clock times under that load.
+other jobs. Run times are wall-clock times under that load. The lane tasks
+were run with SymbiYosys directly, up to three at a time on four cores
+shared with other jobs (load average about 25 on eight cores), on copies of
+the job file with a larger depth, and the proofs were stopped by hand. The
+solver times are the model checker's own figures. The ``cover`` row comes
+from a run that held all five covers, whose first three points it reached.
 
 .. list-table::
    :header-rows: 1
@@ -2288,17 +2384,33 @@ wall-clock times under that load.
      - walk end at step 11, sweep end at step 13
      - 72 s
    * - ``bol_lane`` ``prove``
-     - 40 cycles
-     - not finished: no assertion fails in steps 0 to 21, when the run
+     - 77 cycles
+     - not finished: no assertion fails in steps 0 to 29, when the run
        was stopped
-     - 34 minutes, of which about 16 building the model
+     - 15 minutes building the model, then 661 s of solver time to step
+       29
+   * - ``bol_lane`` ``prove_round``
+     - 77 cycles
+     - not finished: no assertion fails in steps 0 to 32, when the run
+       was stopped
+     - 19 minutes building the model, then 1,238 s of solver time to step
+       32
+   * - ``bol_lane`` ``prove_inv3``
+     - 77 cycles
+     - not finished: no assertion fails in steps 0 to 33, when the run
+       was stopped
+     - 17 minutes building the model, then 2,125 s of solver time to step
+       33
    * - ``bol_lane`` ``cover``
-     - 60 cycles
-     - not finished: the deadline stop at step 6, the sweep fallback at
-       step 12 and the first commit at step 31 were reached, and the run was
-       stopped in step 40, before the second commit. An earlier run
-       to 40 cycles reached the same three at the same steps.
-     - 25 minutes, of which about 7 building the model
+     - 40 cycles
+     - deadline stop at step 6, sweep fallback at step 12, first commit at
+       step 33
+     - 14 minutes, of which about 10 building the model
+   * - ``bol_lane`` ``cover_commits``
+     - 77 cycles
+     - first commit at step 34, second commit at step 60, selection after
+       the second commit at step 76
+     - 34 minutes, of which about 13 building the model
 
 The whole of ``make formal`` took 104 s and passed.
 
@@ -2308,13 +2420,24 @@ runs to 9 and 10 cycles were stopped in step 7 after 6 and 10 minutes. The
 collector's first walk epoch with a generator to dispatch ends at step 11
 and the first sweep at step 13, so ``dispatch_all`` is proved only for
 epochs that end earlier, which dispatch nothing. A run to 14 cycles
-reached its 600 s time-out in step 11. In the lane, the first commit completes at step
-31. The epoch after it, with the rescore and the second selection, and the
-second commit (about step 58 by the timeline of the first) lie past the
-lane proof's 40 cycles, so even a finished run proves SPEC-INV-3 for the
-first epoch only and SPEC-INV-2 for the first commit only. The lane proof
-uses the hash set stand-in, so its SPEC-INV-3 rests also on the bounded
-hash set proof.
+reached its 600 s time-out in step 11.
+
+In the lane, the first commit completes at step 33. In the guided round of
+``cover_commits``, the second commit completes at step 60 and the
+selection after it, which checks the rescore that the second commit
+caused, starts at step 76, so the stated depth of 77 cycles holds both.
+The lane's proofs have not reached that depth. Past the first selection
+(about step 22), each step took 1.5 to 2 times the solver time of the one
+before, in every task. The furthest runs, stopped between steps 29 and 33,
+hold the first selection and the start of the first commit (about step
+28), but not its toggle or its end. So ``commit_gain_positive`` is proved
+for the first commit, ``commit_lowers_weight`` for no commit, and
+SPEC-INV-3 for the first epoch only. Proving SPEC-INV-3 alone, or one round
+from reset, gained only two to four steps. Earlier runs on every code of
+up to 4 qubits and 4 generators, with the unused table bits tied, stopped
+in step 26 after 259 s of solver time, and on every code of up to 8 qubits
+and 8 generators in step 22. The lane proof uses the hash set stand-in, so
+its SPEC-INV-3 rests also on the bounded hash set proof.
 
 Mutants
 -------
