@@ -2410,7 +2410,8 @@ from a run that held all five covers, whose first three points it reached.
      - 77 cycles
      - first commit at step 34, second commit at step 60, selection after
        the second commit at step 76
-     - 34 minutes, of which about 13 building the model
+     - 36 minutes (555 s of CPU time), of which about 13 building the
+       model
 
 The whole of ``make formal`` took 104 s and passed.
 
