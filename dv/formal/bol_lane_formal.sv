@@ -86,9 +86,9 @@ module bol_lane_formal #(
 
   // Unused generator rows get a legal weight-4 support
   always_comb begin
-    fixed_weight = '0;
+    fixed_weight  = '0;
     fixed_support = '0;
-    fixed_checks = '0;
+    fixed_checks  = '0;
     for (int gen = 0; gen < MAX_GENS; gen++) begin
       fixed_weight[gen*BOL_WEIGHT_W+:BOL_WEIGHT_W] = BOL_WEIGHT_W'(CODE_WEIGHT);
       for (int slot = 0; slot < CODE_WEIGHT; slot++) begin
