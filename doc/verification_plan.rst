@@ -2391,10 +2391,10 @@ from a run that held all five covers, whose first three points it reached.
        29
    * - ``bol_lane`` ``prove_round``
      - 77 cycles
-     - not finished: no assertion fails in steps 0 to 32, when the run
+     - not finished: no assertion fails in steps 0 to 33, when the run
        was stopped
-     - 19 minutes building the model, then 1,238 s of solver time to step
-       32
+     - 19 minutes building the model, then 1,593 s of solver time to step
+       33
    * - ``bol_lane`` ``prove_inv3``
      - 77 cycles
      - not finished: no assertion fails in steps 0 to 33, when the run
@@ -2429,15 +2429,15 @@ selection after it, which checks the rescore that the second commit
 caused, starts at step 76, so the stated depth of 77 cycles holds both.
 The lane's proofs have not reached that depth. Past the first selection
 (about step 22), each step took 1.5 to 2 times the solver time of the one
-before, in every task. The furthest runs, stopped between steps 29 and 33,
-hold the first selection and the start of the first commit (about step
-28), but not its toggle or its end. So ``commit_gain_positive`` is proved
-for the first commit, ``commit_lowers_weight`` for no commit, and
-SPEC-INV-3 for the first epoch only. Proving SPEC-INV-3 alone, or one round
-from reset, gained only two to four steps. Earlier runs on every code of
-up to 4 qubits and 4 generators, with the unused table bits tied, stopped
-in step 26 after 259 s of solver time, and on every code of up to 8 qubits
-and 8 generators in step 22. The lane proof uses the hash set stand-in, so
+before, in every task. No run got past step 33. The runs hold the first
+selection and the start of the first commit (about step 28), but not its
+toggle or its end, which means that ``commit_gain_positive`` is proved for
+the first commit, ``commit_lowers_weight`` for no commit, and SPEC-INV-3
+for the first epoch only. Proving SPEC-INV-3 alone, or one round from
+reset, gained only four steps. Earlier runs on every code of up to 4 qubits
+and 4 generators, with the unused table bits tied, got to step 25 in 259 s
+of solver time, and on every code of up to 8 qubits and 8 generators to
+step 21. The lane proof uses the hash set stand-in, so
 its SPEC-INV-3 rests also on the bounded hash set proof.
 
 Mutants
