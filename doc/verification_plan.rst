@@ -2397,10 +2397,10 @@ from a run that held all five covers, whose first three points it reached.
        33
    * - ``bol_lane`` ``prove_inv3``
      - 77 cycles
-     - not finished: no assertion fails in steps 0 to 33, when the run
+     - not finished: no assertion fails in steps 0 to 34, when the run
        was stopped
-     - 17 minutes building the model, then 2,125 s of solver time to step
-       33
+     - 17 minutes building the model, then 2,688 s of solver time to step
+       34
    * - ``bol_lane`` ``cover``
      - 40 cycles
      - deadline stop at step 6, sweep fallback at step 12, first commit at
@@ -2429,12 +2429,12 @@ selection after it, which checks the rescore that the second commit
 caused, starts at step 76, so the stated depth of 77 cycles holds both.
 The lane's proofs have not reached that depth. Past the first selection
 (about step 22), each step took 1.5 to 2 times the solver time of the one
-before, in every task. No run got past step 33. The runs hold the first
+before, in every task. No run got past step 34. The runs hold the first
 selection and the start of the first commit (about step 28), but not its
 toggle or its end, which means that ``commit_gain_positive`` is proved for
 the first commit, ``commit_lowers_weight`` for no commit, and SPEC-INV-3
 for the first epoch only. Proving SPEC-INV-3 alone, or one round from
-reset, gained only four steps. Earlier runs on every code of up to 4 qubits
+reset, gained only four or five steps. Earlier runs on every code of up to 4 qubits
 and 4 generators, with the unused table bits tied, got to step 25 in 259 s
 of solver time, and on every code of up to 8 qubits and 8 generators to
 step 21. The lane proof uses the hash set stand-in, so
