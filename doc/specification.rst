@@ -152,10 +152,10 @@ selection is rescored exactly once before the next selection.
 These are checked by bound assertions in every simulation. SPEC-INV-1 is
 proved without a bound on the tracker alone, for any code of up to 8 qubits
 and 4 checks (``make formal``). A bounded proof of all three on the lane,
-to a depth of 40 cycles on every code of up to 8 qubits and 8 generators of
-weight 4 or less (``make formal-full``), has not finished. Its last run
-showed no failure in the first 22 cycles, which hold the first selection
-(step 21) but not the end of the first commit (step 31).
+to a stated depth of 77 cycles on one six-qubit CSS code with weight-4
+generators (``make formal-full``), has not finished. Its runs showed no
+failure to step 34, which holds the first selection but not the end of the
+first commit (step 33).
 
 Epochs and the candidate collector
 ----------------------------------

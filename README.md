@@ -174,8 +174,8 @@ test module names the model of each of its tests.
 | Synthesized layout build, three decoded rounds with BP of the 13-qubit code surface3, compiled two-state model | bit for bit with the model | 3 rounds checked, 0 mismatches, in 2,780 cycles (2,555 of them the code load), 24 s of simulation | `make gate-sim` (`test_gate_rounds`, surface3) |
 | Synthesized layout build, three decoded rounds of surface3, four states | bit for bit with the model | 3 rounds checked, 0 mismatches, in 2,779 cycles, 3,688 s of simulation at 0.75 cycles per second on a shared machine; measured when `make gate-sim` ran this test in four states, not rerun on the current netlist | `make gate-sim-four-state` |
 | Line and branch coverage of the shipped RTL over the CI tests, unit benches and top level | 90% of lines and of branches, every cover point hit | 1,944 of 1,981 lines (98.1%) and 954 of 962 branches (99.2%), 7 exclusions with their reasons in `dv/cover/exclusions.tsv`; 34 of 36 cover points hit (see Known issues); the full-size models are not instrumented | `make coverage` (after `make test`) |
-| Formal proofs in CI (`make formal`, 8 tasks) | proved, depth stated, every cover reached | SPEC-INV-1 on the tracker and the readout toggle queue proved without a bound; hash set (7 cycles), collector exactly once (11 cycles) and output order (12 cycles) bounded with no failure; every cover reached; 104 s on two cores of a shared machine | `make formal` |
-| Lane invariants and progress, bounded proof (codes of up to 8 qubits and 8 generators of weight 4 or less) | proved, depth stated | not finished: no assertion fails in the first 22 cycles of a run to 40 that was stopped; the covers reached a deadline stop (step 6), a sweep fallback (step 12) and a first commit (step 31), and no second commit within the runs made | `make formal-full` |
+| Formal proofs in CI (`make formal`, 8 tasks) | proved, depth stated, every cover reached | SPEC-INV-1 on the tracker, the readout toggle queue and the hash set (no generator twice, no bucket past four, forwarded rows) proved without a bound; collector exactly once bounded to 15 cycles at two generators, with its first dispatching epoch (step 12) and first sweep fallback (step 14) inside the bound; output order bounded to 12 cycles; every cover reached within its proof's depth; 428 s wall and 344 s of CPU on two cores of a shared machine, before a change that took the hash set cover from 239 s to 21 s | `make formal` |
+| Lane invariants and progress, bounded proof (one six-qubit CSS code with weight-4 generators, one engine) | proved, depth stated | stated depth 77 cycles, not finished: no assertion fails to step 29 (all properties), 33 (one round) and 34 (SPEC-INV-3 alone) in runs that were stopped; the covers reach a deadline stop (step 6), a sweep fallback (12) and a first commit (33), and, in a guided round, a second commit (60) and the selection after it (76) | `make formal-full` |
 
 Synthesis figures are the synthesis tool's own estimate of the layout. `make synth` also lists every endpoint with negative
 slack in a timing of the whole netlist with ideal clocks and wires by
@@ -287,7 +287,7 @@ each must fail with, so that `make test` counts them apart from new failures.
 | Use case 1 meets its target with no margin | On the lean build 297 of 300 rounds end within 800 cycles, exactly the 99% asked for. The registered queue push of the collector's second timing change added about one cycle to each epoch after a commit and 16 cycles at the 99th percentile, so another seed set could miss the target |
 | Layout covers the SSF units of one lane | The BP pre-decoder, the readout decoder and the host-side units have no layout, and the layout build as a whole (1,573,976 cells) was not laid out. Each unit's port delays are counted from the clock at one of its own flops, which holds only if the block's clock tree reaches every unit at about the same time, and no layout of the whole block checks that yet |
 | Gate-level rounds in two states only | The rounds tests of `make gate-sim` run on a compiled two-state model of the netlist, so an unknown value that reaches an output during a round cannot show there. Only the reset check runs in four states. The four-state simulator takes about 0.75 cycles per second on this netlist, so the 400-qubit rounds (24,405 cycles) would take about 9 hours in it and were not run. `make gate-sim-four-state` runs the 13-qubit rounds in four states in about an hour and was not run on the current netlist |
-| Formal bounds short of their events | The hash set proof (7 cycles) stops one step before the first fill, and the collector proof (11 cycles) before the first walk epoch that dispatches a generator (step 11) and the first sweep (step 13); deeper runs did not finish in 10 minutes. The lane proof (`make formal-full`) has not finished. Its 40 cycles would hold only the first commit (step 31), so SPEC-INV-2 and SPEC-INV-3 would be proved for the first commit and the first epoch only, and the second commit lies at about step 58, past the runs made. The lane proof replaces the hash set by a stand-in, so the lane's SPEC-INV-3 rests also on the bounded hash set proof. Until it finishes, SPEC-INV-2 and SPEC-INV-3 rest on the bound assertions in simulation |
+| Lane proof of SPEC-INV-2 and SPEC-INV-3 not finished | The lane proof (`make formal-full`) is stated to 77 cycles, which hold the second commit and the rescore after it, but its runs stopped at steps 29 to 34, before the first commit completes (step 33 in the unguided cover); each step past the first selection took 1.5 to 2 times the solver time of the one before. SPEC-INV-2's weight check and SPEC-INV-3 past the first epoch rest on the bound assertions in simulation. The proof is on one fixed code, its commit covers are guided, and it uses the hash-set stand-in, whose rules the unbounded hash set proof shows the real set keeps. The three lane proof tasks reach the two-hour limit, so `make formal-full` fails. The four-generator collector proof of `make formal-full` has not been run to its end (no failure in steps 0 to 12) |
 | Readout toggle queue proof rests on an assumption | The proof that the eight-entry queue never overflows assumes that at most six toggles reach it after the last cycle in which it showed room, which is read from the lane's handling of seeds and commits and is not proved on the lane. A bound assertion checks the queue in every test |
 | Full-size tests mostly outside CI | Use case 1 with BP, the BP iteration length, use case 4 on all 2,000 patterns, use case 3 on the 1,600-qubit code and the 196-operator readout run by `make test-bp-full`, `make test-case4-full`, `make test-case3-full` and `make test-readout-196`, so CI builds no full-size BP model. CI runs use case 3 with two shots on the 400-qubit code. `make test-readout-196` was not run on this tree |
 | CI within 90 minutes on two cores not shown, and likely missed | `.ci/run` of the final RTL was run once on six of the eight cores (`taskset -c 2-7`) of a machine shared with other runs: `make lint` 230 s, `make test` 1,909 s (539 passed), `make elab` 12 s, `make formal` 141 s, `make mutants-ci` 733 s, 3,030 s in all. The suites of `make test` used 9,404 s of CPU, 78 minutes on two cores with no idle time, so the two-core run is expected to take more than 90 minutes; no complete two-core run and no run on eight idle cores was made. The collector's unit bench alone took 1,587 s of CPU. The verification plan (CI and full set) gives the figures |
