@@ -25,9 +25,10 @@ SYNTH_BUILD := full
 # Layout units
 # The layout build synthesizes to about 1.55 million cells, far more than the
 # layout flow takes in reasonable time, so make pnr lays out the units of one
-# lane, each with the parameters that the layout build gives it, from the same
-# settings and SDC.
-PNR_UNITS := bol_score_engine bol_collector bol_selector bol_tracker bol_commit bol_term_ctrl bol_code_tables
+# lane and the shared host-side units, each with the parameters that the
+# layout build gives it, from the same settings and SDC.
+PNR_UNITS := bol_score_engine bol_collector bol_selector bol_tracker bol_commit bol_term_ctrl bol_code_tables \
+  bol_host_regs bol_table_loader bol_syn_ingest bol_cor_output
 PNR_PARAMS_bol_score_engine := -GMAX_GENS=256
 PNR_PARAMS_bol_collector := -GMAX_GENS=256 -GNUM_ENGINES=2
 PNR_PARAMS_bol_selector := -GMAX_GENS=256 -GNUM_ENGINES=2
@@ -35,6 +36,13 @@ PNR_PARAMS_bol_tracker := -GMAX_QUBITS=512 -GMAX_GENS=256
 PNR_PARAMS_bol_commit := -GMAX_QUBITS=512 -GMAX_GENS=256
 PNR_PARAMS_bol_term_ctrl := -GNUM_ENGINES=2 -GHAS_BP=1
 PNR_PARAMS_bol_code_tables := -GMAX_QUBITS=512 -GMAX_GENS=256 -GNUM_ENGINES=2
+PNR_PARAMS_bol_host_regs := -GMAX_QUBITS=512 -GMAX_GENS=256 -GNUM_ENGINES=2 -GHAS_BP=1 -GHAS_READOUT=1 \
+  -GMAX_LOGICALS=64
+PNR_PARAMS_bol_table_loader := -GMAX_QUBITS=512 -GMAX_GENS=256 -GHAS_BP=1 -GHAS_READOUT=1 -GMAX_LOGICALS=64
+PNR_PARAMS_bol_syn_ingest := -GMAX_QUBITS=512 -GMAX_GENS=256 -GHAS_READOUT=1
+PNR_PARAMS_bol_cor_output := -GHAS_READOUT=1
+PNR_PARAMS_bol_readout_lane := -GMAX_QUBITS=512 -GMAX_GENS=256 -GMAX_LOGICALS=64
+PNR_PARAMS_bol_readout := -GMAX_QUBITS=512 -GMAX_GENS=256 -GMAX_LOGICALS=64
 PNR_PARAMS_bol_top := $(PARAMS_layout)
 PNR_PARAMS = $(PNR_PARAMS_$(PNR_UNIT))
 
