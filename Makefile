@@ -25,10 +25,12 @@ SYNTH_BUILD := full
 # Layout units
 # The layout build synthesizes to about 1.55 million cells, far more than the
 # layout flow takes in reasonable time, so make pnr lays out the units of one
-# lane, the shared host-side units and the readout lane, each with the
+# lane, the shared host-side units and the readout decoder, each with the
 # parameters that the layout build gives it, from the same settings and SDC.
+# The readout decoder is laid out whole with both of its lanes, after its lane
+# alone.
 PNR_UNITS := bol_score_engine bol_collector bol_selector bol_tracker bol_commit bol_term_ctrl bol_code_tables \
-  bol_host_regs bol_table_loader bol_syn_ingest bol_cor_output bol_readout_lane
+  bol_host_regs bol_table_loader bol_syn_ingest bol_cor_output bol_readout_lane bol_readout
 PNR_PARAMS_bol_score_engine := -GMAX_GENS=256
 PNR_PARAMS_bol_collector := -GMAX_GENS=256 -GNUM_ENGINES=2
 PNR_PARAMS_bol_selector := -GMAX_GENS=256 -GNUM_ENGINES=2

@@ -224,6 +224,7 @@ DRC violation, or a missing or unparsed report.
 | `bol_syn_ingest` (MAX_QUBITS 512, MAX_GENS 256, HAS_READOUT 1) | 11,682 | 1,531.4 | +540.3 / 0 ps | +17.9 / 0 ps | +715.8 / 0 ps | +2.2 / 0 ps | 0, 0 | equivalent |
 | `bol_cor_output` (HAS_READOUT 1) | 16,685 | 2,411.4 | +665.5 / 0 ps | +24.6 / 0 ps | +748.7 / 0 ps | +2.0 / 0 ps | 0, 0 | equivalent |
 | `bol_readout_lane` (MAX_QUBITS 512, MAX_GENS 256, MAX_LOGICALS 64) | 179,756 | 24,644.0 | +290.0 / 0 ps | +17.6 / 0 ps | +821.8 / 0 ps | +2.0 / 0 ps | 0, 0 | equivalent |
+| `bol_readout` (MAX_QUBITS 512, MAX_GENS 256, MAX_LOGICALS 64, both lanes) | 356,226 | 49,217.1 | +254.6 / 0 ps | +5.6 / 0 ps | +778.5 / 0 ps | +1.6 / 0 ps | 0, 0 | equivalent |
 
 Cells and area count every placed cell but taps and fillers, after repair
 and clock tree synthesis, and include the RAM macros. The figures were
@@ -233,12 +234,18 @@ between 202 and 435 ps, and the repairs put 6,014 hold buffers into that
 unit (a quarter of its cells).
 
 `PNR_UNITS` in the Makefile lists the units of a lane's SSF datapath, the
-shared host-side units and the readout decoder's lane datapath. The host
-registers and the table loader are each laid out whole, with their parts
-synthesized flat into one netlist. The readout lane holds its eight mask
-banks of 64 x 64 bits in flops, which is most of its 36,152 registers, so it
-is larger than any other unit. The BP pre-decoder and the readout decoder's
-control are not in the list and have no layout.
+shared host-side units and the readout decoder. The host registers and the
+table loader are each laid out whole, with their parts synthesized flat into
+one netlist. The readout lane holds its eight mask banks of 64 x 64 bits in
+flops, which is most of its 36,152 registers, so it is larger than any other
+unit. The readout decoder's control is small and drives both lanes (capture,
+walk row, table clear), so the decoder is laid out whole with both lanes,
+which times the control's fan-out into the lanes in the layout and not only
+against a lane's port delays. Its lane datapath is therefore laid out twice,
+alone as `bol_readout_lane` and inside `bol_readout`. These two take far
+longer than the other units: on a shared machine with three threads the
+lane's flow ran for about 30 minutes and the decoder's for about 70. The BP
+pre-decoder is not in the list and has no layout.
 
 ## Cells by unit
 
@@ -291,7 +298,7 @@ each must fail with, so that `make test` counts them apart from new failures.
 |---|---|
 | The full build's timing of the whole netlist fails at the slow corner (`make synth`) | The synthesis estimate meets 1.876 ns by 4 ps (two runs of the same RTL, identical figures), but the stricter timing of the whole netlist with ideal clocks and wires by fan-out lists 6,811 endpoints with negative slack, worst -262 ps. Two attempts were made on this RTL. The hash-set probe was split into a read stage and a grant stage with forwarded writes, which took the estimate from -213 ps to -17 ps. The walk's next check was then picked by a tree instead of a carry chain, the walk's probe outcomes were taken from flops, and the queue push was registered, which gave the +4 ps estimate and cost about 16 cycles at the 99th percentile of use case 1. The paths left are the table loader's write register into the check-to-generator RAM address of each lane (-262 ps, 200 endpoints, a fan-out of the load path) and the hash set's forwarded bucket compare into its stage rows, its buckets and the walk's entry registers (worst -183 ps). The next step is a register on the loader's RAM address and a grant that takes its forwarded rows from a registered compare |
 | Use case 1 meets its target with no margin | On the lean build 297 of 300 rounds end within 800 cycles, exactly the 99% asked for. The registered queue push of the collector's second timing change added about one cycle to each epoch after a commit and 16 cycles at the 99th percentile, so another seed set could miss the target |
-| Layout covers the SSF units of one lane, the host-side units and the readout lane | The BP pre-decoder and the readout decoder's control have no layout, and the layout build as a whole (1,573,671 cells) was not laid out. Each unit's port delays are counted from the clock at one of its own flops, which holds only if the block's clock tree reaches every unit at about the same time, and no layout of the whole block checks that yet |
+| Layout covers the SSF units of one lane, the host-side units and the readout decoder | The BP pre-decoder has no layout, and the layout build as a whole (1,573,671 cells) was not laid out. Each unit's port delays are counted from the clock at one of its own flops, which holds only if the block's clock tree reaches every unit at about the same time, and no layout of the whole block checks that yet |
 | Gate-level test on a small code only | The 400-qubit code needs 20,924 cycles for its load in RTL simulation (524 of them in the clear at load start) and 24,359 with three rounds, which at the measured 0.75 cycles per second of the layout build's netlist would take about 9 hours. The earlier run of use case 4 on that netlist had 20 minutes of processor time in 86 minutes and was still in the load. The testbench itself costs little, since the same test ran at 100 to 240 cycles per second on the RTL. `make gate-sim` therefore decodes three rounds of the 13-qubit surface3 code, whose load takes 2,555 cycles |
 | Formal bounds short of their events | The hash set proof (7 cycles) stops one step before the first fill, and the collector proof (11 cycles) before the first walk epoch that dispatches a generator (step 11) and the first sweep (step 13); deeper runs did not finish in 10 minutes. The lane proof (`make formal-full`) has not finished. Its 40 cycles would hold only the first commit (step 31), so SPEC-INV-2 and SPEC-INV-3 would be proved for the first commit and the first epoch only, and the second commit lies at about step 58, past the runs made. The lane proof replaces the hash set by a stand-in, so the lane's SPEC-INV-3 rests also on the bounded hash set proof. Until it finishes, SPEC-INV-2 and SPEC-INV-3 rest on the bound assertions in simulation |
 | Readout toggle queue proof rests on an assumption | The proof that the eight-entry queue never overflows assumes that at most six toggles reach it after the last cycle in which it showed room, which is read from the lane's handling of seeds and commits and is not proved on the lane. A bound assertion checks the queue in every test |
