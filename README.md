@@ -185,8 +185,8 @@ fan-out, which is stricter than the estimate, grouped by unit and register.
 
 The layout build synthesizes to 1,573,976 cells (281,827 um2, 314,979
 registers, `make gate-sim`), far more than the layout flow takes in reasonable time, so
-`make pnr` lays it out unit by unit. Each unit of one lane is synthesized on
-its own with the parameters that the layout build gives it, then placed and
+`make pnr` lays it out unit by unit. Each unit of one lane and each shared
+host-side unit is synthesized on its own with the parameters that the layout build gives it, then placed and
 routed by the router under the stock OpenROAD-flow-scripts from one
 `syn/layout/config.mk` and one SDC (`syn/bol_top.sdc`), at 1.876 ns with the
 slow (WC) and fast (BC) ASAP7 corners. `tools/README.rst` names the tools.
@@ -222,6 +222,12 @@ DRC violation, or a missing or unparsed report.
 | `bol_commit` (MAX_QUBITS 512, MAX_GENS 256) | 2,669 | 309.6 | +1,029.4 / 0 ps | +26.1 / 0 ps | +1,197.8 / 0 ps | +1.9 / 0 ps | 0, 0 | equivalent |
 | `bol_term_ctrl` (NUM_ENGINES 2, HAS_BP 1) | 1,008 | 116.1 | +560.5 / 0 ps | +24.1 / 0 ps | +703.3 / 0 ps | +1.4 / 0 ps | 0, 0 | equivalent |
 | `bol_code_tables` (MAX_QUBITS 512, MAX_GENS 256, NUM_ENGINES 2, 88 RAM macros) | 23,485 | 11,661.3 | +538.2 / 0 ps | +7.8 / 0 ps | +898.4 / 0 ps | +6.2 / 0 ps | 0, 0 | equivalent |
+| `bol_host_regs` (MAX_QUBITS 512, MAX_GENS 256, NUM_ENGINES 2, HAS_BP 1, HAS_READOUT 1, MAX_LOGICALS 64) | 2,699 | 338.9 | +137.2 / 0 ps | +27.6 / 0 ps | +678.7 / 0 ps | +5.6 / 0 ps | 0, 0 | equivalent |
+| `bol_table_loader` (MAX_QUBITS 512, MAX_GENS 256, HAS_BP 1, HAS_READOUT 1, MAX_LOGICALS 64) | 19,451 | 2,530.0 | +361.2 / 0 ps | +16.6 / 0 ps | +672.7 / 0 ps | +3.9 / 0 ps | 0, 0 | equivalent |
+| `bol_syn_ingest` (MAX_QUBITS 512, MAX_GENS 256, HAS_READOUT 1) | 11,682 | 1,531.4 | +540.3 / 0 ps | +17.9 / 0 ps | +715.8 / 0 ps | +2.2 / 0 ps | 0, 0 | equivalent |
+| `bol_cor_output` (HAS_READOUT 1) | 16,685 | 2,411.4 | +665.5 / 0 ps | +24.6 / 0 ps | +748.7 / 0 ps | +2.0 / 0 ps | 0, 0 | equivalent |
+| `bol_readout_lane` (MAX_QUBITS 512, MAX_GENS 256, MAX_LOGICALS 64) | 179,756 | 24,644.0 | +290.0 / 0 ps | +17.6 / 0 ps | +821.8 / 0 ps | +2.0 / 0 ps | 0, 0 | equivalent |
+| `bol_readout` (MAX_QUBITS 512, MAX_GENS 256, MAX_LOGICALS 64, both lanes) | 356,226 | 49,217.1 | +254.6 / 0 ps | +5.6 / 0 ps | +778.5 / 0 ps | +1.6 / 0 ps | 0, 0 | equivalent |
 
 Cells and area count every placed cell but taps and fillers, after repair
 and clock tree synthesis, and include the RAM macros. The figures were
@@ -230,9 +236,19 @@ the port timing above. The code tables' clock tree reaches its flops and macros
 between 202 and 435 ps, and the repairs put 6,014 hold buffers into that
 unit (a quarter of its cells).
 
-`PNR_UNITS` in the Makefile lists the units of a lane's SSF datapath. The
-BP pre-decoder, the readout decoder and the shared host-side units are not
-in the list and have no layout.
+`PNR_UNITS` in the Makefile lists the units of a lane's SSF datapath, the
+shared host-side units and the readout decoder. The host registers and the
+table loader are each laid out whole, with their parts synthesized flat into
+one netlist. The readout lane holds its eight mask banks of 64 x 64 bits in
+flops, which is most of its 36,152 registers, so it is larger than any other
+unit. The readout decoder's control is small and drives both lanes (capture,
+walk row, table clear), so the decoder is laid out whole with both lanes,
+which times the control's fan-out into the lanes in the layout and not only
+against a lane's port delays. Its lane datapath is therefore laid out twice,
+alone as `bol_readout_lane` and inside `bol_readout`. These two take far
+longer than the other units: on a shared machine with three threads the
+lane's flow ran for about 30 minutes and the decoder's for about 70. The BP
+pre-decoder is not in the list and has no layout.
 
 ## Cells by unit
 
@@ -285,7 +301,7 @@ each must fail with, so that `make test` counts them apart from new failures.
 |---|---|
 | The full build's timing of the whole netlist fails at the slow corner (`make synth`) | The synthesis estimate meets 1.876 ns by 4 ps (two runs of the same RTL, identical figures), but the stricter timing of the whole netlist with ideal clocks and wires by fan-out lists 6,811 endpoints with negative slack, worst -262 ps. Two attempts were made on this RTL. The hash-set probe was split into a read stage and a grant stage with forwarded writes, which took the estimate from -213 ps to -17 ps. The walk's next check was then picked by a tree instead of a carry chain, the walk's probe outcomes were taken from flops, and the queue push was registered, which gave the +4 ps estimate and cost about 16 cycles at the 99th percentile of use case 1. The paths left are the table loader's write register into the check-to-generator RAM address of each lane (-262 ps, 200 endpoints, a fan-out of the load path) and the hash set's forwarded bucket compare into its stage rows, its buckets and the walk's entry registers (worst -183 ps). The next step is a register on the loader's RAM address and a grant that takes its forwarded rows from a registered compare |
 | Use case 1 meets its target with no margin | On the lean build 297 of 300 rounds end within 800 cycles, exactly the 99% asked for. The registered queue push of the collector's second timing change added about one cycle to each epoch after a commit and 16 cycles at the 99th percentile, so another seed set could miss the target |
-| Layout covers the SSF units of one lane | The BP pre-decoder, the readout decoder and the host-side units have no layout, and the layout build as a whole (1,573,976 cells) was not laid out. Each unit's port delays are counted from the clock at one of its own flops, which holds only if the block's clock tree reaches every unit at about the same time, and no layout of the whole block checks that yet |
+| Layout covers the SSF units of one lane, the host-side units and the readout decoder | The BP pre-decoder has no layout, and the layout build as a whole (1,573,976 cells) was not laid out. Each unit's port delays are counted from the clock at one of its own flops, which holds only if the block's clock tree reaches every unit at about the same time, and no layout of the whole block checks that yet |
 | Gate-level rounds in two states only | The rounds tests of `make gate-sim` run on a compiled two-state model of the netlist, so an unknown value that reaches an output during a round cannot show there. Only the reset check runs in four states. The four-state simulator takes about 0.75 cycles per second on this netlist, so the 400-qubit rounds (24,405 cycles) would take about 9 hours in it and were not run. `make gate-sim-four-state` runs the 13-qubit rounds in four states in about an hour and was not run on the current netlist |
 | Lane proof of SPEC-INV-2 and SPEC-INV-3 not finished | The lane proof (`make formal-full`) is stated to 77 cycles, which hold the second commit and the rescore after it, but its runs stopped at steps 29 to 34, before the first commit completes (step 33 in the unguided cover); each step past the first selection took 1.5 to 2 times the solver time of the one before. SPEC-INV-2's weight check and SPEC-INV-3 past the first epoch rest on the bound assertions in simulation. The proof is on one fixed code, its commit covers are guided, and it uses the hash-set stand-in, whose rules the unbounded hash set proof shows the real set keeps. The three lane proof tasks reach the two-hour limit, so `make formal-full` fails. The four-generator collector proof of `make formal-full` has not been run to its end (no failure in steps 0 to 12) |
 | Readout toggle queue proof rests on an assumption | The proof that the eight-entry queue never overflows assumes that at most six toggles reach it after the last cycle in which it showed room, which is read from the lane's handling of seeds and commits and is not proved on the lane. A bound assertion checks the queue in every test |
