@@ -219,6 +219,11 @@ DRC violation, or a missing or unparsed report.
 | `bol_commit` (MAX_QUBITS 512, MAX_GENS 256) | 2,669 | 309.6 | +1,029.4 / 0 ps | +26.1 / 0 ps | +1,197.8 / 0 ps | +1.9 / 0 ps | 0, 0 | equivalent |
 | `bol_term_ctrl` (NUM_ENGINES 2, HAS_BP 1) | 1,008 | 116.1 | +560.5 / 0 ps | +24.1 / 0 ps | +703.3 / 0 ps | +1.4 / 0 ps | 0, 0 | equivalent |
 | `bol_code_tables` (MAX_QUBITS 512, MAX_GENS 256, NUM_ENGINES 2, 88 RAM macros) | 23,485 | 11,661.3 | +538.2 / 0 ps | +7.8 / 0 ps | +898.4 / 0 ps | +6.2 / 0 ps | 0, 0 | equivalent |
+| `bol_bp_seed` (MAX_QUBITS 512) | 2,068 | 243.4 | +458.8 / 0 ps | +23.1 / 0 ps | +658.4 / 0 ps | +2.7 / 0 ps | 0, 0 | equivalent |
+| `bol_bp_check` (MAX_QUBITS 512, MAX_GENS 256) | 26,373 | 3,308.4 | +733.6 / 0 ps | +19.6 / 0 ps | +1,067.3 / 0 ps | +4.7 / 0 ps | 0, 0 | equivalent |
+| `bol_bp_tables` (MAX_QUBITS 512, 66 RAM macros) | 13,656 | 25,455.5 | +516.1 / 0 ps | +12.8 / 0 ps | +914.8 / 0 ps | +4.3 / 0 ps | 0, 0 | equivalent |
+| `bol_bp_proc` (MAX_GENS 256, one of 32) | 10,275 | 1,380.0 | +405.0 / 0 ps | +14.9 / 0 ps | +884.4 / 0 ps | +4.4 / 0 ps | 0, 0 | equivalent |
+| `bol_bp_store` (MAX_QUBITS 512) | 118,729 | 14,834.7 | +474.6 / 0 ps | +16.1 / 0 ps | +641.0 / 0 ps | +4.1 / 0 ps | 0, 0 | equivalent |
 
 Cells and area count every placed cell but taps and fillers, after repair
 and clock tree synthesis, and include the RAM macros. The figures were
@@ -227,9 +232,12 @@ the port timing above. The code tables' clock tree reaches its flops and macros
 between 202 and 435 ps, and the repairs put 6,014 hold buffers into that
 unit (a quarter of its cells).
 
-`PNR_UNITS` in the Makefile lists the units of a lane's SSF datapath. The
-BP pre-decoder, the readout decoder and the shared host-side units are not
-in the list and have no layout.
+`PNR_UNITS` in the Makefile lists the units of a lane's SSF datapath and
+the units of its BP pre-decoder. The 32 check processors of a lane share
+one set of parameters, so one of them is laid out and stands for all. The
+BP control (`bol_bp`), which instantiates the other BP units, the readout
+decoder and the shared host-side units are not in the list and have no
+layout.
 
 ## Cells by unit
 
