@@ -244,14 +244,16 @@ table read ports and the result registers, about 85 flops) can only be laid
 out together with them. `make pnr-unit PNR_UNIT=bol_bp` lays out the whole
 pre-decoder of one lane, 394,737 cells and 91,283 registers after synthesis.
 It is not in `PNR_UNITS`, because the run made did not reach the end of
-routing in the two hours it had on three threads of a shared machine, so
+routing in the 100 minutes it had on three threads of a shared machine, so
 the BP control's own logic has no routed layout, no `make pnr-check` figures
-and no `make eq` proof. Placement took about 35 minutes and clock tree
-synthesis 23. After the clock tree the flow's report showed a worst setup
+and no `make eq` proof. Floorplan and placement took about 36 minutes and
+clock tree synthesis 23. After the clock tree the flow's report showed a worst setup
 slack of +239 ps with placement parasitics and no hold violation. The tree
 reached its 90,709 sinks between 375 and 631 ps, and the hold repair put in
 51,142 buffers (19,190 endpoints had failed hold by up to 44 ps before it).
-Global routing was running when the run was stopped.
+Global routing took 8 minutes and left a worst setup slack of +244 ps with
+global-route parasitics and no setup or hold violation. Detailed routing
+was running when the run was stopped.
 
 ## Cells by unit
 
