@@ -28,7 +28,7 @@ SYNTH_BUILD := full
 # lane, each with the parameters that the layout build gives it, from the same
 # settings and SDC.
 PNR_UNITS := bol_score_engine bol_collector bol_selector bol_tracker bol_commit bol_term_ctrl bol_code_tables \
-  bol_bp_seed bol_bp_check bol_bp_tables bol_bp_proc bol_bp_store
+  bol_bp_seed bol_bp_check bol_bp_tables bol_bp_proc bol_bp_store bol_bp
 PNR_PARAMS_bol_score_engine := -GMAX_GENS=256
 PNR_PARAMS_bol_collector := -GMAX_GENS=256 -GNUM_ENGINES=2
 PNR_PARAMS_bol_selector := -GMAX_GENS=256 -GNUM_ENGINES=2

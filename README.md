@@ -224,6 +224,7 @@ DRC violation, or a missing or unparsed report.
 | `bol_bp_tables` (MAX_QUBITS 512, 66 RAM macros) | 13,656 | 25,455.5 | +516.1 / 0 ps | +12.8 / 0 ps | +914.8 / 0 ps | +4.3 / 0 ps | 0, 0 | equivalent |
 | `bol_bp_proc` (MAX_GENS 256, one of 32) | 10,275 | 1,380.0 | +405.0 / 0 ps | +14.9 / 0 ps | +884.4 / 0 ps | +4.4 / 0 ps | 0, 0 | equivalent |
 | `bol_bp_store` (MAX_QUBITS 512) | 118,729 | 14,834.7 | +474.6 / 0 ps | +16.1 / 0 ps | +641.0 / 0 ps | +4.1 / 0 ps | 0, 0 | equivalent |
+| `bol_bp` (MAX_QUBITS 512, MAX_GENS 256, whole pre-decoder, 66 RAM macros) | 478,810 | 87,073.9 | +253.1 / 0 ps | -14.2 / -14.2 ps (fails) | +591.6 / 0 ps | -0.2 / -0.2 ps (fails) | 0, 0 | equivalent |
 
 Cells and area count every placed cell but taps and fillers, after repair
 and clock tree synthesis, and include the RAM macros. The figures were
@@ -232,28 +233,28 @@ the port timing above. The code tables' clock tree reaches its flops and macros
 between 202 and 435 ps, and the repairs put 6,014 hold buffers into that
 unit (a quarter of its cells).
 
-`PNR_UNITS` in the Makefile lists the units of a lane's SSF datapath and
-the units of its BP pre-decoder. The 32 check processors of a lane share
-one set of parameters, so one of them is laid out and stands for all. The
-readout decoder and the shared host-side units are not in the list and have
-no layout.
+`PNR_UNITS` in the Makefile lists the units of a lane's SSF datapath, the
+units of its BP pre-decoder and the whole pre-decoder. The 32 check
+processors of a lane share one set of parameters, so one of them is laid
+out on its own and stands for all. The readout decoder and the shared
+host-side units are not in the list and have no layout.
 
 The BP control (`bol_bp`) instantiates the other BP units, so its own logic
 (the round state machine, the iteration budget, the arbitration of the
-table read ports and the result registers, about 85 flops) can only be laid
-out together with them. `make pnr-unit PNR_UNIT=bol_bp` lays out the whole
-pre-decoder of one lane, 394,737 cells and 91,283 registers after synthesis.
-It is not in `PNR_UNITS`, because the run made did not reach the end of
-routing in the 100 minutes it had on three threads of a shared machine, so
-the BP control's own logic has no routed layout, no `make pnr-check` figures
-and no `make eq` proof. Floorplan and placement took about 36 minutes and
-clock tree synthesis 23. After the clock tree the flow's report showed a worst setup
-slack of +239 ps with placement parasitics and no hold violation. The tree
-reached its 90,709 sinks between 375 and 631 ps, and the hold repair put in
-51,142 buffers (19,190 endpoints had failed hold by up to 44 ps before it).
-Global routing took 8 minutes and left a worst setup slack of +244 ps with
-global-route parasitics and no setup or hold violation. Detailed routing
-was running when the run was stopped.
+table read ports and the result registers, about 85 flops) is laid out
+together with them, as the whole pre-decoder of one lane (394,737 cells and
+91,283 registers after synthesis). Its row above comes from one run of
+`make pnr-unit PNR_UNIT=bol_bp`, whose layout took 85 minutes on three
+threads of a shared machine. The run misses hold at both corners, so
+`make pnr-check` fails on it. The one failing path at the slow corner runs
+from a schedule RAM macro of `bol_bp_tables` into its wrapper's read hold
+register, whose clock arrives about 300 ps later than the macro's. The
+clock tree reached its 90,709 sinks between 375 and 631 ps, and the hold
+repair after it put in 51,142 buffers (19,190 endpoints had failed hold by
+up to 44 ps), and the slack seen at that stage and after global routing was
+positive. The path fell below zero only with the routed parasitics, after
+the last repair. A hold margin for this unit (`HOLD_SLACK_MARGIN`) is the
+likely fix and has not been tried.
 
 ## Cells by unit
 
@@ -306,7 +307,8 @@ each must fail with, so that `make test` counts them apart from new failures.
 |---|---|
 | The full build's timing of the whole netlist fails at the slow corner (`make synth`) | The synthesis estimate meets 1.876 ns by 4 ps (two runs of the same RTL, identical figures), but the stricter timing of the whole netlist with ideal clocks and wires by fan-out lists 6,811 endpoints with negative slack, worst -262 ps. Two attempts were made on this RTL. The hash-set probe was split into a read stage and a grant stage with forwarded writes, which took the estimate from -213 ps to -17 ps. The walk's next check was then picked by a tree instead of a carry chain, the walk's probe outcomes were taken from flops, and the queue push was registered, which gave the +4 ps estimate and cost about 16 cycles at the 99th percentile of use case 1. The paths left are the table loader's write register into the check-to-generator RAM address of each lane (-262 ps, 200 endpoints, a fan-out of the load path) and the hash set's forwarded bucket compare into its stage rows, its buckets and the walk's entry registers (worst -183 ps). The next step is a register on the loader's RAM address and a grant that takes its forwarded rows from a registered compare |
 | Use case 1 meets its target with no margin | On the lean build 297 of 300 rounds end within 800 cycles, exactly the 99% asked for. The registered queue push of the collector's second timing change added about one cycle to each epoch after a commit and 16 cycles at the 99th percentile, so another seed set could miss the target |
-| Layout covers the SSF and BP units of one lane, but not the BP control | The BP control's own logic has no routed layout, because the layout of the whole pre-decoder, which holds it, did not finish (see Layout). The readout decoder and the host-side units have no layout, and the layout build as a whole (1,573,671 cells) was not laid out. Each unit's port delays are counted from the clock at one of its own flops, which holds only if the block's clock tree reaches every unit at about the same time, and no layout of the whole block checks that yet |
+| Whole BP pre-decoder misses hold after routing (`make pnr-check`) | The layout of `bol_bp` misses hold by 14.2 ps at the slow corner and 0.2 ps at the fast corner, on a schedule RAM's read into its hold register, after the last hold repair (see Layout) |
+| Layout covers the SSF and BP units of one lane | The readout decoder and the host-side units have no layout, and the layout build as a whole (1,573,671 cells) was not laid out. Each unit's port delays are counted from the clock at one of its own flops, which holds only if the block's clock tree reaches every unit at about the same time, and no layout of the whole block checks that yet |
 | Gate-level test on a small code only | The 400-qubit code needs 20,924 cycles for its load in RTL simulation (524 of them in the clear at load start) and 24,359 with three rounds, which at the measured 0.75 cycles per second of the layout build's netlist would take about 9 hours. The earlier run of use case 4 on that netlist had 20 minutes of processor time in 86 minutes and was still in the load. The testbench itself costs little, since the same test ran at 100 to 240 cycles per second on the RTL. `make gate-sim` therefore decodes three rounds of the 13-qubit surface3 code, whose load takes 2,555 cycles |
 | Formal bounds short of their events | The hash set proof (7 cycles) stops one step before the first fill, and the collector proof (11 cycles) before the first walk epoch that dispatches a generator (step 11) and the first sweep (step 13); deeper runs did not finish in 10 minutes. The lane proof (`make formal-full`) has not finished. Its 40 cycles would hold only the first commit (step 31), so SPEC-INV-2 and SPEC-INV-3 would be proved for the first commit and the first epoch only, and the second commit lies at about step 58, past the runs made. The lane proof replaces the hash set by a stand-in, so the lane's SPEC-INV-3 rests also on the bounded hash set proof. Until it finishes, SPEC-INV-2 and SPEC-INV-3 rest on the bound assertions in simulation |
 | Readout toggle queue proof rests on an assumption | The proof that the eight-entry queue never overflows assumes that at most six toggles reach it after the last cycle in which it showed room, which is read from the lane's handling of seeds and commits and is not proved on the lane. A bound assertion checks the queue in every test |
