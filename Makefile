@@ -25,11 +25,12 @@ SYNTH_BUILD := full
 # Layout units
 # The layout build synthesizes to about 1.55 million cells, far more than the
 # layout flow takes in reasonable time, so make pnr lays out the units of one
-# lane, the shared host-side units and the readout decoder, each with the
-# parameters that the layout build gives it, from the same settings and SDC.
-# The readout decoder is laid out whole with both of its lanes, after its lane
-# alone.
+# lane, its BP pre-decoder, the shared host-side units and the readout
+# decoder, each with the parameters that the layout build gives it, from the
+# same settings and SDC. The BP pre-decoder and the readout decoder are laid
+# out whole after their parts.
 PNR_UNITS := bol_score_engine bol_collector bol_selector bol_tracker bol_commit bol_term_ctrl bol_code_tables \
+  bol_bp_seed bol_bp_check bol_bp_tables bol_bp_proc bol_bp_store bol_bp \
   bol_host_regs bol_table_loader bol_syn_ingest bol_cor_output bol_readout_lane bol_readout
 PNR_PARAMS_bol_score_engine := -GMAX_GENS=256
 PNR_PARAMS_bol_collector := -GMAX_GENS=256 -GNUM_ENGINES=2
@@ -38,6 +39,12 @@ PNR_PARAMS_bol_tracker := -GMAX_QUBITS=512 -GMAX_GENS=256
 PNR_PARAMS_bol_commit := -GMAX_QUBITS=512 -GMAX_GENS=256
 PNR_PARAMS_bol_term_ctrl := -GNUM_ENGINES=2 -GHAS_BP=1
 PNR_PARAMS_bol_code_tables := -GMAX_QUBITS=512 -GMAX_GENS=256 -GNUM_ENGINES=2
+PNR_PARAMS_bol_bp_seed := -GMAX_QUBITS=512
+PNR_PARAMS_bol_bp_check := -GMAX_QUBITS=512 -GMAX_GENS=256
+PNR_PARAMS_bol_bp_tables := -GMAX_QUBITS=512
+PNR_PARAMS_bol_bp_proc := -GMAX_GENS=256
+PNR_PARAMS_bol_bp_store := -GMAX_QUBITS=512
+PNR_PARAMS_bol_bp := -GMAX_QUBITS=512 -GMAX_GENS=256
 PNR_PARAMS_bol_host_regs := -GMAX_QUBITS=512 -GMAX_GENS=256 -GNUM_ENGINES=2 -GHAS_BP=1 -GHAS_READOUT=1 \
   -GMAX_LOGICALS=64
 PNR_PARAMS_bol_table_loader := -GMAX_QUBITS=512 -GMAX_GENS=256 -GHAS_BP=1 -GHAS_READOUT=1 -GMAX_LOGICALS=64
