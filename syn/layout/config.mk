@@ -40,6 +40,15 @@ export CORE_UTILIZATION = 35
 export PLACE_DENSITY = 0.45
 endif
 
+# BP pre-decoder hold margin
+# The whole pre-decoder's clock tree spans about 250 ps, and one RAM read
+# into its wrapper's hold register lost 14 ps of hold with the routed
+# parasitics, after the last repair had left it positive. Repair hold with
+# a margin, so the routed wires do not take that path below zero.
+ifeq ($(PNR_UNIT),bol_bp)
+export HOLD_SLACK_MARGIN = 30
+endif
+
 # Port timing and the corner report
 export PRE_CTS_TCL = $(LAYOUT_DIR)/port_timing.tcl
 export POST_FINAL_REPORT_TCL = $(LAYOUT_DIR)/corner_report.tcl
