@@ -134,8 +134,8 @@ Architecture review
      - Two binary levels per stage, or 4-ary nodes with parallel compares,
        keep the engine at five or six stages.
      - Synthesis of the scoring engine alone at 533 MHz (``make
-       synth-units``), outside CI. Timing after layout is not checked,
-       because the layout flow is not run.
+       synth-units``), outside CI, and its layout at the layout build's
+       size (``make pnr``), which meets setup and hold at both corners.
    * - R10
      - The mean case 1 round without BP takes about 516 cycles, close to
        the 533-cycle period, so streamed rounds would queue and the
