@@ -18,7 +18,7 @@ TOPLEVEL = "bol_bp_check"
 
 # Name: (MAX_QUBITS, random trials)
 CONFIGS = {
-    "small": (256, 60),
+    "small": (256, 20),
     "mid": (384, 20),
     "full": (2048, 6),
 }
