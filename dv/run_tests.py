@@ -150,6 +150,11 @@ def start_suite(suite, build_root, coverage, cache):
     argv = [word.replace("{build}", str(build_dir)) for word in suite["command"]]
     env = dict(os.environ, BUILD_DIR=str(build_dir), PYTHONDONTWRITEBYTECODE="1",
                MAKEFLAGS=f"-j{suite['weight']}", BOL_BUILD_JOBS=str(suite["weight"]), **cache)
+
+    # Rewrite the asserts of the test modules only. By default cocotb passes
+    # every imported module through pytest's rewriter, and without bytecode
+    # files that redoes numba and galois at each simulation start.
+    env.setdefault("COCOTB_REWRITE_ASSERTION_FILES", "test_*.py")
     if suite["name"] in QUICK_BUILDS:
         env["MAKEFLAGS"] += " -- OPT_FAST=-O0"
     else:
