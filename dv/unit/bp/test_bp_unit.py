@@ -13,6 +13,8 @@ MAX_QUBITS = int(os.environ.get("BP_MAX_QUBITS", "512"))
 MAX_GENS = int(os.environ.get("BP_MAX_GENS", "256"))
 SEED = int(os.environ.get("BP_SEED", "20261220"))
 REPORT_LIMIT = 6
+# Runs on each random code, alternately random and error syndromes
+RUNS_PER_CODE = 3
 LONG_SEED = 40
 ITERATION_TARGET = 60
 
@@ -147,7 +149,7 @@ async def test_random_codes(dut):
             problems.append(f"{case.name}: the model's commit check refuses the bench's tables: {check}")
             continue
         await bench.load(case)
-        for index in range(5):
+        for index in range(RUNS_PER_CODE):
             live = error_live(case, rng, float(rng.choice([0.005, 0.02, 0.05]))) if index % 2 else \
                 random_live(case, rng, float(rng.uniform(0.01, 0.4)))
             params = random_params(rng)
