@@ -152,7 +152,8 @@ are built once.
        256 and 64). full (2,048, 1,024 and 256) runs only when named.
    * - bp_check
      - ``dv/unit/bp_check/run.py``
-     - small
+     - small, with 20 random fault trials (mid and full run only when
+       named)
    * - bp_smoke
      - ``dv/unit/bp_smoke/run.py``
      - One build
@@ -525,6 +526,68 @@ then take about 99 minutes on two cores, which is still over the 90-minute
 limit and far from the aim of 70 minutes. ``make test`` alone would take
 about 71 minutes, and its top-level suites take over a third of it (2,991 s
 of CPU).
+
+Two random unit tests were then cut, and the ``bp``, ``bp_check`` and
+``model`` suites were run before and after on a shared eight-core machine
+(cores 2 to 6, load 9 to 14), with coverage as ``make test`` builds it.
+``test_bp_unit::test_random_codes`` runs each of its nine codes three
+times instead of five (27 runs), and ``bp_check`` runs 20 random fault
+trials instead of 60. Simulated time is the figure that does not depend
+on the load.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 34 13 13 13 13 14
+
+   * - Test
+     - Two-core CI (s)
+     - Before (s)
+     - After (s)
+     - Simulated before (us)
+     - Simulated after (us)
+   * - ``test_bp_unit::test_random_codes``
+     - 164
+     - 185
+     - 103
+     - 95.7
+     - 65.1
+   * - ``test_bp_check::test_random_faults``
+     - 163
+     - 230
+     - 66
+     - 32.5
+     - 10.5
+
+The ``bp`` suite took 640 s of CPU before and 423 s after, and
+``bp_check`` 361 s and 190 s, though the load was lower in the later runs.
+In each suite, every line, branch and cover point that was hit before is
+hit after. The ``bp`` suite has 494 points over the BP pre-decoder, its
+tables, the commit check and the RAM wrapper, and ``bp_check`` has 85. The
+points were compared one by one on the suite's coverage file, which holds
+the whole suite, so the comparison shows what the suite reaches rather
+than what the cut test reaches alone.
+
+Scaled by simulated time, the two tests save about 160 s of CPU in the
+two-core run, about 80 s of wall time, so the estimate above falls to about
+98 minutes, still over the 90-minute limit. The top-level tests named in
+the two-core run as the longest (``test_loader_refuses_bad_schedules``,
+``test_load_and_frame_clear_around_readout``, ``test_operator_counts``,
+``test_readout_matches_model`` and ``test_reset_in_mid_readout``) were not
+cut, because no coverage run of the ``bp`` model before and after could be
+made in the time available. Most of their time is code loads and directed
+steps rather than random trials.
+
+A cProfile of ``test_readout_matches_model`` on the ``bp`` model (116 s,
+53 s of it in Python under the profiler) shows no single hot spot in the
+bus models, the scoreboard or the model. Its largest item (about 15 s under
+the profiler) is the start-up, where cocotb passes every imported module, numba and galois included,
+through pytest's assertion rewriter, and ``PYTHONDONTWRITEBYTECODE``
+keeps it from caching the result. ``dv/run_tests.py`` therefore limits
+the rewriter to the test modules (``COCOTB_REWRITE_ASSERTION_FILES``).
+A bare import of the model took 24 s with every module rewritten and 4 s
+with the test modules only, but two runs of ``test_bp_wiring`` on the
+``bp`` model took 2.5 s and 0.1 s less, so the saving in a simulation is
+not yet established.
 
 Outside CI you run the configurations that ``make test`` leaves out:
 
