@@ -588,6 +588,9 @@ A bare import of the model took 24 s with every module rewritten and 4 s
 with the test modules only, but two runs of ``test_bp_wiring`` on the
 ``bp`` model took 2.5 s and 0.1 s less, so the saving in a simulation is
 not yet established.
+A repeat of the ``bp`` and ``bp_check`` suites with this change passed
+with the same coverage, in 397 s and 179 s of CPU (``test_random_codes``
+91 s, ``test_random_faults`` 54 s).
 
 Outside CI you run the configurations that ``make test`` leaves out:
 
