@@ -78,6 +78,24 @@ top-level parameters of each. The testbench's `bp` configuration is the
 layout build, and its `test` configuration (512 qubits, two engines, no BP
 or readout) serves the short top-level tests.
 
+## Release 1.0
+
+Release 1.0 has every feature above in all three builds, and no data
+corruption or hang is known. Every figure in Measured results and Layout was
+taken on the released RTL by the make target it names. The figures it
+misses are in Known issues with their best values.
+
+For the release, CI (`bash .ci/run`) ran its six targets, and these were run
+outside CI: `make test-bp-full`, `make test-case4-full`, `make test-case3-full`,
+`make test-readout-196`, `make model-figures`, `make synth` twice,
+`make synth-cells`, `make synth-units`, the layout and the checks of every
+unit in `PNR_UNITS` (`make pnr-unit`, `make pnr-check` and `make eq` unit by
+unit), `make gate-sim` and the formal proofs named in Measured results.
+Not run for the release: a layout of the whole block, the rounds of the
+400-qubit code on the netlist in four states, `make gate-sim-four-state` on
+the current netlist, and `make formal-full` to its end, whose lane proof has
+not finished.
+
 ## Documents
 
 - `doc/interface.rst`: ports, registers, table formats, frames, beats and
