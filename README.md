@@ -245,7 +245,7 @@ DRC violation, or a missing or unparsed report.
 | `bol_bp_tables` (MAX_QUBITS 512, 66 RAM macros) | 13,656 | 25,455.5 | +516.1 / 0 ps | +12.8 / 0 ps | +914.8 / 0 ps | +4.3 / 0 ps | 0, 0 | equivalent |
 | `bol_bp_proc` (MAX_GENS 256, one of 32) | 10,275 | 1,380.0 | +405.0 / 0 ps | +14.9 / 0 ps | +884.4 / 0 ps | +4.4 / 0 ps | 0, 0 | equivalent |
 | `bol_bp_store` (MAX_QUBITS 512) | 118,729 | 14,834.7 | +474.6 / 0 ps | +16.1 / 0 ps | +641.0 / 0 ps | +4.1 / 0 ps | 0, 0 | equivalent |
-| `bol_bp` (MAX_QUBITS 512, MAX_GENS 256, whole pre-decoder, 66 RAM macros) | 478,810 | 87,073.9 | +253.1 / 0 ps | -14.2 / -14.2 ps (fails) | +591.6 / 0 ps | -0.2 / -0.2 ps (fails) | 0, 0 | equivalent |
+| `bol_bp` (MAX_QUBITS 512, MAX_GENS 256, whole pre-decoder, 66 RAM macros) | 604,649 | 98,330.2 | +186.2 / 0 ps | +29.7 / 0 ps | +597.0 / 0 ps | +10.5 / 0 ps | 0, 0 | equivalent |
 | `bol_host_regs` (MAX_QUBITS 512, MAX_GENS 256, NUM_ENGINES 2, HAS_BP 1, HAS_READOUT 1, MAX_LOGICALS 64) | 2,699 | 338.9 | +137.2 / 0 ps | +27.6 / 0 ps | +678.7 / 0 ps | +5.6 / 0 ps | 0, 0 | equivalent |
 | `bol_table_loader` (MAX_QUBITS 512, MAX_GENS 256, HAS_BP 1, HAS_READOUT 1, MAX_LOGICALS 64) | 19,451 | 2,530.0 | +361.2 / 0 ps | +16.6 / 0 ps | +672.7 / 0 ps | +3.9 / 0 ps | 0, 0 | equivalent |
 | `bol_syn_ingest` (MAX_QUBITS 512, MAX_GENS 256, HAS_READOUT 1) | 11,682 | 1,531.4 | +540.3 / 0 ps | +17.9 / 0 ps | +715.8 / 0 ps | +2.2 / 0 ps | 0, 0 | equivalent |
@@ -269,18 +269,17 @@ The BP control (`bol_bp`) instantiates the other BP units, so its own logic
 (the round state machine, the iteration budget, the arbitration of the
 table read ports and the result registers, about 85 flops) is laid out
 together with them, as the whole pre-decoder of one lane (394,737 cells and
-91,283 registers after synthesis). Its row above comes from one run of
-`make pnr-unit PNR_UNIT=bol_bp`, whose layout took 85 minutes on three
-threads of a shared machine. The run misses hold at both corners, so
-`make pnr-check` fails on it. The one failing path at the slow corner runs
-from a schedule RAM macro of `bol_bp_tables` into its wrapper's read hold
-register, whose clock arrives about 300 ps later than the macro's. The
-clock tree reached its 90,709 sinks between 375 and 631 ps, and the hold
-repair after it put in 51,142 buffers (19,190 endpoints had failed hold by
-up to 44 ps), and the slack seen at that stage and after global routing was
-positive. The path fell below zero only with the routed parasitics, after
-the last repair. A hold margin for this unit (`HOLD_SLACK_MARGIN`) is the
-likely fix and has not been tried.
+91,283 registers after synthesis). Its clock tree spans about 250 ps (375
+to 631 ps to its 90,709 sinks). The first layout missed hold by 14.2 ps at
+the slow corner and 0.2 ps at the fast one, on a schedule RAM's read into
+its wrapper's hold register, which lost its slack only with the routed
+parasitics, after the last repair. `syn/layout/config.mk` therefore gives
+this unit alone a hold repair margin of 30 ps (`HOLD_SLACK_MARGIN`). The
+repair then stopped at its buffer limit with 86,687 hold buffers, short of
+the 30 ps margin on some paths but above zero on every one, and the routed
+layout in the row above meets hold at both corners. Those buffers are why
+the laid-out unit has 604,649 cells against 394,737 after synthesis. The
+layout took 17 minutes on four threads.
 
 The host registers and the
 table loader are each laid out whole, with their parts synthesized flat into
@@ -345,7 +344,6 @@ each must fail with, so that `make test` counts them apart from new failures.
 |---|---|
 | The full build's timing of the whole netlist fails at the slow corner (`make synth`) | The synthesis estimate meets 1.876 ns by 4 ps (two runs of the same RTL, identical figures), but the stricter timing of the whole netlist with ideal clocks and wires by fan-out lists 6,811 endpoints with negative slack, worst -262 ps. Two attempts were made on this RTL. The hash-set probe was split into a read stage and a grant stage with forwarded writes, which took the estimate from -213 ps to -17 ps. The walk's next check was then picked by a tree instead of a carry chain, the walk's probe outcomes were taken from flops, and the queue push was registered, which gave the +4 ps estimate and cost about 16 cycles at the 99th percentile of use case 1. The paths left are the table loader's write register into the check-to-generator RAM address of each lane (-262 ps, 200 endpoints, a fan-out of the load path) and the hash set's forwarded bucket compare into its stage rows, its buckets and the walk's entry registers (worst -183 ps). The next step is a register on the loader's RAM address and a grant that takes its forwarded rows from a registered compare |
 | Use case 1 meets its target with no margin | On the lean build 297 of 300 rounds end within 800 cycles, exactly the 99% asked for. The registered queue push of the collector's second timing change added about one cycle to each epoch after a commit and 16 cycles at the 99th percentile, so another seed set could miss the target |
-| Whole BP pre-decoder misses hold after routing (`make pnr-check`) | The layout of `bol_bp` misses hold by 14.2 ps at the slow corner and 0.2 ps at the fast corner, on a schedule RAM's read into its hold register, after the last hold repair (see Layout) |
 | Layout unit by unit | The layout build as a whole (1,573,976 cells) was not laid out. Each unit's port delays are counted from the clock at one of its own flops, which holds only if the block's clock tree reaches every unit at about the same time, and no layout of the whole block checks that yet |
 | Gate-level rounds in two states only | The rounds tests of `make gate-sim` run on a compiled two-state model of the netlist, so an unknown value that reaches an output during a round cannot show there. Only the reset check runs in four states. The four-state simulator takes about 0.75 cycles per second on this netlist, so the 400-qubit rounds (24,405 cycles) would take about 9 hours in it and were not run. `make gate-sim-four-state` runs the 13-qubit rounds in four states in about an hour and was not run on the current netlist |
 | Lane proof of SPEC-INV-2 and SPEC-INV-3 not finished | The lane proof (`make formal-full`) is stated to 77 cycles, which hold the second commit and the rescore after it, but its runs stopped at steps 29 to 34, before the first commit completes (step 33 in the unguided cover); each step past the first selection took 1.5 to 2 times the solver time of the one before. SPEC-INV-2's weight check and SPEC-INV-3 past the first epoch rest on the bound assertions in simulation. The proof is on one fixed code, its commit covers are guided, and it uses the hash-set stand-in, whose rules the unbounded hash set proof shows the real set keeps. The three lane proof tasks reach the two-hour limit, so `make formal-full` fails. The four-generator collector proof of `make formal-full` has not been run to its end (no failure in steps 0 to 12) |
