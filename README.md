@@ -255,7 +255,7 @@ DRC violation, or a missing or unparsed report.
 
 Cells and area count every placed cell but taps and fillers, after repair
 and clock tree synthesis, and include the RAM macros. The figures were
-measured by `make pnr` (`make pnr-check` prints them) and `make eq`, with
+measured by `make pnr`, or `make pnr-unit` for one unit (`make pnr-check` prints them), and `make eq`, with
 the port timing above. The code tables' clock tree reaches its flops and macros
 between 202 and 435 ps, and the repairs put 6,014 hold buffers into that
 unit (a quarter of its cells).
