@@ -234,7 +234,7 @@ DRC violation, or a missing or unparsed report.
 | Unit (parameters) | Cells | Area (um2) | Setup WNS/TNS, WC | Hold WNS/TNS, WC | Setup WNS/TNS, BC | Hold WNS/TNS, BC | DRC, unrouted nets | Equivalence |
 |---|---|---|---|---|---|---|---|---|
 | `bol_score_engine` (MAX_GENS 256) | 37,676 | 4,908.9 | +640.4 / 0 ps | +24.7 / 0 ps | +1,016.9 / 0 ps | +5.9 / 0 ps | 0, 0 | equivalent |
-| `bol_collector` (MAX_GENS 256, NUM_ENGINES 2) | 63,119 | 7,968.6 | +339.4 / 0 ps | +18.1 / 0 ps | +706.5 / 0 ps | +5.7 / 0 ps | 0, 0 | equivalent |
+| `bol_collector` (MAX_GENS 256, NUM_ENGINES 2) | 64,968 | 8,081.8 | +296.8 / 0 ps | +17.2 / 0 ps | +716.6 / 0 ps | +6.4 / 0 ps | 0, 0 | equivalent |
 | `bol_selector` (MAX_GENS 256, NUM_ENGINES 2) | 30,939 | 4,323.1 | +631.8 / 0 ps | +14.4 / 0 ps | +994.9 / 0 ps | +3.0 / 0 ps | 0, 0 | equivalent |
 | `bol_tracker` (MAX_QUBITS 512, MAX_GENS 256) | 30,437 | 3,554.7 | +638.8 / 0 ps | +18.1 / 0 ps | +1,001.8 / 0 ps | +0.5 / 0 ps | 0, 0 | equivalent |
 | `bol_commit` (MAX_QUBITS 512, MAX_GENS 256) | 2,669 | 309.6 | +1,029.4 / 0 ps | +26.1 / 0 ps | +1,197.8 / 0 ps | +1.9 / 0 ps | 0, 0 | equivalent |
