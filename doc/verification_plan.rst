@@ -370,227 +370,184 @@ settle function of the lane bench in 4 minutes of CPU, which ``-O1`` compiled in
 Measured CI time
 ~~~~~~~~~~~~~~~~
 
-The figures below were taken on a shared eight-core machine at a load of
-20 to 25. A suite's CPU time covers every process that it started, and it
-compares across the runs (the two suites run in both took 234 and 240 s,
-and 52 s each), while wall times depend on the share of the machine that
-each run had.
-
-``.ci/run`` of the tree before the changes described in CI and full set ran
-on two cores (``taskset -c 0,1``) in a clean clone with an empty HOME and a
-cold ccache. ``make lint`` took 147 s, ``make test`` 5,112 s (539 passed,
-none failed, 9,895 s of CPU in its suites), ``make elab`` 17 s,
-``make coverage`` 4 s, ``make formal`` 203 s (8 tasks passed) and
-``make mutants-ci`` 1,454 s (38 rows killed, 2 proved equivalent, 2
-waived), in which the baseline of ``test_bp`` alone, most of it the build
-of the ``bp`` model, took 555 s. The run passed in 6,943 s (116 minutes).
-
-The suites that these changes touch were then run again on this tree, one
-suite per core on three of the cores 2 to 6, with a cold ccache and under
-the same load. The other suites were not run again. A complete ``make
-test`` of this tree was started the same way and stopped after the model
-builds, ``top_corners`` and ``top_case3``, because it would not have
-finished in the time available. ``make lint`` of this tree took 234 s of
-CPU on one core.
+``.ci/run`` was run on the released tree in clean clones with an empty
+HOME and a cold ccache, on an eight-core machine: on two cores
+(``taskset -c 0,1``), and, while that run was going, on the other six
+(``taskset -c 2-7``). The two trees differ only in the README and the
+layout settings, which CI does not read. No run on eight idle cores was
+made.
 
 .. list-table::
    :header-rows: 1
-   :widths: 24 16 18 42
+   :widths: 40 30 30
+
+   * - Target
+     - Two cores (s)
+     - Six cores (s)
+   * - ``make lint``
+     - 172
+     - 98
+   * - ``make test``
+     - 4,296
+     - 1,604
+   * - ``make elab``
+     - 12
+     - 14
+   * - ``make coverage``
+     - 2
+     - 3
+   * - ``make formal``
+     - 106
+     - 68
+   * - ``make mutants-ci``
+     - 962
+     - 615
+   * - ``.ci/run`` in all
+     - 5,553 (93 minutes)
+     - 2,406 (40 minutes)
+
+Both runs passed. ``make test`` passed 518 tests with none failed,
+``make coverage`` counted 1,944 of 1,981 lines (98.1%), 954 of 962 branches
+(99.2%) and 36 of 36 cover points, ``make formal`` passed its 8 tasks, and
+``make mutants-ci`` killed 38 rows, found 3 proved equivalent and 1 waived.
+The two-core run is over the 90 minutes that CI must keep to on two cores
+(see the README, Known issues). The two-core run of the tree before the
+cuts below took 6,943 s (116 minutes): ``make lint`` 147 s, ``make test``
+5,112 s, ``make elab`` 17 s, ``make coverage`` 4 s, ``make formal`` 203 s
+and ``make mutants-ci`` 1,454 s.
+
+The cuts were these. The collector bench at 1,024 generators left CI, and
+at 300 generators only its set-filling tests stayed. The top-level models
+and the lane and BP benches are compiled at ``-O1``. ``test_random_codes``
+of the BP bench runs each of its nine codes three times instead of five,
+and the BP check bench runs 20 random fault trials instead of 60; in both
+suites every line, branch and cover point hit before is still hit. Lint
+runs its three builds side by side, ``make mutants-ci`` runs the baseline of
+a top-level test on the model of ``make test`` and starts its longest rows
+first, and M35 is killed by a shorter test.
+
+The CPU time of each suite of ``make test`` in the two runs, with the
+earlier two-core run for comparison:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 34 22 22 22
 
    * - Suite
-     - CPU before (s)
-     - CPU after (s)
-     - Change
+     - Before the cuts (s)
+     - Two cores (s)
+     - Six cores (s)
    * - ``collector``
      - 1,814
-     - 792
-     - 1,024x4 left out, and only the set-filling tests at 300x2
-   * - ``lane``
-     - 852
-     - 498
-     - compiled at ``-O1``
-   * - ``build_full``
-     - 734
-     - 633
-     - compiled at ``-O1``
-   * - ``build_bp``
-     - 703
-     - 565
-     - compiled at ``-O1``
-   * - ``build_test``
-     - 423
-     - 395
-     - compiled at ``-O1``
-   * - ``bp``
-     - 685
-     - 678
-     - compiled at ``-O1``
-   * - ``top_corners``
-     - 234
-     - 240
-     - none, on the ``-O1`` model
-   * - ``top_case3``
-     - 52
-     - 52
-     - none, on the ``-O1`` model
+     - 801
+     - 803
    * - ``top_readout``
      - 776
-     - not run again
-     -
+     - 795
+     - 778
    * - ``top_bp``
      - 724
-     - not run again
-     -
+     - 777
+     - 760
+   * - ``build_full``
+     - 734
+     - 618
+     - 619
+   * - ``build_bp``
+     - 703
+     - 574
+     - 532
    * - ``top_full``
      - 415
-     - not run again
-     -
+     - 546
+     - 574
+   * - ``bp``
+     - 685
+     - 534
+     - 595
+   * - ``lane``
+     - 852
+     - 427
+     - 445
    * - ``loader``
      - 390
-     - not run again
-     -
+     - 393
+     - 402
    * - ``top_full_corners``
      - 338
-     - not run again
-     -
-   * - ``bp_check``
-     - 292
-     - not run again
-     -
+     - 374
+     - 360
+   * - ``build_test``
+     - 423
+     - 348
+     - 352
    * - ``top``
      - 277
-     - not run again
-     -
+     - 281
+     - 270
+   * - ``top_corners``
+     - 234
+     - 220
+     - 215
    * - ``selector``
      - 210
-     - not run again
-     -
-   * - ``score_engine``
-     - 181
-     - not run again
-     -
+     - 211
+     - 208
    * - ``top_sim``
      - 169
-     - not run again
-     -
+     - 196
+     - 198
+   * - ``bp_check``
+     - 292
+     - 186
+     - 192
+   * - ``score_engine``
+     - 181
+     - 149
+     - 182
    * - ``bp_smoke``
      - 165
-     - not run again
-     - compiled at ``-O1``, not run again
-   * - ``model``
-     - 146
-     - not run again
-     -
+     - 141
+     - 157
    * - ``readout``
      - 136
-     - not run again
-     -
+     - 116
+     - 142
+   * - ``model``
+     - 146
+     - 109
+     - 139
    * - ``ingest``
      - 106
-     - not run again
-     -
+     - 78
+     - 97
+   * - ``top_case3``
+     - 52
+     - 50
+     - 48
    * - ``host_regs``
      - 40
-     - not run again
-     -
+     - 29
+     - 40
    * - ``cor_output``
      - 26
-     - not run again
-     -
+     - 22
+     - 25
    * - ``commit``
      - 9
-     - not run again
-     -
+     - 7
+     - 9
    * - All suites
-     - 9,895
-     - about 8,253
-     - suites not run again counted at their earlier figure
+     - 9,897
+     - 7,982
+     - 8,142
 
-Coverage was checked on the data of the two-core run with the collector's
-data replaced by that of its new set (64x1, 64x4, and at 300x2 only the
-tests that fill the set). ``dv/cover/report.py`` gives the same figures as
-on the full data: 1,944 of 1,981 lines (98.1%), 954 of 962 branches
-(99.2%) and 34 of 36 cover points, the two misses being the known ones.
-Leaving out only the collector's 1,024x4 run gives the same figures too.
-
-The whole of ``.ci/run`` on two cores is estimated, not measured, since no
-two-core run of this tree was made. The two-core run kept both cores busy
-through ``make test`` (1.94 cores on average), so about 8,250 s of CPU for
-the suites take about 4,250 s. ``make lint`` should take about 100 s with
-its three builds side by side, and ``make elab``, ``make coverage`` and
-``make formal`` their earlier 224 s. ``make mutants-ci`` should take about
-1,350 s: the baseline of ``test_bp`` no longer builds the ``bp`` model and
-M35 has a shorter test, while M33, the longest row, now starts first but no
-longer finds the objects of the baseline's build in ccache. The run would
-then take about 99 minutes on two cores, which is still over the 90-minute
-limit and far from the aim of 70 minutes. ``make test`` alone would take
-about 71 minutes, and its top-level suites take over a third of it (2,991 s
-of CPU).
-
-Two random unit tests were then cut, and the ``bp``, ``bp_check`` and
-``model`` suites were run before and after on a shared eight-core machine
-(cores 2 to 6, load 9 to 14), with coverage as ``make test`` builds it.
-``test_bp_unit::test_random_codes`` runs each of its nine codes three
-times instead of five (27 runs), and ``bp_check`` runs 20 random fault
-trials instead of 60. Simulated time is the figure that does not depend
-on the load.
-
-.. list-table::
-   :header-rows: 1
-   :widths: 34 13 13 13 13 14
-
-   * - Test
-     - Two-core CI (s)
-     - Before (s)
-     - After (s)
-     - Simulated before (us)
-     - Simulated after (us)
-   * - ``test_bp_unit::test_random_codes``
-     - 164
-     - 185
-     - 103
-     - 95.7
-     - 65.1
-   * - ``test_bp_check::test_random_faults``
-     - 163
-     - 230
-     - 66
-     - 32.5
-     - 10.5
-
-The ``bp`` suite took 640 s of CPU before and 423 s after, and
-``bp_check`` 361 s and 190 s, though the load was lower in the later runs.
-In each suite, every line, branch and cover point that was hit before is
-hit after. The ``bp`` suite has 494 points over the BP pre-decoder, its
-tables, the commit check and the RAM wrapper, and ``bp_check`` has 85. The
-points were compared one by one on the suite's coverage file, which holds
-the whole suite, so the comparison shows what the suite reaches rather
-than what the cut test reaches alone.
-
-Scaled by simulated time, the two tests save about 160 s of CPU in the
-two-core run, about 80 s of wall time, so the estimate above falls to about
-98 minutes, still over the 90-minute limit. The top-level tests named in
-the two-core run as the longest (``test_loader_refuses_bad_schedules``,
-``test_load_and_frame_clear_around_readout``, ``test_operator_counts``,
-``test_readout_matches_model`` and ``test_reset_in_mid_readout``) were not
-cut, because no coverage run of the ``bp`` model before and after could be
-made in the time available. Most of their time is code loads and directed
-steps rather than random trials.
-
-A cProfile of ``test_readout_matches_model`` on the ``bp`` model (116 s,
-53 s of it in Python under the profiler) shows no single hot spot in the
-bus models, the scoreboard or the model. Its largest item (about 15 s under
-the profiler) is the start-up, where cocotb passes every imported module, numba and galois included,
-through pytest's assertion rewriter, and ``PYTHONDONTWRITEBYTECODE``
-keeps it from caching the result. ``dv/run_tests.py`` therefore limits
-the rewriter to the test modules (``COCOTB_REWRITE_ASSERTION_FILES``).
-A bare import of the model took 24 s with every module rewritten and 4 s
-with the test modules only, but two runs of ``test_bp_wiring`` on the
-``bp`` model took 2.5 s and 0.1 s less, so the saving in a simulation is
-not yet established.
-A repeat of the ``bp`` and ``bp_check`` suites with this change passed
-with the same coverage, in 397 s and 179 s of CPU (``test_random_codes``
-91 s, ``test_random_faults`` 54 s).
+The ``-O1`` compile of the full-size model saved less on its build (734 to
+618 s) than it cost its simulations (``top_full`` 415 to 546 s and
+``top_full_corners`` 338 to 374 s), so that model is better compiled at
+the earlier level. The top-level suites now take 3,239 s of the 7,982 s,
+and most of their time is loading codes through the host port, which is
+the next place to cut.
 
 Outside CI you run the configurations that ``make test`` leaves out:
 

@@ -186,13 +186,13 @@ test module names the model of each of its tests.
 | Selector alone (1,024 generators, four engines), slow corner | no negative slack | +100 ps (estimate), 135,942 cells | `make synth-units` |
 | BP pre-decoder alone (2,048 qubits), slow corner | no negative slack | +21 ps (estimate), 487,876 cells | `make synth-units` |
 | Readout decoder alone (2,048 qubits, 256 operators), slow corner | no negative slack | +98 ps (estimate), 349,271 cells | `make synth-units` |
-| Mutant table (42 one-line faults, deliberate test bugs on copies of the RTL) | every row killed, or proved equivalent, at most two waived | 38 killed, 3 proved equivalent (M21, M24, M39), 1 waived (M46), none survived or undecided; 1,290 s with two at a time on an eight-core machine shared with other jobs, on the RTL before the unit splits and the collector changes; the rows on the split files were run again one by one, and M24 and M39 proved again (see the verification plan, Mutants) | `make mutants-ci` |
+| Mutant table (42 one-line faults, deliberate test bugs on copies of the RTL) | every row killed, or proved equivalent, at most two waived | 38 killed, 3 proved equivalent (M21, M24, M39), 1 waived (M46), none survived or undecided; 962 s on two cores and 615 s on six | `make mutants-ci` |
 | Synthesized layout build (1,573,976 cells), reset from unknown state in the simulator with the kit's cell models, four states | every control output known after reset | the 11 valid, ready and `irq` outputs known at the end of 16 reset cycles and in each of the 8 cycles after it (only `irq` is unknown before the first edge) | `make gate-sim` (`test_reset_from_x`) |
 | Synthesized layout build, three decoded rounds with BP of the 400-qubit code hgp16, compiled two-state model of the netlist with the kit's cell models, every flop drawn at random before reset | bit for bit with the model | 3 rounds checked, 0 mismatches, in 24,405 cycles (20,924 of them the code load, as in RTL simulation), 257 s of simulation at 95 cycles per second, after a model build of 960 s with a peak of 12.5 GB; the whole target, synthesis included, took 53 minutes on a shared machine | `make gate-sim` (`test_gate_rounds`, hgp16) |
 | Synthesized layout build, three decoded rounds with BP of the 13-qubit code surface3, compiled two-state model | bit for bit with the model | 3 rounds checked, 0 mismatches, in 2,780 cycles (2,555 of them the code load), 24 s of simulation | `make gate-sim` (`test_gate_rounds`, surface3) |
 | Synthesized layout build, three decoded rounds of surface3, four states | bit for bit with the model | 3 rounds checked, 0 mismatches, in 2,779 cycles, 3,688 s of simulation at 0.75 cycles per second on a shared machine; measured when `make gate-sim` ran this test in four states, not rerun on the current netlist | `make gate-sim-four-state` |
-| Line and branch coverage of the shipped RTL over the CI tests, unit benches and top level | 90% of lines and of branches, every cover point hit | 1,944 of 1,981 lines (98.1%) and 954 of 962 branches (99.2%), 7 exclusions with their reasons in `dv/cover/exclusions.tsv`; 34 of 36 cover points hit (see Known issues); the full-size models are not instrumented | `make coverage` (after `make test`) |
-| Formal proofs in CI (`make formal`, 8 tasks) | proved, depth stated, every cover reached | SPEC-INV-1 on the tracker, the readout toggle queue and the hash set (no generator twice, no bucket past four, forwarded rows) proved without a bound; collector exactly once bounded to 15 cycles at two generators, with its first dispatching epoch (step 12) and first sweep fallback (step 14) inside the bound; output order bounded to 12 cycles; every cover reached within its proof's depth; 428 s wall and 344 s of CPU on two cores of a shared machine, before a change that took the hash set cover from 239 s to 21 s | `make formal` |
+| Line and branch coverage of the shipped RTL over the CI tests, unit benches and top level | 90% of lines and of branches, every cover point hit | 1,944 of 1,981 lines (98.1%) and 954 of 962 branches (99.2%), 7 exclusions with their reasons in `dv/cover/exclusions.tsv`; 36 of 36 cover points hit, `cp_bp_off_by_register` in the BP unit testbench only; the full-size models are not instrumented | `make coverage` (after `make test`) |
+| Formal proofs in CI (`make formal`, 8 tasks) | proved, depth stated, every cover reached | SPEC-INV-1 on the tracker, the readout toggle queue and the hash set (no generator twice, no bucket past four, forwarded rows) proved without a bound; collector exactly once bounded to 15 cycles at two generators, with its first dispatching epoch (step 12) and first sweep fallback (step 14) inside the bound; output order bounded to 12 cycles; every cover reached within its proof's depth; 106 s on two cores and 68 s on six in CI | `make formal` |
 | Lane invariants and progress, bounded proof (one six-qubit CSS code with weight-4 generators, one engine) | proved, depth stated | stated depth 77 cycles, not finished: no assertion fails to step 29 (all properties), 33 (one round) and 34 (SPEC-INV-3 alone) in runs that were stopped; the covers reach a deadline stop (step 6), a sweep fallback (12) and a first commit (33), and, in a guided round, a second commit (60) and the selection after it (76) | `make formal-full` |
 
 Synthesis figures are the synthesis tool's own estimate of the layout. `make synth` also lists every endpoint with negative
@@ -349,7 +349,7 @@ each must fail with, so that `make test` counts them apart from new failures.
 | Lane proof of SPEC-INV-2 and SPEC-INV-3 not finished | The lane proof (`make formal-full`) is stated to 77 cycles, which hold the second commit and the rescore after it, but its runs stopped at steps 29 to 34, before the first commit completes (step 33 in the unguided cover); each step past the first selection took 1.5 to 2 times the solver time of the one before. SPEC-INV-2's weight check and SPEC-INV-3 past the first epoch rest on the bound assertions in simulation. The proof is on one fixed code, its commit covers are guided, and it uses the hash-set stand-in, whose rules the unbounded hash set proof shows the real set keeps. The three lane proof tasks reach the two-hour limit, so `make formal-full` fails. The four-generator collector proof of `make formal-full` has not been run to its end (no failure in steps 0 to 12) |
 | Readout toggle queue proof rests on an assumption | The proof that the eight-entry queue never overflows assumes that at most six toggles reach it after the last cycle in which it showed room, which is read from the lane's handling of seeds and commits and is not proved on the lane. A bound assertion checks the queue in every test |
 | Full-size tests mostly outside CI | Use case 1 with BP, the BP iteration length, use case 4 on all 2,000 patterns, use case 3 on the 1,600-qubit code and the 196-operator readout run by `make test-bp-full`, `make test-case4-full`, `make test-case3-full` and `make test-readout-196`, so CI builds no full-size BP model. CI runs use case 3 with two shots on the 400-qubit code. |
-| CI within 90 minutes on two cores not shown, and likely missed | `.ci/run` of the final RTL was run once on six of the eight cores (`taskset -c 2-7`) of a machine shared with other runs: `make lint` 230 s, `make test` 1,909 s (539 passed), `make elab` 12 s, `make formal` 141 s, `make mutants-ci` 733 s, 3,030 s in all. The suites of `make test` used 9,404 s of CPU, 78 minutes on two cores with no idle time, so the two-core run is expected to take more than 90 minutes; no complete two-core run and no run on eight idle cores was made. The collector's unit bench alone took 1,587 s of CPU. The verification plan (CI and full set) gives the figures |
+| CI takes 93 minutes on two cores, over its 90 | `.ci/run` of the released tree passed on two cores (`taskset -c 0,1`) in 5,553 s, with `make test` taking 4,296 s of it, against the 90 minutes asked for. The same run on the other six cores of the machine passed in 2,406 s (40 minutes), and no run on eight idle cores was made. Two rounds of cuts took the two-core run from 116 minutes to this figure. The top-level suites, most of whose time is loading codes through the host port, are the largest part left (see the verification plan, Measured CI time) |
 | Mutant M46 waived | The fault changes only the reset value of the readout walk row, which the idle state overwrites before any walk; it is equivalent by reasoning. An eqy proof was tried and did not finish, because induction does not settle the readout state machine once the row is left unmatched. A second eqy attempt at the readout bench's small build left the partitions that hold the state machine undecided, and its PDR engine reported counterexamples that were not traced |
 | `bol_top.v` and `bol_lane.v` past 600 lines | They stay whole, because about 50 and 90 of their lines are logic and the rest are ports, declarations and instances |
 | Size | BP takes about 489,000 cells per lane and the readout decoder about 347,000 in all, mostly the 64-slot check decode of the walk into 1,024 checks per lane, so the full build is about 2.43 million cells against the plan's 0.9 million (see Cells by unit) |
