@@ -125,7 +125,7 @@ make test-readout-196 # readout of the 196-operator code on the full BP build (n
 make model-figures    # the model's BP figures (not in CI)
 make mutants-prove    # equivalence proofs of the mutant rows that have one (not in CI)
 make formal-full      # every formal task, the lane proof and covers included (not in CI)
-make pnr              # layout of the layout build's lane units, then make pnr-check (not in CI)
+make pnr              # layout of the layout build unit by unit, then make pnr-check (not in CI)
 make pnr-check        # figures of the units already laid out, fails on a miss (not in CI)
 make eq               # equivalence of each routed unit and its RTL (not in CI)
 make gate-sim         # synthesized layout build: reset from unknown state, three decoded rounds of the 400-qubit and the 13-qubit code (not in CI)
