@@ -373,40 +373,48 @@ Measured CI time
 ``.ci/run`` was run on the released tree in clean clones with an empty
 HOME and a cold ccache, on an eight-core machine: on two cores
 (``taskset -c 0,1``), and, while that run was going, on the other six
-(``taskset -c 2-7``). The two trees differ only in the README and the
-layout settings, which CI does not read. No run on eight idle cores was
-made.
+(``taskset -c 2-7``), then on all eight with nothing else running. The
+trees differ only in the README, the verification plan and the layout
+settings, which CI does not read.
 
 .. list-table::
    :header-rows: 1
-   :widths: 40 30 30
+   :widths: 34 22 22 22
 
    * - Target
      - Two cores (s)
      - Six cores (s)
+     - Eight cores (s)
    * - ``make lint``
      - 172
      - 98
+     - 94
    * - ``make test``
      - 4,296
      - 1,604
+     - 1,394
    * - ``make elab``
      - 12
      - 14
+     - 13
    * - ``make coverage``
      - 2
+     - 3
      - 3
    * - ``make formal``
      - 106
      - 68
+     - 65
    * - ``make mutants-ci``
      - 962
      - 615
+     - 625
    * - ``.ci/run`` in all
      - 5,553 (93 minutes)
      - 2,406 (40 minutes)
+     - 2,199 (37 minutes)
 
-Both runs passed. ``make test`` passed 518 tests with none failed,
+All three runs passed. ``make test`` passed 518 tests with none failed,
 ``make coverage`` counted 1,944 of 1,981 lines (98.1%), 954 of 962 branches
 (99.2%) and 36 of 36 cover points, ``make formal`` passed its 8 tasks, and
 ``make mutants-ci`` killed 38 rows, found 3 proved equivalent and 1 waived.
