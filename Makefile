@@ -102,6 +102,13 @@ test-case4-full:
 	BUILD_DIR=$(abspath $(BUILD))/tb BOL_CASE4_PATTERNS=2000 $(PYTHON) dv/tb/run.py --module test_bp \
 	  --testcase test_case4_bp_matches_model
 
+# Use case 1 on its second seed set, whose error seed took no part in any
+# design choice (outside CI)
+.PHONY: test-case1-check
+test-case1-check:
+	BUILD_DIR=$(abspath $(BUILD))/tb BOL_CASE1_SEED_SET=check $(PYTHON) dv/tb/run.py --module test_usecases \
+	  --testcase test_case1_latency --run-dir $(abspath $(BUILD))/tb/case1_check
+
 # Use case 3 on the 1,600-qubit code of the full-size BP build, with more
 # shots than CI runs on the 400-qubit code (outside CI)
 CASE3_SHOTS ?= 50

@@ -1,6 +1,7 @@
 # Use-case tests of the lean build
 
 import math
+import os
 
 import cocotb
 import numpy as np
@@ -24,6 +25,12 @@ CASE1_ERROR_RATE = 0.005
 CASE1_TARGET_CYCLES = 800
 CASE1_TARGET_FRACTION = 0.99
 CASE1_DEADLINE = 1000
+
+# Error seed of the second use case 1 seed set, which make test-case1-check
+# selects with BOL_CASE1_SEED_SET=check. It was fixed before any run on it
+# and took no part in a design choice, so it checks the latency target on
+# rounds that nothing was tuned to.
+CASE1_CHECK_SEED = 83117
 
 # Use case 2 figures
 CASE2_ROUNDS = 200
@@ -58,6 +65,15 @@ class DataState:
 def nearest_rank(values, fraction):
     ordered = sorted(values)
     return ordered[max(0, math.ceil(fraction * len(ordered)) - 1)]
+
+
+def case1_error_seed(tb):
+    seed_set = os.environ.get("BOL_CASE1_SEED_SET", "tuning")
+    if seed_set == "tuning":
+        return seed_set, 1000 + tb.seed
+    if seed_set == "check":
+        return seed_set, CASE1_CHECK_SEED
+    raise AssertionError(f"BOL_CASE1_SEED_SET is {seed_set!r}, expected tuning or check")
 
 
 def frame_syndromes(code, model):
@@ -128,13 +144,17 @@ async def test_case1_latency(dut):
 
     # Code and model
     code = codes.named_code("hgp32")
-    tb.log.info("case 1: %s, n=%d mX=%d mZ=%d, seed %d", code.name, code.n, code.mx, code.mz, tb.seed)
+    seed_set, error_seed = case1_error_seed(tb)
+    tb.log.info(
+        "case 1: %s, n=%d mX=%d mZ=%d, seed %d, %s seed set with error seed %d",
+        code.name, code.n, code.mx, code.mz, tb.seed, seed_set, error_seed,
+    )
     tb.attach_scoreboard()
     await tb.load_code(code, models=[tb.model], brisk=True)
     await tb.driver.set_parameters(deadline=CASE1_DEADLINE)
 
     # Seeded rounds
-    state = DataState(code, np.random.default_rng(1000 + tb.seed))
+    state = DataState(code, np.random.default_rng(error_seed))
     pulses.start()
     results = await run_paced_rounds(tb, state, CASE1_ROUNDS, CASE1_ERROR_RATE, "case 1")
     pulses.stop()
@@ -144,6 +164,7 @@ async def test_case1_latency(dut):
     within = sum(1 for value in latencies if value <= CASE1_TARGET_CYCLES)
     percentile = nearest_rank(latencies, CASE1_TARGET_FRACTION)
     late = [value for value in latencies if value > CASE1_DEADLINE]
+    equal = sum(1 for result in results if not result.errors)
     flips = [[result.status[lane].flips for result in results] for lane in (0, 1)]
     worst_flips = [max(x_flips, z_flips) for x_flips, z_flips in zip(*flips)]
     tb.log.info(
@@ -170,6 +191,8 @@ async def test_case1_latency(dut):
         len(late),
         CASE1_DEADLINE,
     )
+    tb.log.info("case 1: %d of %d rounds equal to the model bit for bit", equal, len(results))
+
     # Epoch lengths and sweeps after a commit, reported only
     log_collector_figures(tb.log, "case 1", collector_figures(pulses, results))
 
