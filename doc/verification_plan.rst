@@ -567,12 +567,17 @@ Outside CI you run the configurations that ``make test`` leaves out:
    python3 dv/unit/lane/run.py
    python3 dv/unit/bp/run.py rows2 full
    python3 dv/unit/readout/run.py full
+   make test-case1-check
    make test-bp-full
    make test-case4-full
    make test-case3-full CASE3_SHOTS=50
    make test-readout-196
    make mutants
 
+``make test-case1-check`` runs ``test_case1_latency`` on the check seed set
+of use case 1 (see "Use cases"), in run folders of its own. CI runs the
+tuning set only, because the check set would add about 7 minutes to the
+``top_full`` suite.
 ``make test-bp-full`` runs the two ``test_bp`` tests of the ``full_bp``
 build, use case 1 with BP and the iteration length on the 1,600-qubit
 code. They stay out of CI because the build alone took 400 s and each test
@@ -584,8 +589,8 @@ about 31 minutes with its build on one core. ``make test-case3-full`` runs use c
 the ``full_bp`` build with ``CASE3_SHOTS`` shots (50 unless set), where CI
 runs two shots on the 400-qubit code, and ``make test-readout-196`` runs the
 readout of the 196-operator code, which needs ``MAX_LOGICALS`` 256. The
-``full_bp`` build serves only these targets, so CI does not build it. The
-four targets run ``dv/tb/run.py`` directly, so a known failure is reported
+``full_bp`` build serves only these targets, so CI does not build it. These
+targets run ``dv/tb/run.py`` directly, so a known failure is reported
 there as a failure. For their measured figures, see the README's Measured results.
 
 What is not run
@@ -598,6 +603,8 @@ What is not run
   in four states, and the rounds of the 400-qubit code run on the
   simulator's compiled two-state model of the netlist, where an unknown
   value during a round cannot show (see the README, Known issues).
+- Use case 1 on its check seed set in CI. It runs by
+  ``make test-case1-check``.
 - Use case 1 with BP, the BP iteration length on the 1,600-qubit code,
   use case 4 at 2,000 patterns, use case 3 on the 1,600-qubit code and the
   196-operator readout in CI. They run by ``make test-bp-full``,
@@ -1026,7 +1033,10 @@ Use cases (``test_usecases``)
        many epochs after a commit fell back to a sweep. These come from the
        lane probes ``commit_start``, ``epoch_start`` and
        ``collector_overflow``. The figures are reported only, but a missing
-       probe fails the test.
+       probe fails the test. The rounds' errors come from seed 1000 plus
+       the run seed, and ``BOL_CASE1_SEED_SET=check`` (``make
+       test-case1-check``) draws them from seed 83117 instead, with the
+       same code and the same checks.
    * - ``test_case2_streaming``
      - test
      - 200 rounds of the 400-qubit code at a 533-cycle period, with 0.1% data
@@ -1038,6 +1048,52 @@ Use cases (``test_usecases``)
      - Rounds on the 1,600-qubit code until both frames hold bits, then a
        load of the 400-qubit code. A zero round must be answered ZERO and 50
        rounds must match a fresh model.
+
+Use case 1 runs on two seed sets of errors. The tuning set (seed 1001 at
+the default run seed 1) is the one that CI runs and that the earlier
+latency figures were measured on. The check set (seed 83117) was fixed
+before any run on it and took no part in a design choice, so it shows
+whether the target holds on rounds that nothing was tuned to.
+``make test-case1-check`` runs it outside CI. Both sets gave the figures
+below on the current RTL, at run seed 1. The tuning figures were measured
+with the command of the ``top_full`` suite narrowed to this test
+(``dv/tb/run.py --module test_usecases --testcase test_case1_latency``). A
+round counts as equal to the model when the scoreboard found no error in
+it.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 46 27 27
+
+   * - Figure
+     - Tuning set (``make test``)
+     - Check set (``make test-case1-check``)
+   * - Rounds within 800 cycles (target 99%, 297 of 300)
+     - 297 of 300 (99.0%)
+     - 298 of 300 (99.3%)
+   * - Latency 99th percentile, maximum
+     - 771, 812 cycles
+     - 757, 858 cycles
+   * - Rounds past 1,000 cycles (target none)
+     - none
+     - none
+   * - Rounds equal to the model bit for bit
+     - 300 of 300
+     - 300 of 300
+   * - Commit start to commit start, mean and maximum, X and Z lanes
+     - 32.0 and 44, 33.6 and 48 cycles
+     - 32.0 and 44, 33.8 and 49 cycles
+   * - First epoch start to first commit start, mean and maximum, X and
+       Z lanes
+     - 220.4 and 251, 232.5 and 258 cycles
+     - 222.6 and 256, 236.0 and 258 cycles
+   * - Epochs after a commit that fell back to a sweep
+     - none of 4,737
+     - none of 4,550
+
+Both sets meet every use case 1 target, with one round to spare on the
+check set and none on the tuning set. Either simulation took about 410 s,
+after a 311 s build of the full-size model on two jobs.
 
 Use case 3 is run by ``test_readout`` below. Use case 4 and use case 1 with
 BP are run at the top level by ``test_bp``, and their model figures are given
