@@ -21,10 +21,7 @@ module bol_bp_check (
 );
 
   parameter integer MAX_QUBITS = 2048;
-  // Kept for a uniform parameter list with the other BP units.
-  /* verilator lint_off UNUSEDPARAM */
   parameter integer MAX_GENS = 1024;
-  /* verilator lint_on UNUSEDPARAM */
 
   /* verilator lint_off UNUSEDPARAM */
   `include "bol_defs.vh"
@@ -77,14 +74,15 @@ module bol_bp_check (
   localparam integer PORTS = BOL_BP_PORTS;
   localparam integer EDGES_W = 4;
   localparam integer AGE_W = 3;
-  localparam integer CHECKS_W = 7;
+  localparam integer PROC_CHECKS = bol_bp_proc_checks(MAX_GENS);
+  localparam integer CHECKS_W = $clog2(PROC_CHECKS + 1);
   localparam integer COUNT_W = 3;
   localparam integer OFFSET_W = BOL_BP_PORT_OFFSET_W;
   localparam integer SUMMARY_W = 7;
   localparam [EDGES_W-1:0] EDGES_LIMIT = BOL_BP_MAX_EDGES[EDGES_W-1:0];
   localparam [AGE_W-1:0] AGE_LIMIT = BOL_BP_SPAN[AGE_W-1:0];
   localparam [AGE_W-1:0] AGE_MAX = {AGE_W{1'b1}};
-  localparam [CHECKS_W-1:0] CHECKS_LIMIT = BOL_BP_PROC_CHECKS[CHECKS_W-1:0];
+  localparam [CHECKS_W-1:0] CHECKS_LIMIT = PROC_CHECKS[CHECKS_W-1:0];
   localparam integer ENTRY_W = BOL_BP_PROC_W + BOL_BP_BEAT_W;
   localparam integer RULES = {28'd0, BOL_SCHED_OPEN_END} + 1;
 

@@ -44,7 +44,7 @@ module bol_bp_proc (
   localparam integer STATE_W = STATE_SGN_LSB + EDGES;
   localparam integer RESULT_W = STATE_SGN_LSB;
 
-  localparam integer ORDINAL_W = $clog2(BOL_BP_PROC_CHECKS);
+  localparam integer ORDINAL_W = $clog2(bol_bp_proc_checks(MAX_GENS));
 
   input wire clk;
   input wire rst_n;
@@ -118,7 +118,9 @@ module bol_bp_proc (
       .extr_ordinal(extr_ordinal)
   );
 
-  bol_bp_proc_minima u_minima (
+  bol_bp_proc_minima #(
+      .MAX_GENS(MAX_GENS)
+  ) u_minima (
       .clk(clk),
       .rst_n(rst_n),
       .flush(flush),
@@ -141,7 +143,9 @@ module bol_bp_proc (
       .unsatisfied(unsatisfied)
   );
 
-  bol_bp_proc_state u_state (
+  bol_bp_proc_state #(
+      .MAX_GENS(MAX_GENS)
+  ) u_state (
       .clk(clk),
       .rst_n(rst_n),
       .flush(flush),

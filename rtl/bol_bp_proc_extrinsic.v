@@ -55,7 +55,7 @@ module bol_bp_proc_extrinsic (
   localparam integer STATE_SGN_LSB = STATE_PAR_BIT + 1;
   localparam integer STATE_W = STATE_SGN_LSB + EDGES;
 
-  localparam integer ORDINAL_W = $clog2(BOL_BP_PROC_CHECKS);
+  localparam integer ORDINAL_W = $clog2(bol_bp_proc_checks(MAX_GENS));
 
   // Magnitude of an edge that does not exist
   localparam [ABS_W-1:0] ABS_EMPTY = 8'd128;

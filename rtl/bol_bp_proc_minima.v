@@ -23,6 +23,8 @@ module bol_bp_proc_minima (
     unsatisfied
 );
 
+  parameter integer MAX_GENS = 1024;
+
   /* verilator lint_off UNUSEDPARAM */
   `include "bol_defs.vh"
   /* verilator lint_on UNUSEDPARAM */
@@ -45,7 +47,7 @@ module bol_bp_proc_minima (
   localparam integer STATE_W = STATE_SGN_LSB + EDGES;
   localparam integer RESULT_W = STATE_SGN_LSB;
 
-  localparam integer ORDINAL_W = $clog2(BOL_BP_PROC_CHECKS);
+  localparam integer ORDINAL_W = $clog2(bol_bp_proc_checks(MAX_GENS));
 
   // Magnitude of an edge that does not exist
   localparam [ABS_W-1:0] ABS_EMPTY = 8'd128;

@@ -13,6 +13,8 @@ module bol_bp_proc_state (
     state_rdata_odd
 );
 
+  parameter integer MAX_GENS = 1024;
+
   /* verilator lint_off UNUSEDPARAM */
   `include "bol_defs.vh"
   /* verilator lint_on UNUSEDPARAM */
@@ -30,8 +32,9 @@ module bol_bp_proc_state (
   localparam integer STATE_W = STATE_SGN_LSB + EDGES;
 
   // Check ordinals, split over two single-port banks by their low bit
-  localparam integer ORDINAL_W = $clog2(BOL_BP_PROC_CHECKS);
-  localparam integer STATE_DEPTH = BOL_BP_PROC_CHECKS / 2;
+  localparam integer PROC_CHECKS = bol_bp_proc_checks(MAX_GENS);
+  localparam integer ORDINAL_W = $clog2(PROC_CHECKS);
+  localparam integer STATE_DEPTH = PROC_CHECKS / 2;
   localparam integer STATE_ADDR_W = ORDINAL_W - 1;
 
   input wire clk;

@@ -273,7 +273,6 @@ localparam integer BOL_BP_EDGE_W = 3;
 localparam integer BOL_BP_MAX_BEATS = 256;
 localparam integer BOL_BP_BEAT_W = 8;
 localparam integer BOL_BP_BEATS_W = 9;
-localparam integer BOL_BP_PROC_CHECKS = 64;
 localparam integer BOL_BP_MAG_W = 5;
 localparam integer BOL_BP_MAG_MAX = 31;
 localparam integer BOL_BP_POST_W = 8;
@@ -281,6 +280,28 @@ localparam integer BOL_BP_POST_MAX = 127;
 localparam integer BOL_BP_ROW_W = 4;
 localparam integer BOL_BP_SEEDED_W = 12;
 localparam integer BOL_BP_ITER_OVERHEAD = 3;
+
+// Check states per BP processor: twice the even share of the build's
+// generators, at least BOL_BP_PROC_CHECKS_MIN, rounded up to a power of two
+// (64 at 1,024 generators, 16 at 256). The loader refuses a schedule that
+// starts more checks on one processor.
+localparam integer BOL_BP_PROC_CHECKS_MIN = 8;
+
+// Every module that includes this header declares the function, so a child
+// instance's copy hides its parent's. The copies are identical.
+/* verilator lint_off VARHIDDEN */
+function integer bol_bp_proc_checks;
+  input integer max_gens;
+  integer share;
+  begin
+    share = (2 * max_gens + BOL_BP_PROCS - 1) / BOL_BP_PROCS;
+    if (share < BOL_BP_PROC_CHECKS_MIN) begin
+      share = BOL_BP_PROC_CHECKS_MIN;
+    end
+    bol_bp_proc_checks = 1 << $clog2(share);
+  end
+endfunction
+/* verilator lint_on VARHIDDEN */
 
 // BP schedule word: four port fields, check index, first and last flags
 localparam integer BOL_BP_WORD_W = 64;

@@ -259,10 +259,28 @@ module bol_bp_proc_chk (
     input logic [1:0] deferred_valid,
     input logic [1:0] bank_new_write,
     input logic [2:0] queue_count,
-    input logic queue_pop
+    input logic queue_pop,
+    input logic flush,
+    input logic iteration_begin,
+    input logic state_read,
+    input logic last_ordinal
 );
 
   localparam int QueueDepth = 4;
+
+  // Track the last check state of the iteration
+  // A further check would wrap the ordinal onto the iteration's first check,
+  // which the commit check's limit must prevent.
+  logic store_full;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || flush || iteration_begin) store_full <= 1'b0;
+    else if (state_read && last_ordinal) store_full <= 1'b1;
+  end
+
+  a_ordinal_no_wrap :
+  assert property (@(posedge clk) disable iff (!rst_n) state_read && !iteration_begin |-> !store_full)
+  else $error("%m: a check started past the processor's check states");
 
   a_state_write_drains :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -321,5 +339,9 @@ bind bol_bp_proc bol_bp_proc_chk u_bp_proc_chk (
     .deferred_valid(u_state.deferred_valid_reg),
     .bank_new_write(u_state.bank_new_write),
     .queue_count(u_writeback.queue_count_reg),
-    .queue_pop(u_writeback.queue_pop)
+    .queue_pop(u_writeback.queue_pop),
+    .flush(flush),
+    .iteration_begin(iteration_begin),
+    .state_read(state_read),
+    .last_ordinal(&check_ordinal)
 );
