@@ -292,7 +292,7 @@ class BlockModel:
         if bp_tables is not None:
             for lane, lane_bp in enumerate(bp_tables):
                 if lane_bp is not None and lane_bp.beats:
-                    found = bp.check_tables(lane_bp, code.n, tables[lane].num_checks)
+                    found = bp.check_tables(lane_bp, code.n, tables[lane].num_checks, max_gens=self.max_gens)
                     if found is not None:
                         raise ValueError(f"lane {lane} BP tables break a loader rule: {found}")
                     self.bp_tables[lane] = lane_bp

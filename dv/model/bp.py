@@ -13,7 +13,8 @@ DELAY = 8
 SPAN = 3
 MAX_EDGES = 8
 MAX_BEATS = 256
-PROC_CHECKS = 64
+PROC_CHECKS_MIN = 8
+FULL_GENS = 1024
 ITER_OVERHEAD = 3
 MAG_MAX = 31
 POST_MAX = 127
@@ -163,6 +164,13 @@ def decode_words(words, beats):
 
 # Loader rules
 
+def proc_checks(max_gens=FULL_GENS):
+    # Checks one processor may start: twice the even share of the build's
+    # generators, at least PROC_CHECKS_MIN, rounded up to a power of two
+    share = max(PROC_CHECKS_MIN, -(-2 * max_gens // PROCS))
+    return 1 << (share - 1).bit_length()
+
+
 def arrival_violations(bp, n, num_checks):
     # Entries the loader refuses as they arrive, in table order
     found = []
@@ -179,11 +187,13 @@ def arrival_violations(bp, n, num_checks):
     return found
 
 
-def check_tables(bp, n, num_checks, arrival=True):
+def check_tables(bp, n, num_checks, arrival=True, max_gens=FULL_GENS):
     # Returns (kind, detail, entry) of the first violation, or None. Arrival
     # violations come first, as a host writing the tables in order meets them.
+    # max_gens is the build's MAX_GENS, which sets the checks per processor.
     if bp.beats == 0:
         return None
+    limit = proc_checks(max_gens)
     if arrival:
         found = arrival_violations(bp, n, num_checks)
         if found:
@@ -238,7 +248,7 @@ def check_tables(bp, n, num_checks, arrival=True):
             if first:
                 if open_check[proc]:
                     details.append(SCHEDULE_FIRST_OPEN)
-                if checks[proc] + 1 > PROC_CHECKS:
+                if checks[proc] + 1 > limit:
                     details.append(SCHEDULE_CHECKS)
                 opened, count, start = True, reads, beat
             elif open_check[proc]:

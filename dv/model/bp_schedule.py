@@ -5,8 +5,8 @@ import time
 
 import numpy as np
 
-from .bp import (BANKS, DELAY, MAX_BEATS, MAX_EDGES, PORT_BANKS, PORTS, PROC_CHECKS, PROCS,
-                 BpTables, ScheduleError, check_tables, pending_fault, schedule_word)
+from .bp import (BANKS, DELAY, FULL_GENS, MAX_BEATS, MAX_EDGES, PORT_BANKS, PORTS, PROCS, BpTables,
+                 ScheduleError, check_tables, pending_fault, proc_checks, schedule_word)
 
 # Cached schedules of an older compiler are compiled again
 COMPILER_REVISION = 3
@@ -543,7 +543,7 @@ def product_starts(h1, lane, seed=0, ordered=True):
 
 # Table assembly
 
-def _assemble(problem, group_of, start, solutions, max_qubits):
+def _assemble(problem, group_of, start, solutions, max_qubits, limit):
     placement = [None] * max_qubits
     location = {}
     for g, solution in enumerate(solutions):
@@ -580,8 +580,8 @@ def _assemble(problem, group_of, start, solutions, max_qubits):
             raise ScheduleError(f"more than {PROCS} checks open at beat {first}")
         proc = int(free[np.argmin(load[free])])
         load[proc] += 1
-        if load[proc] > PROC_CHECKS:
-            raise ScheduleError(f"processor {proc} takes more than {PROC_CHECKS} checks")
+        if load[proc] > limit:
+            raise ScheduleError(f"processor {proc} takes more than {limit} checks")
         free_from[proc] = last + 1
         for beat in range(first, last + 1):
             words[proc, beat] = schedule_word(reads[index].get(beat, []), check=problem.checks[index],
@@ -646,11 +646,14 @@ def _starts_valid(problem, start):
 
 
 def compile_schedule(lane_tables, max_qubits=2048, seed=0, max_beats=MAX_BEATS, search_time=30.0,
-                     time_limit=120.0, start_hints=(), verbose=False):
+                     time_limit=120.0, start_hints=(), verbose=False, max_gens=FULL_GENS):
     started = time.monotonic()
     problem = _Problem(lane_tables, max_qubits)
     if problem.count == 0:
         raise ScheduleError("the lane has no check to schedule")
+    limit = proc_checks(max_gens)
+    if problem.count > PROCS * limit:
+        raise ScheduleError(f"{problem.count} checks exceed {PROCS} processors of {limit} checks")
     rng = np.random.default_rng(seed)
     span = problem.beats_per_check
     group_of = _assign_groups(problem, rng, verbose)
@@ -700,8 +703,8 @@ def compile_schedule(lane_tables, max_qubits=2048, seed=0, max_beats=MAX_BEATS, 
                 break
         if len(solutions) < PORTS:
             continue
-        tables = _assemble(problem, group_of, start, solutions, max_qubits)
-        problem_found = check_tables(tables, problem.n, problem.num_checks)
+        tables = _assemble(problem, group_of, start, solutions, max_qubits, limit)
+        problem_found = check_tables(tables, problem.n, problem.num_checks, max_gens=max_gens)
         fault = pending_fault(tables)
         if problem_found is not None or fault is not None:
             raise ScheduleError(f"compiled schedule breaks a rule: loader {problem_found}, pending {fault}")
@@ -710,7 +713,7 @@ def compile_schedule(lane_tables, max_qubits=2048, seed=0, max_beats=MAX_BEATS, 
     raise ScheduleError(f"no schedule within {max_beats} beats")
 
 
-def lane_schedule(code, lane, max_qubits=2048, seed=0, cache_dir=None, verbose=False):
+def lane_schedule(code, lane, max_qubits=2048, seed=0, cache_dir=None, verbose=False, max_gens=FULL_GENS):
     # Compile one lane of a code, with the product starts when the code is a
     # product, and keep the result in cache_dir when one is given
     import hashlib
@@ -726,13 +729,13 @@ def lane_schedule(code, lane, max_qubits=2048, seed=0, cache_dir=None, verbose=F
         data = np.load(path)
         placement = [None if q < 0 else int(q) for q in data["placement"]]
         cached = BpTables(beats=int(data["beats"]), placement=placement, words=data["words"].astype(np.uint64))
-        if check_tables(cached, code.n, checks.shape[0]) is None and pending_fault(cached) is None:
+        if check_tables(cached, code.n, checks.shape[0], max_gens=max_gens) is None and pending_fault(cached) is None:
             return cached
     hints = []
     if code.h1 is not None and code.name.startswith("hgp"):
         hints = [product_starts(code.h1, lane, seed=seed, ordered=ordered) for ordered in (True, False)]
     tables = compile_schedule(lane_tables(gens, checks, code.n), max_qubits, seed=seed, start_hints=hints,
-                              verbose=verbose)
+                              verbose=verbose, max_gens=max_gens)
     if path:
         os.makedirs(cache_dir, exist_ok=True)
         placement = np.array([-1 if q is None else q for q in tables.placement], dtype=np.int64)

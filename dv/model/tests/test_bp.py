@@ -268,6 +268,27 @@ def test_check_tables_schedule_rules():
     assert bp.check_tables(tables, 4, 2) == (bp.VIOLATION_CHECK_INDEX, 0, 10 * entry + 2)
 
 
+@pytest.mark.parametrize("max_gens, limit", [(1024, 64), (512, 32), (384, 32), (256, 16), (200, 16), (128, 8),
+                                              (64, 8), (1, 8)])
+def test_proc_checks(max_gens, limit):
+    assert bp.proc_checks(max_gens) == limit
+
+
+@pytest.mark.parametrize("max_gens", [64, 256, 1024])
+def test_check_tables_check_limit(max_gens):
+    word = bp.schedule_word
+    limit = bp.proc_checks(max_gens)
+    tables = loader_case()
+    tables.beats = limit + 2
+    for beat in range(limit):
+        tables.words[7, beat] = word([(1 + beat % 30, 0)], check=0, first=True, last=True)
+    assert bp.check_tables(tables, 4, 2, max_gens=max_gens) is None
+    tables.words[7, limit] = word([(1, 0)], check=1, first=True, last=True)
+    found = bp.check_tables(tables, 4, 2, max_gens=max_gens)
+    assert found == (bp.VIOLATION_SCHEDULE, bp.SCHEDULE_CHECKS, 7 * bp.MAX_BEATS + limit)
+    assert bp.check_tables(tables, 4, 2, max_gens=2 * max_gens + 32 * 8) is None
+
+
 def test_check_tables_walk_order():
     word = bp.schedule_word
     entry = bp.MAX_BEATS

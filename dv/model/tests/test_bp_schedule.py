@@ -19,8 +19,8 @@ def lane_of(name, lane):
     return code, tables.lane_tables(*code.lane_matrices(lane), code.n)
 
 
-def check_compiled(result, lane_tables):
-    assert bp.check_tables(result, lane_tables.n, lane_tables.num_checks) is None
+def check_compiled(result, lane_tables, max_gens=bp.FULL_GENS):
+    assert bp.check_tables(result, lane_tables.n, lane_tables.num_checks, max_gens=max_gens) is None
     assert bp.pending_fault(result) is None
     placed = sorted(q for q in result.placement if q is not None)
     assert placed == list(range(lane_tables.n))
@@ -55,6 +55,34 @@ def test_hgp16(lane):
     check_compiled(result, lane_tables)
     print(f"hgp16 lane {'XZ'[lane]}: {result.beats} beats per iteration, "
           f"{bp.iteration_cycles(result.beats)} cycles, {time.monotonic() - started:.1f} s")
+
+
+def processor_loads(result):
+    # Checks started by each processor
+    return np.bincount([item.proc for item in bp.scheduled_checks(result)], minlength=bp.PROCS)
+
+
+@pytest.mark.parametrize("name", ["surface3", "hgp8", "hgp16"])
+def test_layout_build_limit(name):
+    # The layout build (512 qubits, 256 generators) holds 16 checks per
+    # processor; the compiler keeps every lane of these codes within it
+    limit = bp.proc_checks(256)
+    assert limit == 16
+    for lane in (0, 1):
+        code, lane_tables = lane_of(name, lane)
+        result = bp_schedule.lane_schedule(code, lane, 512, cache_dir=CACHE, max_gens=256)
+        check_compiled(result, lane_tables, max_gens=256)
+        loads = processor_loads(result)
+        print(f"{name} lane {'XZ'[lane]}: {lane_tables.num_checks} checks, at most {loads.max()} per processor")
+        assert loads.max() <= limit
+
+
+def test_compiler_refuses_past_the_limit():
+    # 768 checks do not fit 32 processors of 16 checks
+    code, lane_tables = lane_of("hgp32", 0)
+    assert lane_tables.num_checks > bp.PROCS * bp.proc_checks(256)
+    with pytest.raises(bp.ScheduleError, match="processors of 16 checks"):
+        bp_schedule.compile_schedule(lane_tables, 2048, max_gens=256)
 
 
 @pytest.mark.parametrize("lane", [0, 1])
