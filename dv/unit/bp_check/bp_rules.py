@@ -5,7 +5,7 @@ PORTS = 4
 PORT_BANKS = 32
 SPAN = 3
 MAX_EDGES = 8
-PROC_CHECKS = 64
+PROC_CHECKS_MIN = 8
 MAX_BEATS = 256
 
 PLACEMENT = 13
@@ -35,10 +35,17 @@ DETAIL_NAMES = {
     (SCHEDULE, LAST_CLOSED): "last with no check",
     (SCHEDULE, SPAN_FAR): "read past the span",
     (SCHEDULE, EDGES): "more than 8 edges",
-    (SCHEDULE, CHECKS): "more than 64 checks",
+    (SCHEDULE, CHECKS): "too many checks on a processor",
     (SCHEDULE, EMPTY): "check with no edge",
     (SCHEDULE, OPEN_END): "check open at the end",
 }
+
+
+def proc_checks(max_gens):
+    """Checks one processor may start: twice the even share of MAX_GENS, at
+    least PROC_CHECKS_MIN, rounded up to a power of two."""
+    share = max(PROC_CHECKS_MIN, -(-2 * max_gens // PROCS))
+    return 1 << (share - 1).bit_length()
 
 
 def port_field(valid, row, offset):
@@ -66,11 +73,12 @@ def decode_word(word):
     return ports, bool(word >> 60 & 1), bool(word >> 61 & 1)
 
 
-def check_tables(placement, words, n, beats):
+def check_tables(placement, words, n, beats, limit):
     """First violation as (kind, detail, entry), or None.
 
     placement: list of 16-bit placement words per slot.
     words: words[p][b] schedule words.
+    limit: checks one processor may start.
     """
     if beats == 0:
         return None
@@ -117,7 +125,7 @@ def check_tables(placement, words, n, beats):
             total = (0 if first else edges[p]) + len(ports)
             if in_check and total > MAX_EDGES:
                 rules.add(EDGES)
-            if first and checks[p] >= PROC_CHECKS:
+            if first and checks[p] >= limit:
                 rules.add(CHECKS)
             if last and in_check and total == 0:
                 rules.add(EMPTY)
@@ -136,7 +144,7 @@ def check_tables(placement, words, n, beats):
     return None
 
 
-def good_tables(rng, n, max_qubits, beats, fill=0.7):
+def good_tables(rng, n, max_qubits, beats, limit, fill=0.7):
     """A placement and schedule that break no rule."""
     slots = rng.sample(range(max_qubits), n)
     placement = [0] * max_qubits
@@ -148,7 +156,7 @@ def good_tables(rng, n, max_qubits, beats, fill=0.7):
     for p in range(PROCS):
         beat = 0
         count = 0
-        while beat < beats and count < PROC_CHECKS:
+        while beat < beats and count < limit:
             if rng.random() > fill:
                 beat += 1
                 continue

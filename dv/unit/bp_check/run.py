@@ -16,11 +16,15 @@ RTL_DIR = Path(os.environ.get("BOL_RTL_DIR", ROOT / "rtl"))
 SVA_DIR = ROOT / "dv" / "sva"
 TOPLEVEL = "bol_bp_check"
 
-# Name: (MAX_QUBITS, random trials)
+# Name: (MAX_QUBITS, MAX_GENS, random trials, tests or None for all). The
+# sizes give 16, 32 and 64 checks per processor. floor runs the check limit
+# test alone at the smallest limit, 8, where the other tests' fixed schedules
+# start too many checks.
 CONFIGS = {
-    "small": (256, 20),
-    "mid": (384, 20),
-    "full": (2048, 6),
+    "small": (256, 256, 20, None),
+    "mid": (384, 384, 20, None),
+    "full": (2048, 1024, 6, None),
+    "floor": (256, 64, 0, ["test_check_limit"]),
 }
 
 # Build jobs and extra Verilator flags (coverage) from dv/run_tests.py
@@ -38,17 +42,19 @@ def count_results(results_xml):
 
 
 def run(name, seed, testcase=None):
-    max_qubits, trials = CONFIGS[name]
+    max_qubits, max_gens, trials, tests = CONFIGS[name]
+    if testcase is None:
+        testcase = tests
     build_dir = Path(os.environ.get("BUILD_DIR", ROOT / "build")) / f"bp_check_{name}"
     if str(HERE) not in sys.path:
         sys.path.insert(0, str(HERE))
-    print(f"bp_check [{name}]: building MAX_QUBITS={max_qubits} in {build_dir}", flush=True)
+    print(f"bp_check [{name}]: building MAX_QUBITS={max_qubits} MAX_GENS={max_gens} in {build_dir}", flush=True)
     runner = get_runner("verilator")
     runner.build(
         sources=[RTL_DIR / "bol_bp_check.v", SVA_DIR / "bol_bp_check_chk.sv"],
         includes=[RTL_DIR],
         hdl_toplevel=TOPLEVEL,
-        parameters={"MAX_QUBITS": max_qubits},
+        parameters={"MAX_QUBITS": max_qubits, "MAX_GENS": max_gens},
         build_args=EXTRA_FLAGS + ["--assert", "-Wno-fatal", "-Wno-lint", "-Wno-style", "--x-assign", "unique",
                     "--x-initial", "unique", "-O2"],
         build_dir=build_dir,
@@ -68,6 +74,7 @@ def run(name, seed, testcase=None):
         plusargs=["+verilator+rand+reset+2", f"+verilator+seed+{seed}"],
         extra_env={
             "BP_CHECK_MAX_QUBITS": str(max_qubits),
+            "BP_CHECK_MAX_GENS": str(max_gens),
             "BP_CHECK_TRIALS": str(trials),
             "PYTHONDONTWRITEBYTECODE": "1",
         },

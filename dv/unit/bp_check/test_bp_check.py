@@ -10,6 +10,8 @@ from cocotb.triggers import ReadOnly, RisingEdge
 import bp_rules as br
 
 MAX_QUBITS = int(os.environ.get("BP_CHECK_MAX_QUBITS", "256"))
+MAX_GENS = int(os.environ.get("BP_CHECK_MAX_GENS", "256"))
+PROC_CHECKS = br.proc_checks(MAX_GENS)
 TRIALS = int(os.environ.get("BP_CHECK_TRIALS", "20"))
 ROWS = MAX_QUBITS // 128
 CHUNKS = (MAX_QUBITS + 63) // 64
@@ -112,9 +114,9 @@ class Bench:
 
     async def expect(self, label, tables, n, beats, want=None):
         if want is None:
-            want = br.check_tables(tables.placement, tables.words, n, beats)
+            want = br.check_tables(tables.placement, tables.words, n, beats, PROC_CHECKS)
         else:
-            model = br.check_tables(tables.placement, tables.words, n, beats)
+            model = br.check_tables(tables.placement, tables.words, n, beats, PROC_CHECKS)
             assert model == want, f"{label}: reference gives {model}, case expects {want}"
         got, cycles = await self.run(tables, n, beats)
         assert got == want, f"{label}: checker gave {got}, want {want}"
@@ -167,18 +169,19 @@ async def test_good_tables(dut):
     await bench.start()
     for trial, (n, beats) in enumerate([(MAX_QUBITS, 256), (1, 1), (MAX_QUBITS - 1, 2), (MAX_QUBITS // 3, 65),
                                         (MAX_QUBITS // 2, 200)]):
-        placement, words = br.good_tables(bench.rng, n, MAX_QUBITS, beats)
+        placement, words = br.good_tables(bench.rng, n, MAX_QUBITS, beats, PROC_CHECKS)
         cycles = await bench.expect(f"good tables {trial} n {n} beats {beats}", Tables(placement, words), n, beats,
                                     want=None)
         assert cycles <= MAX_QUBITS + CHUNKS + beats + 12, f"walk took {cycles} cycles"
 
-    # Checks at every limit: 8 edges over 4 beats and 64 checks on one processor
+    # Checks at every limit: 8 edges over 4 beats and the build's checks on
+    # one processor
     tables = Tables(full_placement(MAX_QUBITS))
     tables.words[0][0] = word([(0, 0), (1, 0)], first=True)
     tables.words[0][1] = word([])
     tables.words[0][2] = word([(2, 0), (3, 0)])
     tables.words[0][3] = word([(0, 1), (1, 1), (2, 1), (3, 1)], last=True)
-    for beat in range(4, 4 + 63):
+    for beat in range(4, 4 + PROC_CHECKS):
         tables.words[1][beat] = word([(0, 5)], first=True, last=True)
     tables.words[2][256 - 1] = word([(3, 31)], first=True, last=True)
     await bench.expect("limits", tables, MAX_QUBITS, 256, want=None)
@@ -217,7 +220,7 @@ async def test_placement_rules(dut):
     far = placed({MAX_QUBITS - 1: br.placement_word(base[min(slot_of.values())] & 0x7FF)})
     if base[MAX_QUBITS - 1]:
         far.placement[empty[0]] = base[MAX_QUBITS - 1]
-    want = br.check_tables(far.placement, far.words, n, 3)
+    want = br.check_tables(far.placement, far.words, n, 3, PROC_CHECKS)
     assert want[:2] == (br.PLACEMENT, br.DUPLICATE)
     await bench.expect("duplicate in the last slot", far, n, 3)
     two = placed({empty[0]: br.placement_word(qubit), empty[1]: br.placement_word(3)})
@@ -236,7 +239,7 @@ async def test_placement_rules(dut):
     # A duplicate is reported before a missing qubit
     tables = placed({slot_of[2]: 0, empty[-1]: br.placement_word(7)})
     await bench.expect("duplicate before missing", tables, n, 3)
-    got = br.check_tables(tables.placement, tables.words, n, 3)
+    got = br.check_tables(tables.placement, tables.words, n, 3, PROC_CHECKS)
     assert got[1] == br.DUPLICATE
 
     # Every qubit of a full-size geometry placed, and n = 1
@@ -297,16 +300,57 @@ async def test_schedule_rules(dut):
                                                  (8, 3): word([]), (8, 4): word([(1, 8)], last=True)}),
                        n, beats, want=None)
 
-    # The 65th check of one processor
+    # One check past the limit on one processor
     tables = Tables(placement, simple_schedule(0))
-    for beat in range(65):
+    for beat in range(PROC_CHECKS + 1):
         tables.words[13][beat] = word([(1, 13)], first=True, last=True)
-    await bench.expect("65 checks", tables, n, 70, want=(br.SCHEDULE, br.CHECKS, entry(13, 64)))
+    await bench.expect(f"{PROC_CHECKS + 1} checks", tables, n, PROC_CHECKS + 6,
+                       want=(br.SCHEDULE, br.CHECKS, entry(13, PROC_CHECKS)))
 
     # Words past the beat count are never read
     tables = Tables(placement, simple_schedule(beats))
     tables.words[0][beats] = word([(0, 0)])
     await bench.expect("word past the schedule", tables, n, beats, want=None)
+
+
+@cocotb.test()
+async def test_check_limit(dut):
+    """The build's checks per processor pass on every processor and one more is refused."""
+    bench = Bench(dut, 18)
+    await bench.start()
+    n = MAX_QUBITS // 2
+    placement = full_placement(n, seed=10)
+    dut._log.info(f"MAX_GENS {MAX_GENS}: {PROC_CHECKS} checks per processor")
+
+    def entry(p, beat):
+        return p * 256 + beat
+
+    # One-beat checks: every processor at the limit, then one more on one or two
+    at_limit = Tables(placement, simple_schedule(PROC_CHECKS))
+    await bench.expect("every processor at the limit", at_limit, n, PROC_CHECKS, want=None)
+    over = Tables(placement, simple_schedule(PROC_CHECKS))
+    over.words[31][PROC_CHECKS] = word([(3, 7)], first=True, last=True)
+    await bench.expect("one more on the last processor", over, n, PROC_CHECKS + 1,
+                       want=(br.SCHEDULE, br.CHECKS, entry(31, PROC_CHECKS)))
+    over.words[4][PROC_CHECKS] = word([(0, 9)], first=True, last=True)
+    await bench.expect("one more on two processors", over, n, PROC_CHECKS + 1,
+                       want=(br.SCHEDULE, br.CHECKS, entry(4, PROC_CHECKS)))
+
+    # A new walk counts from zero
+    await bench.expect("at the limit after a refusal", at_limit, n, PROC_CHECKS, want=None)
+
+    # Checks of three beats with an idle beat between them count once each
+    beats = 4 * PROC_CHECKS + 2
+    spread = Tables(placement)
+    for index in range(PROC_CHECKS):
+        beat = 4 * index
+        spread.words[20][beat] = word([(0, 20)], first=True)
+        spread.words[20][beat + 1] = word([(1, 20)])
+        spread.words[20][beat + 2] = word([(2, 20)], last=True)
+    await bench.expect("three-beat checks at the limit", spread, n, beats, want=None)
+    spread.words[20][beats - 1] = word([], first=True, last=True)
+    await bench.expect("an empty check past the limit", spread, n, beats,
+                       want=(br.SCHEDULE, br.CHECKS, entry(20, beats - 1)))
 
 
 @cocotb.test()
@@ -348,7 +392,8 @@ async def test_random_faults(dut):
     for trial in range(TRIALS):
         n = bench.rng.randint(1, MAX_QUBITS)
         beats = bench.rng.choice((1, 2, 5, 17, 64, bench.rng.randint(1, 256)))
-        placement, words = br.good_tables(bench.rng, n, MAX_QUBITS, beats, fill=bench.rng.choice((0.3, 0.7, 1.0)))
+        placement, words = br.good_tables(bench.rng, n, MAX_QUBITS, beats, PROC_CHECKS,
+                                          fill=bench.rng.choice((0.3, 0.7, 1.0)))
         tables = Tables(placement, words)
         for _ in range(bench.rng.randint(0, 3)):
             fault = bench.rng.random()
@@ -365,7 +410,7 @@ async def test_random_faults(dut):
                     port = bench.rng.randrange(4)
                     field = (tables.words[p][beat] >> (12 * port)) & 0xFFF | 0x800
                     tables.words[other][beat] |= field << (12 * port)
-        want = br.check_tables(tables.placement, tables.words, n, beats)
+        want = br.check_tables(tables.placement, tables.words, n, beats, PROC_CHECKS)
         got, _ = await bench.run(tables, n, beats)
         assert got == want, f"trial {trial} n {n} beats {beats}: checker {got}, reference {want}"
         key = "none" if want is None else br.DETAIL_NAMES[want[:2]]
@@ -379,10 +424,12 @@ async def test_reset_and_restart(dut):
     bench = Bench(dut, 17)
     await bench.start()
     n = MAX_QUBITS // 2
-    tables = Tables(full_placement(n, 2), simple_schedule(40))
-    tables.words[9][30] = word([(0, 0)])
+    beats = min(40, PROC_CHECKS)
+    fault_beat = beats * 3 // 4
+    tables = Tables(full_placement(n, 2), simple_schedule(beats))
+    tables.words[9][fault_beat] = word([(0, 0)])
     dut.num_qubits.value = n
-    dut.beats.value = 40
+    dut.beats.value = beats
     bench.tables = tables
     dut.start.value = 1
     await RisingEdge(dut.clk)
@@ -399,14 +446,14 @@ async def test_reset_and_restart(dut):
         assert dut.done.value == 0 and dut.busy.value == 0, "walk went on after reset"
         assert dut.place_rd_en.value == 0 and dut.sched_rd_en.value == 0, "read after reset"
         await RisingEdge(dut.clk)
-    await bench.expect("walk after reset", tables, n, 40, want=(br.SCHEDULE, br.OUTSIDE, 9 * 256 + 30))
+    await bench.expect("walk after reset", tables, n, beats, want=(br.SCHEDULE, br.OUTSIDE, 9 * 256 + fault_beat))
 
     # A new start in mid-walk begins the walk again
     dut.num_qubits.value = n
-    dut.beats.value = 40
+    dut.beats.value = beats
     dut.start.value = 1
     await RisingEdge(dut.clk)
     dut.start.value = 0
     await bench.cycles(MAX_QUBITS + 10)
-    good = Tables(full_placement(n, 2), simple_schedule(40))
-    await bench.expect("restart in mid-walk", good, n, 40, want=None)
+    good = Tables(full_placement(n, 2), simple_schedule(beats))
+    await bench.expect("restart in mid-walk", good, n, beats, want=None)
