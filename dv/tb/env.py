@@ -38,10 +38,12 @@ def code_table_writes(code):
     return writes
 
 
-def bp_tables_of(code, max_qubits):
-    # Compile both lanes' placement and schedule, cached under the build folder
+def bp_tables_of(code, size):
+    # Compile both lanes' placement and schedule for the build's size, cached
+    # under the build folder
     cache = os.path.join(os.environ.get("BUILD_DIR", "build"), "bp_schedules")
-    return [bp_schedule.lane_schedule(code, lane, max_qubits, cache_dir=cache) for lane in (0, 1)]
+    return [bp_schedule.lane_schedule(code, lane, size["max_qubits"], cache_dir=cache, max_gens=size["max_gens"])
+            for lane in (0, 1)]
 
 
 class Testbench:
@@ -117,7 +119,7 @@ class Testbench:
         if with_bp:
             if not self.features["bp"]:
                 raise AssertionError("test needs a build with BP (FEATURES bit 0)")
-            bp_tables = bp_tables_of(code, self.size["max_qubits"])
+            bp_tables = bp_tables_of(code, self.size)
             for lane, lane_bp in enumerate(bp_tables):
                 writes.extend(bp.table_writes(lane_bp, lane))
             bp_beats = (bp_tables[0].beats, bp_tables[1].beats)

@@ -76,11 +76,12 @@ ERROR_COMMIT_REFUSED = 3
 _COMPILED = {}
 
 
-def compile_lane(code, lane, max_qubits, seed=0):
-    key = (code.name, lane, max_qubits, seed)
+def compile_lane(code, lane, size, seed=0):
+    key = (code.name, lane, size["max_qubits"], size["max_gens"], seed)
     if key not in _COMPILED:
         cache = os.path.join(os.environ.get("BUILD_DIR", "build"), "bp_schedules")
-        _COMPILED[key] = bp_schedule.lane_schedule(code, lane, max_qubits, seed=seed, cache_dir=cache)
+        _COMPILED[key] = bp_schedule.lane_schedule(code, lane, size["max_qubits"], seed=seed, cache_dir=cache,
+                                                   max_gens=size["max_gens"])
     return copy.deepcopy(_COMPILED[key])
 
 
@@ -107,18 +108,20 @@ def mirror_rows(tables):
     return bp.BpTables(beats=tables.beats, placement=placement, words=words)
 
 
-def faulty_schedule(code, lane, max_qubits, rng):
+def faulty_schedule(code, lane, size, rng):
     # A greedy schedule that ignores the pending rule: it passes every loader
     # rule and still reads a posterior before its write-back
     _, checks = code.lane_matrices(lane)
-    placement = list(compile_lane(code, lane, max_qubits).placement)
+    placement = list(compile_lane(code, lane, size).placement)
     for _ in range(20):
         try:
-            words, beats = schedule_tools.greedy_schedule(checks, placement, rng, delay=0)
+            words, beats = schedule_tools.greedy_schedule(checks, placement, rng, delay=0,
+                                                          limit=bp.proc_checks(size["max_gens"]))
         except schedule_tools.ScheduleError:
             continue
         tables = bp.BpTables(beats=beats, placement=placement, words=words)
-        if bp.check_tables(tables, code.n, checks.shape[0]) is None and bp.pending_fault(tables) is not None:
+        if (bp.check_tables(tables, code.n, checks.shape[0], max_gens=size["max_gens"]) is None
+                and bp.pending_fault(tables) is not None):
             return tables
     raise AssertionError(f"{code.name} {LANES[lane]}: no faulty schedule that passes the loader in 20 draws")
 
@@ -177,7 +180,7 @@ async def load_bp_code(tb, code, bp_tables, expect_valid=True, brisk=True):
 async def open_code(dut, name, max_qubits=None, mirror=False):
     tb = await open_bench(dut, max_qubits)
     tb.code = codes.named_code(name)
-    tables = [compile_lane(tb.code, lane, tb.size["max_qubits"]) for lane in (0, 1)]
+    tables = [compile_lane(tb.code, lane, tb.size) for lane in (0, 1)]
     if mirror:
         tables = [mirror_rows(item) for item in tables]
     tb.bp_tables = tables
@@ -463,8 +466,8 @@ async def test_schedule_fault(dut):
     tb.code = codes.named_code("hgp16")
     rng = np.random.default_rng(800 + tb.seed)
     problems = []
-    good = compile_lane(tb.code, 1, tb.size["max_qubits"])
-    faulty = faulty_schedule(tb.code, 0, tb.size["max_qubits"], rng)
+    good = compile_lane(tb.code, 1, tb.size)
+    faulty = faulty_schedule(tb.code, 0, tb.size, rng)
     tb.log.info("faulty X schedule: L = %d, first pending read (beat, processor, slot) %s", faulty.beats,
                 bp.pending_fault(faulty))
     tb.bp_tables = [faulty, good]
@@ -523,7 +526,7 @@ async def test_bp_off_in_one_lane_by_beats(dut):
     tb.code = codes.named_code("hgp16")
     rng = np.random.default_rng(950 + tb.seed)
     problems = []
-    full = [compile_lane(tb.code, lane, tb.size["max_qubits"]) for lane in (0, 1)]
+    full = [compile_lane(tb.code, lane, tb.size) for lane in (0, 1)]
 
     # Load the X lane with its placement and BP_BEATS 0, the Z lane whole
     off = bp.BpTables(beats=0, placement=list(full[0].placement), words=full[0].words)
@@ -631,7 +634,7 @@ async def test_reload_smaller_code_with_bp(dut):
 
     # A smaller code and schedule after the larger one
     small = codes.named_code("hgp8")
-    tables = [compile_lane(small, lane, tb.size["max_qubits"]) for lane in (0, 1)]
+    tables = [compile_lane(small, lane, tb.size) for lane in (0, 1)]
     tb.log.info("reloading hgp8 (L = %d and %d) after hgp16 (L = %d and %d)", tables[0].beats, tables[1].beats,
                 tb.bp_tables[0].beats, tb.bp_tables[1].beats)
     await load_bp_code(tb, small, tables)
@@ -671,12 +674,12 @@ async def test_loader_refuses_bad_schedules(dut):
     code = codes.named_code("hgp16")
     tb.code = code
     problems = []
-    good = [compile_lane(code, lane, tb.size["max_qubits"]) for lane in (0, 1)]
+    good = [compile_lane(code, lane, tb.size) for lane in (0, 1)]
     cases = [("bank conflict", 0, bank_conflict(good[0])), ("span", 1, span_break(good[1])),
              ("duplicate placement", 1, duplicate_placement(good[1]))]
     for label, lane, broken in cases:
         num_checks = code.lane_matrices(lane)[1].shape[0]
-        expected = bp.check_tables(broken, code.n, num_checks)
+        expected = bp.check_tables(broken, code.n, num_checks, max_gens=tb.size["max_gens"])
         if expected is None:
             problems.append(f"{label}: the model's check finds no violation, the case is not built right")
             continue

@@ -153,7 +153,7 @@ async def load_code(tb, code, operators, with_bp=True, num_logicals=None, extra=
     # schedule length stays behind. Without request the block must already
     # be in load mode.
     driver = tb.driver
-    bp_tables = bp_tables_of(code, tb.size["max_qubits"]) if with_bp else None
+    bp_tables = bp_tables_of(code, tb.size) if with_bp else None
     writes = code_table_writes(code) + (mask_load_writes(operators, skip_zero) if operators is not None else [])
     bp_beats = None
     if bp_tables is not None:

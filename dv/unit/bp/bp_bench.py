@@ -93,9 +93,9 @@ def schedule_compiler():
     return compiler
 
 
-def compiled_case(name, h, n, max_qubits, seed=0, reverse=False, compiled=None):
+def compiled_case(name, h, n, max_qubits, seed=0, reverse=False, compiled=None, max_gens=1024):
     if compiled is None:
-        compiled = schedule_compiler()(lane_tables_for(h, n), max_qubits=max_qubits, seed=seed)
+        compiled = schedule_compiler()(lane_tables_for(h, n), max_qubits=max_qubits, seed=seed, max_gens=max_gens)
     placement = list(compiled.placement) + [None] * (max_qubits - len(compiled.placement))
     words = np.array(compiled.words, dtype=np.uint64)
     if reverse:
@@ -118,12 +118,13 @@ def greedy_code_case(name, h, max_qubits, rng, reverse=False):
     raise AssertionError(f"{name}: no greedy schedule in 20 draws")
 
 
-def greedy_case(name, n, m, max_qubits, rng, order="random", delay=bt.DELAY, max_weight=8):
+def greedy_case(name, n, m, max_qubits, rng, order="random", delay=bt.DELAY, max_weight=8, proc_order="balanced",
+                limit=None):
     for _ in range(20):
         placement = bt.make_placement(n, max_qubits, rng, order)
         h = bt.random_checks(n, m, rng, max_weight=max_weight, placement=placement)
         try:
-            words, beats = bt.greedy_schedule(h, placement, rng, delay=delay)
+            words, beats = bt.greedy_schedule(h, placement, rng, delay=delay, proc_order=proc_order, limit=limit)
         except bt.ScheduleError:
             continue
         return BpCase(name, n, h, placement, words, beats)

@@ -25,7 +25,7 @@ DELAY = 8
 SPAN = 3
 MAX_EDGES = 8
 MAX_BEATS = 256
-PROC_CHECKS = 64
+PROC_CHECKS_MIN = 8
 ITER_OVERHEAD = header_constant("BOL_BP_ITER_OVERHEAD")
 MAX_QUBIT_CHECKS = 8
 
@@ -50,6 +50,13 @@ SUB_SCHEDULE = 1
 
 class ScheduleError(ValueError):
     pass
+
+
+def proc_checks(max_gens):
+    # Checks one processor may start: twice the even share of MAX_GENS, at
+    # least PROC_CHECKS_MIN, rounded up to a power of two
+    share = max(PROC_CHECKS_MIN, -(-2 * max_gens // PROCS))
+    return 1 << (share - 1).bit_length()
 
 
 def rows_of(max_qubits):
@@ -187,17 +194,21 @@ def reverse_rows(placement, words, beats, max_qubits):
 # Greedy schedule
 
 
-def greedy_schedule(h, placement, rng, delay=DELAY, proc_order="balanced", shuffle_checks=True):
+def greedy_schedule(h, placement, rng, delay=DELAY, proc_order="balanced", shuffle_checks=True, limit=None):
     """Place every check of h on a processor and its edges on beats.
 
     With delay below DELAY the pending rule is loosened, which gives
     schedules that pass the loader and may still read a pending posterior.
+    Without a limit, a processor takes at most the checks of a build whose
+    MAX_GENS is h's check count, which no build that holds h refuses.
     """
+    if limit is None:
+        limit = proc_checks(h.shape[0])
     checks = check_qubits(h)
     slot_of = {qubit: slot for slot, qubit in enumerate(placement) if qubit is not None}
     words = np.zeros((PROCS, MAX_BEATS), dtype=np.uint64)
     next_beat = [0] * PROCS
-    proc_checks = [0] * PROCS
+    started = [0] * PROCS
     banks_used = [set() for _ in range(MAX_BEATS)]
     reads_of = {}
     order = list(range(len(checks)))
@@ -210,12 +221,15 @@ def greedy_schedule(h, placement, rng, delay=DELAY, proc_order="balanced", shuff
         slots = [slot_of[q] for q in qubits]
         rng.shuffle(slots)
         if proc_order == "balanced":
-            candidates = sorted(range(PROCS), key=lambda p: (next_beat[p], proc_checks[p], p))
+            candidates = sorted(range(PROCS), key=lambda p: (next_beat[p], started[p], p))
+        elif proc_order == "packed":
+            # Fill the lowest processors up to the limit first
+            candidates = list(range(PROCS))
         else:
             candidates = rng.permutation(PROCS).tolist()
         placed = None
         for proc in candidates:
-            if proc_checks[proc] >= PROC_CHECKS:
+            if started[proc] >= limit:
                 continue
             for start in range(next_beat[proc], MAX_BEATS):
                 beats = _place_edges(slots, start, banks_used, reads_of, delay)
@@ -239,7 +253,7 @@ def greedy_schedule(h, placement, rng, delay=DELAY, proc_order="balanced", shuff
                 by_beat.get(beat, {}), check, first=beat == first, last=beat == last
             )
         next_beat[proc] = last + 1
-        proc_checks[proc] += 1
+        started[proc] += 1
     length = max(next_beat)
     return words, length
 
@@ -283,6 +297,21 @@ def schedule_fault(h, placement, words, beats):
 
 def _keep_flags(word):
     return word & ~((1 << (PORT_FIELD_W * PORTS)) - 1)
+
+
+def fill_processor(words, beats, placement, proc, total):
+    """Append one-edge checks to one processor after the last beat until it
+    starts `total` checks. Each reads a placed slot alone in its beat, so no
+    other rule breaks."""
+    words = np.array(words, dtype=np.uint64, copy=True)
+    started = sum(int(words[proc][beat]) >> FIRST_BIT & 1 for beat in range(beats))
+    slot = next(slot for slot, qubit in enumerate(placement) if qubit is not None)
+    added = max(0, total - started)
+    if beats + added > MAX_BEATS:
+        raise ScheduleError(f"{added} checks after beat {beats - 1} pass beat {MAX_BEATS - 1}")
+    for beat in range(beats, beats + added):
+        words[proc][beat] = schedule_word({slot_bank(slot) // PORT_BANKS: slot}, 0, first=True, last=True)
+    return words, beats + added
 
 
 def add_bank_conflict(words, beats, rows):

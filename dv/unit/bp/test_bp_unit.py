@@ -57,7 +57,7 @@ def named_lane_case(name, lane, reverse=False, seed=0):
     code = codes.named_code(name)
     _, checks = code.lane_matrices(lane)
     cache = os.path.join(os.environ.get("BUILD_DIR", "build"), "bp_schedules")
-    compiled = bp_schedule.lane_schedule(code, lane, MAX_QUBITS, seed=seed, cache_dir=cache)
+    compiled = bp_schedule.lane_schedule(code, lane, MAX_QUBITS, seed=seed, cache_dir=cache, max_gens=MAX_GENS)
     return compiled_case(f"{name} {'XZ'[lane]}{' mirrored' if reverse else ''}", checks, code.n,
                          MAX_QUBITS, reverse=reverse, compiled=compiled)
 
@@ -130,7 +130,7 @@ async def test_random_codes(dut):
         n, m = random_size(rng)
         h = bt.random_checks(n, m, rng)
         try:
-            cases.append(compiled_case(f"random {index} compiled", h, n, MAX_QUBITS, seed=index))
+            cases.append(compiled_case(f"random {index} compiled", h, n, MAX_QUBITS, seed=index, max_gens=MAX_GENS))
         except bp_model().ScheduleError as problem:
             bench.log.warning("compile_schedule refused random code %d (%d qubits, %d checks): %s",
                               index, n, m, problem)
@@ -144,7 +144,7 @@ async def test_random_codes(dut):
         except AssertionError as problem:
             problems.append(f"{name}: {problem}")
     for case in cases:
-        check = bp_model().check_tables(case.model_tables(), case.n, case.num_checks)
+        check = bp_model().check_tables(case.model_tables(), case.n, case.num_checks, max_gens=MAX_GENS)
         if check is not None:
             problems.append(f"{case.name}: the model's commit check refuses the bench's tables: {check}")
             continue
@@ -235,6 +235,34 @@ async def test_first_iteration_convergence(dut):
     finish(bench, problems, "first-iteration convergence", 6)
 
 
+@cocotb.test()
+async def test_check_limit_decode(dut):
+    # Processors filled to the build's checks per processor use every check
+    # state; the commit check passes them and decoding matches the model
+    bench = await open_bench(dut, 15)
+    rng = np.random.default_rng(SEED + 15)
+    limit = bt.proc_checks(MAX_GENS)
+    case = greedy_case("packed", MAX_QUBITS // 2, MAX_GENS // 2, MAX_QUBITS, rng, proc_order="packed", limit=limit)
+    loads = [sum(int(case.words[proc][beat]) >> bt.FIRST_BIT & 1 for beat in range(case.beats))
+             for proc in range(bt.PROCS)]
+    bench.log.info("packed: %d checks over %d beats, %d processors at the limit of %d", case.num_checks,
+                   case.beats, loads.count(limit), limit)
+    problems = []
+    if max(loads) != limit:
+        problems.append(f"the packed schedule starts at most {max(loads)} checks on a processor, limit {limit}")
+    await bench.load(case)
+    seen, _ = await bench.run_check()
+    if seen is not None:
+        problems.append(f"the commit check refuses a schedule at the limit: {seen}")
+    runs = 0
+    for index in range(4):
+        live = error_live(case, rng, 0.02) if index % 2 else random_live(case, rng, 0.2)
+        params = RunParams(iterations=int(rng.integers(2, 17)), scale=12, prior=32)
+        await checked_run(bench, live, params, f"packed run {index}", problems)
+        runs += 1
+    finish(bench, problems, "check limit decode", runs)
+
+
 # Schedules that fault, and BP off
 
 
@@ -251,7 +279,7 @@ async def test_schedule_fault(dut):
         if fault is None:
             problems.append(f"{case.name}: the loosened schedule has no pending read, no fault case")
             continue
-        check = bp.check_tables(case.model_tables(), case.n, case.num_checks)
+        check = bp.check_tables(case.model_tables(), case.n, case.num_checks, max_gens=MAX_GENS)
         if check is not None:
             problems.append(f"{case.name}: the model's commit check refuses the schedule {check},"
                             " so it does not pass the loader")
@@ -479,6 +507,13 @@ def checker_cases(rng):
     cases.append(("bank conflict", _variant(base, "bank conflict", words=words)))
     words, beats = bt.stretch_span(base.words, base.beats)
     cases.append(("span", _variant(base, "span", words=words, beats=beats)))
+
+    # The build's checks per processor on one processor, then one more
+    limit = bt.proc_checks(MAX_GENS)
+    words, beats = bt.fill_processor(base.words, base.beats, base.placement, 5, limit)
+    cases.append(("good at the check limit", _variant(base, "at the check limit", words=words, beats=beats)))
+    words, beats = bt.fill_processor(base.words, base.beats, base.placement, 5, limit + 1)
+    cases.append(("past the check limit", _variant(base, "past the check limit", words=words, beats=beats)))
     return cases
 
 
@@ -496,11 +531,16 @@ async def test_commit_checker(dut):
     cases = checker_cases(rng)
     for label, case in cases:
         await bench.load(case)
-        expected = bp.check_tables(case.model_tables(), case.n, case.num_checks)
+        expected = bp.check_tables(case.model_tables(), case.n, case.num_checks, max_gens=MAX_GENS)
         seen, cycles = await bench.run_check()
         bench.log.info("checker %s: seen %s, model %s, %d cycles", label, seen, expected, cycles)
-        if label != "good" and expected is None:
+        if not label.startswith("good") and expected is None:
             problems.append(f"{label}: the model's check finds no violation, the case is not built right")
+        if label.startswith("good") and expected is not None:
+            problems.append(f"{label}: the model's check finds {expected}, the case is not built right")
+        if label == "past the check limit" and (expected is None or expected[:2] != (bp.VIOLATION_SCHEDULE,
+                                                                                     bp.SCHEDULE_CHECKS)):
+            problems.append(f"{label}: the model's check finds {expected}, not the check limit")
         if seen != (tuple(expected) if expected is not None else None):
             problems.append(f"{label}: chk_violation {seen}, model {expected}")
     finish(bench, problems, "commit checker", len(cases))
