@@ -566,6 +566,20 @@ word with first set to the word with last set, and its edges are the valid
 ports of those words. A valid port of a word with first set belongs to the
 new check.
 
+Each processor holds the state of a fixed number of checks, set by
+``MAX_GENS``: twice ``MAX_GENS / 32``, rounded up to a power of two, and at
+least 8. You can work it out from the SIZE register. The limit counts the
+words with first set of one processor within the first ``L`` beats.
+
+==================  ====================  ===============================
+``MAX_GENS``        Checks per processor  Build
+==================  ====================  ===============================
+513 to 1024         64                    Full build (2,048 qubits)
+257 to 512          32
+129 to 256          16                    Layout build (512 qubits)
+1 to 128            8
+==================  ====================  ===============================
+
 ==============  ======  ===================================================
 Kind            Detail  Rule broken
 ==============  ======  ===================================================
@@ -581,7 +595,9 @@ SCHEDULE        3       Last is set with no check open or starting
 SCHEDULE        4       A valid port is more than 3 beats after its check's
                         first beat
 SCHEDULE        5       A check has more than 8 edges
-SCHEDULE        6       A processor starts more than 64 checks
+SCHEDULE        6       A processor starts more checks than the build's
+                        checks per processor (ENTRY is the word that
+                        starts the first check past the limit)
 SCHEDULE        7       A check ends with no edge
 SCHEDULE        8       A check is still open after beat ``L - 1`` (ENTRY is
                         the processor's word at beat ``L - 1``)

@@ -97,9 +97,10 @@ posterior store, is refused as it arrives. For a lane whose BP_BEATS ``L`` is
 not zero, the commit is refused when, within the first ``L`` beats, two ports
 of one beat name one bank, a read falls outside a check or more than 3 beats
 after its check's first beat, a check has no edge or more than 8, a
-processor starts more than 64 checks, or the first and last flags do not
-pair up. The rules and the order in which the first violation is chosen are
-given in the interface document, section "BP commit checks".
+processor starts more checks than the build holds, or the first and last
+flags do not pair up. The rules, the checks per processor of each build and
+the order in which the first violation is chosen are given in the interface
+document, section "BP commit checks".
 
 Decoding algorithm
 ------------------

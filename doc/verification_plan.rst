@@ -152,8 +152,9 @@ are built once.
        256 and 64). full (2,048, 1,024 and 256) runs only when named.
    * - bp_check
      - ``dv/unit/bp_check/run.py``
-     - small, with 20 random fault trials (mid and full run only when
-       named)
+     - small (256 qubits, 256 generators), with 20 random fault trials.
+       mid (384 and 384), full (2,048 and 1,024) and floor (256 and 64,
+       the check limit test alone) run only when named.
    * - bp_smoke
      - ``dv/unit/bp_smoke/run.py``
      - One build
@@ -1433,7 +1434,8 @@ rules of the interface document.
        ``test_schedule_fault``, ``test_bp_off``, ``test_reserve_cut``,
        ``test_deadline_inside_seed``, ``test_non_monotonic_placement``,
        ``test_reset_mid_iteration``, ``test_reload_smaller``,
-       ``test_commit_checker``, ``test_iteration_length``. The bench
+       ``test_commit_checker``, ``test_check_limit_decode``,
+       ``test_iteration_length``. The bench
        writes the tables in random order, answers the qubit-to-check reads
        one cycle later, applies every toggle to its own frame and
        syndromes, models a 32-beat output FIFO with random stalls, and
@@ -2239,10 +2241,14 @@ properties are ``checker.property``.
        ``test_commit_lane_checks``, ``test_bp::test_loader_refuses_bad_schedules``
      - Duplicate and missing qubits, and qubits at or above the geometry.
    * - SPEC-CODE-8
-     - BP check ``test_bp_check::test_schedule_rules`` and
-       ``test_random_faults``, ``test_bp::test_loader_refuses_bad_schedules``
+     - BP check ``test_bp_check::test_schedule_rules``,
+       ``test_check_limit`` and ``test_random_faults``, BP
+       ``test_bp_unit::test_commit_checker`` and
+       ``test_check_limit_decode``,
+       ``test_bp::test_loader_refuses_bad_schedules``
      - Every schedule detail, including a beat in which two ports name one
-       bank and a check whose reads span more than three beats.
+       bank, a check whose reads span more than three beats, and exactly
+       the build's checks per processor (accepted) and one more (refused).
    * - SPEC-COL-1 to SPEC-COL-4
      - collector ``test_collector`` (every test),
        ``test_corners::test_hash_set_burst``,
