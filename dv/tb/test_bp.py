@@ -660,6 +660,11 @@ def span_break(tables):
     return bp.BpTables(beats=beats, placement=list(tables.placement), words=words)
 
 
+def fill_processor(tables, proc, total):
+    words, beats = schedule_tools.fill_processor(tables.words, tables.beats, tables.placement, proc, total)
+    return bp.BpTables(beats=beats, placement=list(tables.placement), words=words)
+
+
 def duplicate_placement(tables):
     placement = list(tables.placement)
     empty = [slot for slot, qubit in enumerate(placement) if qubit is None]
@@ -675,8 +680,10 @@ async def test_loader_refuses_bad_schedules(dut):
     tb.code = code
     problems = []
     good = [compile_lane(code, lane, tb.size) for lane in (0, 1)]
+    limit = bp.proc_checks(tb.size["max_gens"])
     cases = [("bank conflict", 0, bank_conflict(good[0])), ("span", 1, span_break(good[1])),
-             ("duplicate placement", 1, duplicate_placement(good[1]))]
+             ("duplicate placement", 1, duplicate_placement(good[1])),
+             (f"{limit + 1} checks on processor 9", 0, fill_processor(good[0], 9, limit + 1))]
     for label, lane, broken in cases:
         num_checks = code.lane_matrices(lane)[1].shape[0]
         expected = bp.check_tables(broken, code.n, num_checks, max_gens=tb.size["max_gens"])
@@ -702,6 +709,11 @@ async def test_loader_refuses_bad_schedules(dut):
                             f" (kind {kind} detail {detail} entry {entry})")
         if not errors_value >> ERROR_COMMIT_REFUSED & 1:
             problems.append(f"{label}: ERRORS 0x{errors_value:02x} without COMMIT_REFUSED")
+
+    # Exactly the build's checks on one processor are accepted, which the
+    # driver checks
+    tb.log.info("%d checks on processor 9 of the Z lane", limit)
+    await load_bp_code(tb, code, [good[0], fill_processor(good[1], 9, limit)])
 
     # A good load afterwards decodes
     tb.bp_tables = good
