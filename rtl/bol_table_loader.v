@@ -146,6 +146,7 @@ module bol_table_loader (
   wire [1:0] checked_sub;
   wire [INDEX_W-1:0] checked_index;
   wire [BOL_ENTRY_W-1:0] checked_data;
+  wire writes_pending;
 
   bol_table_loader_burst #(
       .MAX_QUBITS(MAX_QUBITS),
@@ -253,7 +254,8 @@ module bol_table_loader (
       .ext_wr_lane(ext_wr_lane),
       .ext_wr_sub(ext_wr_sub),
       .ext_wr_index(ext_wr_index),
-      .ext_wr_data(ext_wr_data)
+      .ext_wr_data(ext_wr_data),
+      .writes_pending(writes_pending)
   );
 
   bol_table_loader_commit #(
@@ -276,6 +278,7 @@ module bol_table_loader (
       .checked_table(checked_table),
       .checked_sub(checked_sub),
       .checked_index(checked_index),
+      .writes_pending(writes_pending),
       .commit_request(commit_request),
       .commit_idle(commit_idle),
       .commit_done(commit_done),

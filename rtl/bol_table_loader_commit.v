@@ -16,6 +16,7 @@ module bol_table_loader_commit (
     checked_table,
     checked_sub,
     checked_index,
+    writes_pending,
     commit_request,
     commit_idle,
     commit_done,
@@ -56,6 +57,7 @@ module bol_table_loader_commit (
   input wire [2-1:0] checked_table;
   input wire [2-1:0] checked_sub;
   input wire [INDEX_W-1:0] checked_index;
+  input wire writes_pending;
   input wire commit_request;
   output wire commit_idle;
   output wire commit_done;
@@ -253,8 +255,10 @@ module bol_table_loader_commit (
   ));
 
   // Evaluate commit
-  // The write port stays closed one cycle past commit_done so that load mode
-  // has ended before the next beat can be accepted.
+  // The drain waits until the last write has reached the RAMs, because the
+  // BP checks and the first round read the tables right after it. The write
+  // port stays closed one cycle past commit_done so that load mode has ended
+  // before the next beat can be accepted.
   always @(posedge clk) begin
     if (!rst_n) begin
       commit_state_reg <= COMMIT_IDLE;
@@ -276,7 +280,7 @@ module bol_table_loader_commit (
         COMMIT_DRAIN: begin
           scan_chunk_reg <= {CHUNK_W{1'b0}};
           unwritten_reg  <= 1'b0;
-          if (!entry_valid && !checked_valid) begin
+          if (!entry_valid && !checked_valid && !writes_pending) begin
             commit_state_reg <= COMMIT_SCAN;
           end
         end

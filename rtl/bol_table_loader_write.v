@@ -19,7 +19,8 @@ module bol_table_loader_write (
     ext_wr_lane,
     ext_wr_sub,
     ext_wr_index,
-    ext_wr_data
+    ext_wr_data,
+    writes_pending
 );
 
   /* verilator lint_off UNUSEDPARAM */
@@ -27,6 +28,10 @@ module bol_table_loader_write (
   /* verilator lint_on UNUSEDPARAM */
 
   localparam integer INDEX_W = BOL_TBL_EXT_INDEX_W;
+
+  // Register stages of the write bus inside every table, which the code,
+  // BP and readout tables all have, before a write reaches the RAMs
+  localparam integer TABLE_STAGES = 2;
 
   input wire clk;
   input wire rst_n;
@@ -47,6 +52,7 @@ module bol_table_loader_write (
   output wire [2-1:0] ext_wr_sub;
   output wire [INDEX_W-1:0] ext_wr_index;
   output wire [BOL_BP_WORD_W-1:0] ext_wr_data;
+  output wire writes_pending;
 
   // Table write bus
   reg [1:0] wr_valid_reg;
@@ -114,5 +120,19 @@ module bol_table_loader_write (
   assign ext_wr_sub   = ext_sub_reg;
   assign ext_wr_index = ext_index_reg;
   assign ext_wr_data  = ext_data_reg;
+
+  // Track writes still on their way to the RAMs
+  reg [TABLE_STAGES-1:0] stage_busy_reg;
+  wire bus_busy = (|wr_valid_reg) || ext_valid_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n || clear_start) begin
+      stage_busy_reg <= {TABLE_STAGES{1'b0}};
+    end else begin
+      stage_busy_reg <= {stage_busy_reg[TABLE_STAGES-2:0], bus_busy};
+    end
+  end
+
+  assign writes_pending = bus_busy || (|stage_busy_reg);
 
 endmodule
