@@ -39,10 +39,7 @@ module bol_code_tables (
   input wire rst_n;
   input wire wr_valid;
   input wire [2-1:0] wr_table;
-  // A build below the largest size addresses only the low index bits.
-  /* verilator lint_off UNUSEDSIGNAL */
   input wire [BOL_QUBIT_W-1:0] wr_index;
-  /* verilator lint_on UNUSEDSIGNAL */
   input wire [BOL_ENTRY_W-1:0] wr_data;
   input wire clear;
   output wire clear_busy;
@@ -105,37 +102,75 @@ module bol_code_tables (
   /* verilator lint_on UNUSEDSIGNAL */
 
   reg clear_busy_reg;
+  reg clear_tail_reg;
   reg [CLEAR_W-1:0] clear_row_reg;
   reg [BANK_SEL_W-1:0] port_bank_reg;
+
+  // Write bus at the lane
+  reg in_valid_reg;
+  reg [1:0] in_table_reg;
+  // A build below the largest size addresses only the low index bits.
+  /* verilator lint_off UNUSEDSIGNAL */
+  reg [BOL_QUBIT_W-1:0] in_index_reg;
+  /* verilator lint_on UNUSEDSIGNAL */
+  reg [BOL_ENTRY_W-1:0] in_data_reg;
+
+  // Register the write bus
+  // Each table group below registers the write again from these flops, so
+  // that no flop drives the RAM pins of more than one group. A write lands
+  // two cycles after it arrives. A clear drops a write still in flight,
+  // which it would zero anyway.
+  always @(posedge clk) begin
+    if (!rst_n || clear) begin
+      in_valid_reg <= 1'b0;
+    end else begin
+      in_valid_reg <= wr_valid;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (wr_valid) begin
+      in_table_reg <= wr_table;
+      in_index_reg <= wr_index;
+      in_data_reg  <= wr_data;
+    end
+  end
 
   // Only the low index bits address the tables, and the check and qubit
   // entries use only the low part of the write bus.
   /* verilator lint_off UNUSEDSIGNAL */
-  wire [BOL_GEN_W-1:0] wr_gen = wr_index[BOL_GEN_W-1:0];
-  wire [BOL_ENTRY_W-1:0] wr_entry = wr_data;
+  wire [BOL_GEN_W-1:0] wr_gen = in_index_reg[BOL_GEN_W-1:0];
+  wire [BOL_ENTRY_W-1:0] wr_entry = in_data_reg;
   /* verilator lint_on UNUSEDSIGNAL */
 
-  wire wr_gen_hit = wr_valid && (wr_table == BOL_TABLE_GEN);
-  wire wr_check_hit = wr_valid && (wr_table == BOL_TABLE_CHECK);
-  wire wr_qubit_hit = wr_valid && (wr_table == BOL_TABLE_QUBIT);
+  wire wr_gen_hit = in_valid_reg && (in_table_reg == BOL_TABLE_GEN);
+  wire wr_check_hit = in_valid_reg && (in_table_reg == BOL_TABLE_CHECK);
+  wire wr_qubit_hit = in_valid_reg && (in_table_reg == BOL_TABLE_QUBIT);
 
   // Run clear row counter
+  // The clear writes through the same write stages as the loader, so its
+  // last row lands a cycle after the counter stops and clear_busy covers
+  // that cycle too.
   always @(posedge clk) begin
     if (!rst_n) begin
       clear_busy_reg <= 1'b0;
+      clear_tail_reg <= 1'b0;
       clear_row_reg  <= {CLEAR_W{1'b0}};
-    end else if (clear) begin
-      clear_busy_reg <= 1'b1;
-      clear_row_reg  <= {CLEAR_W{1'b0}};
-    end else if (clear_busy_reg) begin
-      if (clear_row_reg == CLEAR_LAST) begin
-        clear_busy_reg <= 1'b0;
+    end else begin
+      clear_tail_reg <= clear_busy_reg;
+      if (clear) begin
+        clear_busy_reg <= 1'b1;
+        clear_row_reg  <= {CLEAR_W{1'b0}};
+      end else if (clear_busy_reg) begin
+        if (clear_row_reg == CLEAR_LAST) begin
+          clear_busy_reg <= 1'b0;
+        end
+        clear_row_reg <= clear_row_reg + 1'b1;
       end
-      clear_row_reg <= clear_row_reg + 1'b1;
     end
   end
 
-  assign clear_busy = clear_busy_reg;
+  assign clear_busy = clear_busy_reg || clear_tail_reg;
 
   // Generator-to-qubit table
   wire [BOL_G2Q_W-1:0] g2q_wr_entry;
@@ -148,12 +183,42 @@ module bol_code_tables (
   endgenerate
   assign g2q_wr_entry[BOL_WEIGHT_W-1:0] = wr_entry[BOL_WEIGHT_W-1:0];
 
+  reg g2q_write_reg;
+  reg [GEN_ADDR_W-1:0] g2q_ones_reg;
+  reg [GEN_ADDR_W-1:0] g2q_zeros_reg;
+  reg [BOL_G2Q_W-1:0] g2q_data_reg;
   wire g2q_clear_en = clear_busy_reg && ({1'b0, clear_row_reg} < GEN_ROWS);
-  wire g2q_en = clear_busy_reg ? g2q_clear_en : (wr_gen_hit || g2q_rd_en);
-  wire g2q_we = clear_busy_reg || wr_gen_hit;
-  wire [GEN_ADDR_W-1:0] g2q_addr = clear_busy_reg ? clear_row_reg[GEN_ADDR_W-1:0] :
-      wr_gen_hit ? wr_gen[GEN_ADDR_W-1:0] : g2q_rd_index[GEN_ADDR_W-1:0];
-  wire [BOL_G2Q_W-1:0] g2q_wdata = clear_busy_reg ? {BOL_G2Q_W{1'b0}} : g2q_wr_entry;
+
+  wire g2q_write_next = clear_busy_reg ? g2q_clear_en : wr_gen_hit;
+  wire [GEN_ADDR_W-1:0] g2q_addr_next = clear_busy_reg ? clear_row_reg[GEN_ADDR_W-1:0] :
+      wr_gen[GEN_ADDR_W-1:0];
+
+  // Stage generator-to-qubit write
+  // The write address is held as the bits it forces to one and to zero, so
+  // the address needs no select from the write flag, whose net also carries
+  // the write enable of every macro.
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      g2q_write_reg <= 1'b0;
+      g2q_ones_reg  <= {GEN_ADDR_W{1'b0}};
+      g2q_zeros_reg <= {GEN_ADDR_W{1'b0}};
+    end else begin
+      g2q_write_reg <= g2q_write_next;
+      g2q_ones_reg  <= g2q_write_next ? g2q_addr_next : {GEN_ADDR_W{1'b0}};
+      g2q_zeros_reg <= g2q_write_next ? ~g2q_addr_next : {GEN_ADDR_W{1'b0}};
+    end
+  end
+
+  always @(posedge clk) begin
+    if (clear_busy_reg) begin
+      g2q_data_reg <= {BOL_G2Q_W{1'b0}};
+    end else if (wr_gen_hit) begin
+      g2q_data_reg <= g2q_wr_entry;
+    end
+  end
+
+  wire g2q_en = g2q_write_reg || g2q_rd_en;
+  wire [GEN_ADDR_W-1:0] g2q_addr = g2q_ones_reg | (g2q_rd_index[GEN_ADDR_W-1:0] & ~g2q_zeros_reg);
 
   bol_ram_sp #(
       .WIDTH(BOL_G2Q_W),
@@ -161,19 +226,49 @@ module bol_code_tables (
   ) u_g2q_ram (
       .clk  (clk),
       .en   (g2q_en),
-      .we   (g2q_we),
+      .we   (g2q_write_reg),
       .addr (g2q_addr),
-      .wdata(g2q_wdata),
+      .wdata(g2q_data_reg),
       .rdata(g2q_rd_data)
   );
 
   // Check-to-generator table
+  reg c2g_write_reg;
+  reg [GEN_ADDR_W-1:0] c2g_ones_reg;
+  reg [GEN_ADDR_W-1:0] c2g_zeros_reg;
+  reg [BOL_C2G_W-1:0] c2g_data_reg;
   wire c2g_clear_en = clear_busy_reg && ({1'b0, clear_row_reg} < GEN_ROWS);
-  wire c2g_en = clear_busy_reg ? c2g_clear_en : (wr_check_hit || c2g_rd_en);
-  wire c2g_we = clear_busy_reg || wr_check_hit;
-  wire [GEN_ADDR_W-1:0] c2g_addr = clear_busy_reg ? clear_row_reg[GEN_ADDR_W-1:0] :
-      wr_check_hit ? wr_gen[GEN_ADDR_W-1:0] : c2g_rd_index[GEN_ADDR_W-1:0];
-  wire [BOL_C2G_W-1:0] c2g_wdata = clear_busy_reg ? {BOL_C2G_W{1'b0}} : wr_entry[BOL_C2G_W-1:0];
+
+  wire c2g_write_next = clear_busy_reg ? c2g_clear_en : wr_check_hit;
+  wire [GEN_ADDR_W-1:0] c2g_addr_next = clear_busy_reg ? clear_row_reg[GEN_ADDR_W-1:0] :
+      wr_gen[GEN_ADDR_W-1:0];
+
+  // Stage check-to-generator write
+  // The write address is held as the bits it forces to one and to zero, so
+  // the address needs no select from the write flag, whose net also carries
+  // the write enable of every macro.
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      c2g_write_reg <= 1'b0;
+      c2g_ones_reg  <= {GEN_ADDR_W{1'b0}};
+      c2g_zeros_reg <= {GEN_ADDR_W{1'b0}};
+    end else begin
+      c2g_write_reg <= c2g_write_next;
+      c2g_ones_reg  <= c2g_write_next ? c2g_addr_next : {GEN_ADDR_W{1'b0}};
+      c2g_zeros_reg <= c2g_write_next ? ~c2g_addr_next : {GEN_ADDR_W{1'b0}};
+    end
+  end
+
+  always @(posedge clk) begin
+    if (clear_busy_reg) begin
+      c2g_data_reg <= {BOL_C2G_W{1'b0}};
+    end else if (wr_check_hit) begin
+      c2g_data_reg <= wr_entry[BOL_C2G_W-1:0];
+    end
+  end
+
+  wire c2g_en = c2g_write_reg || c2g_rd_en;
+  wire [GEN_ADDR_W-1:0] c2g_addr = c2g_ones_reg | (c2g_rd_index[GEN_ADDR_W-1:0] & ~c2g_zeros_reg);
 
   bol_ram_sp #(
       .WIDTH(BOL_C2G_W),
@@ -181,9 +276,9 @@ module bol_code_tables (
   ) u_c2g_ram (
       .clk  (clk),
       .en   (c2g_en),
-      .we   (c2g_we),
+      .we   (c2g_write_reg),
       .addr (c2g_addr),
-      .wdata(c2g_wdata),
+      .wdata(c2g_data_reg),
       .rdata(c2g_rd_data)
   );
 
@@ -191,13 +286,37 @@ module bol_code_tables (
   // The seed reads one qubit through its bank, and the readout walk reads
   // one row of every bank. The two never run in the same round.
   reg [BOL_READOUT_BANK_W-1:0] q2c_bank_reg;
+  reg [BOL_READOUT_BANKS-1:0] q2c_write_reg;
+  reg [Q2C_ADDR_W-1:0] q2c_row_reg;
+  reg [BOL_Q2C_W-1:0] q2c_data_reg;
   wire [BOL_READOUT_BANK_W-1:0] q2c_rd_bank = q2c_rd_index[BOL_READOUT_BANK_W-1:0];
   wire [Q2C_ADDR_W-1:0] q2c_rd_row = q2c_rd_index[BOL_READOUT_BANK_W+:Q2C_ADDR_W];
-  wire [BOL_READOUT_BANK_W-1:0] q2c_wr_bank = wr_index[BOL_READOUT_BANK_W-1:0];
-  wire [Q2C_ADDR_W-1:0] q2c_wr_row = wr_index[BOL_READOUT_BANK_W+:Q2C_ADDR_W];
+  wire [BOL_READOUT_BANK_W-1:0] q2c_wr_bank = in_index_reg[BOL_READOUT_BANK_W-1:0];
+  wire [Q2C_ADDR_W-1:0] q2c_wr_row = in_index_reg[BOL_READOUT_BANK_W+:Q2C_ADDR_W];
+  wire [BOL_READOUT_BANKS-1:0] q2c_wr_select = {
+    {(BOL_READOUT_BANKS - 1) {1'b0}}, wr_qubit_hit
+  } << q2c_wr_bank;
   wire [Q2C_ADDR_W-1:0] walk_row = walk_rd_row[Q2C_ADDR_W-1:0];
   wire q2c_clear_en = clear_busy_reg && ({1'b0, clear_row_reg} < Q2C_ROWS);
-  wire [BOL_Q2C_W-1:0] q2c_wdata = clear_busy_reg ? {BOL_Q2C_W{1'b0}} : wr_entry[BOL_Q2C_W-1:0];
+
+  // Stage qubit-to-check write
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      q2c_write_reg <= {BOL_READOUT_BANKS{1'b0}};
+    end else begin
+      q2c_write_reg <= clear_busy_reg ? {BOL_READOUT_BANKS{q2c_clear_en}} : q2c_wr_select;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (clear_busy_reg) begin
+      q2c_row_reg  <= clear_row_reg[Q2C_ADDR_W-1:0];
+      q2c_data_reg <= {BOL_Q2C_W{1'b0}};
+    end else if (wr_qubit_hit) begin
+      q2c_row_reg  <= q2c_wr_row;
+      q2c_data_reg <= wr_entry[BOL_Q2C_W-1:0];
+    end
+  end
 
   // Remember the bank of the seed's read
   always @(posedge clk) begin
@@ -212,12 +331,10 @@ module bol_code_tables (
   generate
     for (q2c_bank = 0; q2c_bank < BOL_READOUT_BANKS; q2c_bank = q2c_bank + 1) begin : g_q2c_bank
       localparam [BOL_READOUT_BANK_W-1:0] BANK_ID = q2c_bank;
-      wire bank_wr_hit = wr_qubit_hit && (q2c_wr_bank == BANK_ID);
+      wire bank_write = q2c_write_reg[q2c_bank];
       wire bank_seed_hit = q2c_rd_en && (q2c_rd_bank == BANK_ID);
-      wire bank_en = clear_busy_reg ? q2c_clear_en : (bank_wr_hit || walk_rd_en || bank_seed_hit);
-      wire bank_we = clear_busy_reg || bank_wr_hit;
-      wire [Q2C_ADDR_W-1:0] bank_addr = clear_busy_reg ? clear_row_reg[Q2C_ADDR_W-1:0] :
-          bank_wr_hit ? q2c_wr_row : walk_rd_en ? walk_row : q2c_rd_row;
+      wire bank_en = bank_write || walk_rd_en || bank_seed_hit;
+      wire [Q2C_ADDR_W-1:0] bank_addr = bank_write ? q2c_row_reg : walk_rd_en ? walk_row : q2c_rd_row;
 
       bol_ram_sp #(
           .WIDTH(BOL_Q2C_W),
@@ -225,9 +342,9 @@ module bol_code_tables (
       ) u_q2c_ram (
           .clk  (clk),
           .en   (bank_en),
-          .we   (bank_we),
+          .we   (bank_write),
           .addr (bank_addr),
-          .wdata(q2c_wdata),
+          .wdata(q2c_data_reg),
           .rdata(walk_rd_data[BOL_Q2C_W*q2c_bank+:BOL_Q2C_W])
       );
     end
@@ -251,9 +368,33 @@ module bol_code_tables (
   end
 
   // Adjacency banks
+  reg [BOL_ADJ_BANKS-1:0] adj_write_reg;
+  reg [ADJ_ADDR_W-1:0] adj_row_reg;
+  reg [BOL_ADJ_W-1:0] adj_data_reg;
   wire [BOL_ADJ_BANK_W-1:0] wr_bank = adj_bank(wr_gen);
   wire [ADJ_ADDR_W-1:0] wr_row = adj_row(wr_gen);
+  wire [BOL_ADJ_BANKS-1:0] adj_wr_select = {{(BOL_ADJ_BANKS - 1) {1'b0}}, wr_gen_hit} << wr_bank;
+  wire adj_clear_en = clear_busy_reg && ({1'b0, clear_row_reg} < ADJ_ROWS);
   wire [BOL_ADJ_BANKS*BOL_ADJ_W-1:0] bank_rdata;
+
+  // Stage adjacency write
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      adj_write_reg <= {BOL_ADJ_BANKS{1'b0}};
+    end else begin
+      adj_write_reg <= clear_busy_reg ? {BOL_ADJ_BANKS{adj_clear_en}} : adj_wr_select;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (clear_busy_reg) begin
+      adj_row_reg  <= clear_row_reg[ADJ_ADDR_W-1:0];
+      adj_data_reg <= {BOL_ADJ_W{1'b0}};
+    end else if (wr_gen_hit) begin
+      adj_row_reg  <= wr_row;
+      adj_data_reg <= wr_entry[BOL_ADJ_W-1:0];
+    end
+  end
 
   genvar bank;
   genvar engine;
@@ -263,12 +404,9 @@ module bol_code_tables (
       wire [NUM_ENGINES-1:0] port_hit;
       wire [NUM_ENGINES*ADJ_ADDR_W-1:0] port_row;
       wire [ADJ_ADDR_W-1:0] read_row;
-      wire bank_wr_hit = wr_gen_hit && (wr_bank == BANK_ID);
-      wire bank_clear_en = clear_busy_reg && ({1'b0, clear_row_reg} < ADJ_ROWS);
+      wire bank_write = adj_write_reg[bank];
       wire bank_en;
-      wire bank_we;
       wire [ADJ_ADDR_W-1:0] bank_addr;
-      wire [BOL_ADJ_W-1:0] bank_wdata;
 
       // Route enabled ports to this bank
       for (engine = 0; engine < NUM_ENGINES; engine = engine + 1) begin : g_port
@@ -288,13 +426,10 @@ module bol_code_tables (
           merged_row = merged_row | port_row[ADJ_ADDR_W*index+:ADJ_ADDR_W];
         end
       end
-      assign read_row = merged_row;
+      assign read_row  = merged_row;
 
-      assign bank_en = clear_busy_reg ? bank_clear_en : (bank_wr_hit || (|port_hit));
-      assign bank_we = clear_busy_reg || bank_wr_hit;
-      assign bank_addr = clear_busy_reg ? clear_row_reg[ADJ_ADDR_W-1:0] :
-          bank_wr_hit ? wr_row : read_row;
-      assign bank_wdata = clear_busy_reg ? {BOL_ADJ_W{1'b0}} : wr_entry[BOL_ADJ_W-1:0];
+      assign bank_en   = bank_write || (|port_hit);
+      assign bank_addr = bank_write ? adj_row_reg : read_row;
 
       bol_ram_sp #(
           .WIDTH(BOL_ADJ_W),
@@ -302,9 +437,9 @@ module bol_code_tables (
       ) u_adj_ram (
           .clk  (clk),
           .en   (bank_en),
-          .we   (bank_we),
+          .we   (bank_write),
           .addr (bank_addr),
-          .wdata(bank_wdata),
+          .wdata(adj_data_reg),
           .rdata(bank_rdata[BOL_ADJ_W*bank+:BOL_ADJ_W])
       );
     end

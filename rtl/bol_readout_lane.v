@@ -84,10 +84,7 @@ module bol_readout_lane (
   output wire [PARITY_W-1:0] parity;
   output wire busy;
   input wire wr_valid;
-  // The top index bits name qubits that only the largest build has
-  /* verilator lint_off UNUSEDSIGNAL */
   input wire [BOL_TBL_EXT_INDEX_W-1:0] wr_index;
-  /* verilator lint_on UNUSEDSIGNAL */
   input wire [WORD_W-1:0] wr_data;
   input wire tbl_clear;
   output wire clear_busy;
@@ -121,7 +118,16 @@ module bol_readout_lane (
 
   // Table clear
   reg clear_busy_reg;
+  reg clear_tail_reg;
   reg [ROW_W-1:0] clear_row_reg;
+
+  // Mask writes at the lane
+  reg in_valid_reg;
+  // The top index bits name qubits that only the largest build has
+  /* verilator lint_off UNUSEDSIGNAL */
+  reg [BOL_TBL_EXT_INDEX_W-1:0] in_index_reg;
+  /* verilator lint_on UNUSEDSIGNAL */
+  reg [WORD_W-1:0] in_data_reg;
 
   // Shift the captured bits one row per walk step
   wire [BANKS-1:0] walk_bits = bits_reg[BANKS-1:0];
@@ -325,25 +331,90 @@ module bol_readout_lane (
   end
 
   // Table clear rows
+  // The clear writes through the write stages, so its last row lands a
+  // cycle after the counter stops and clear_busy covers that cycle too.
   always @(posedge clk) begin
     if (!rst_n) begin
       clear_busy_reg <= 1'b0;
+      clear_tail_reg <= 1'b0;
       clear_row_reg  <= {ROW_W{1'b0}};
-    end else if (tbl_clear) begin
-      clear_busy_reg <= 1'b1;
-      clear_row_reg  <= {ROW_W{1'b0}};
-    end else if (clear_busy_reg) begin
-      if (clear_row_reg == LAST_ROW) begin
-        clear_busy_reg <= 1'b0;
+    end else begin
+      clear_tail_reg <= clear_busy_reg;
+      if (tbl_clear) begin
+        clear_busy_reg <= 1'b1;
+        clear_row_reg  <= {ROW_W{1'b0}};
+      end else if (clear_busy_reg) begin
+        if (clear_row_reg == LAST_ROW) begin
+          clear_busy_reg <= 1'b0;
+        end
+        clear_row_reg <= clear_row_reg + 1'b1;
       end
-      clear_row_reg <= clear_row_reg + 1'b1;
+    end
+  end
+
+  // Register the mask writes
+  // Each word's banks register the write again below, and a write lands two
+  // cycles after it arrives. A clear drops a write still in flight, which it
+  // would zero anyway.
+  always @(posedge clk) begin
+    if (!rst_n || tbl_clear) begin
+      in_valid_reg <= 1'b0;
+    end else begin
+      in_valid_reg <= wr_valid;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (wr_valid) begin
+      in_index_reg <= wr_index;
+      in_data_reg  <= wr_data;
     end
   end
 
   // Mask table writes, entry = qubit * 4 + word
-  wire [BOL_LOGICAL_WORD_SEL_W-1:0] wr_word = wr_index[BOL_LOGICAL_WORD_SEL_W-1:0];
-  wire [BANK_W-1:0] wr_bank = wr_index[BOL_LOGICAL_WORD_SEL_W+:BANK_W];
-  wire [ROW_W-1:0] wr_row = wr_index[BOL_LOGICAL_WORD_SEL_W+BANK_W+:ROW_W];
+  wire [BOL_LOGICAL_WORD_SEL_W-1:0] wr_word = in_index_reg[BOL_LOGICAL_WORD_SEL_W-1:0];
+  wire [BANK_W-1:0] wr_bank = in_index_reg[BOL_LOGICAL_WORD_SEL_W+:BANK_W];
+  wire [ROW_W-1:0] wr_row = in_index_reg[BOL_LOGICAL_WORD_SEL_W+BANK_W+:ROW_W];
+
+  // Stage the writes of each word's banks
+  wire [WORDS*BANKS-1:0] word_write_bits;
+  wire [WORDS*ROW_W-1:0] word_rows;
+  wire [WORDS*WORD_W-1:0] word_data;
+
+  genvar bank;
+  genvar word;
+  generate
+    for (word = 0; word < WORDS; word = word + 1) begin : g_word_write
+      localparam [BOL_LOGICAL_WORD_SEL_W-1:0] WORD_ID = word;
+      reg [BANKS-1:0] write_reg;
+      reg [ROW_W-1:0] row_reg;
+      reg [WORD_W-1:0] data_reg;
+      wire word_hit = in_valid_reg && wr_word == WORD_ID;
+      wire [BANKS-1:0] select = {{(BANKS - 1) {1'b0}}, word_hit} << wr_bank;
+
+      always @(posedge clk) begin
+        if (!rst_n) begin
+          write_reg <= {BANKS{1'b0}};
+        end else begin
+          write_reg <= clear_busy_reg ? {BANKS{1'b1}} : select;
+        end
+      end
+
+      always @(posedge clk) begin
+        if (clear_busy_reg) begin
+          row_reg  <= clear_row_reg;
+          data_reg <= {WORD_W{1'b0}};
+        end else if (word_hit) begin
+          row_reg  <= wr_row;
+          data_reg <= in_data_reg;
+        end
+      end
+
+      assign word_write_bits[word*BANKS+:BANKS] = write_reg;
+      assign word_rows[word*ROW_W+:ROW_W] = row_reg;
+      assign word_data[word*WORD_W+:WORD_W] = data_reg;
+    end
+  endgenerate
 
   // Mask banks, one RAM per bank and word
   // The walk reads the banks of the set bits of its row, and the drain the
@@ -352,20 +423,14 @@ module bol_readout_lane (
   wire [BANKS-1:0] read_sel = walk_en ? walk_bits : drain_sel;
   wire [BANKS*PARITY_W-1:0] mask_rdata;
 
-  genvar bank;
-  genvar word;
   generate
     for (bank = 0; bank < BANKS; bank = bank + 1) begin : g_bank
-      localparam [BANK_W-1:0] BANK_ID = bank;
       wire [ROW_W-1:0] read_row = walk_en ? walk_row[ROW_W-1:0] : drain_rows[bank*ROW_W+:ROW_W];
 
       for (word = 0; word < WORDS; word = word + 1) begin : g_word
-        localparam [BOL_LOGICAL_WORD_SEL_W-1:0] WORD_ID = word;
-        wire write_hit = wr_valid && wr_bank == BANK_ID && wr_word == WORD_ID;
-        wire ram_en = clear_busy_reg || write_hit || read_sel[bank];
-        wire ram_we = clear_busy_reg || write_hit;
-        wire [ROW_W-1:0] ram_addr = clear_busy_reg ? clear_row_reg : write_hit ? wr_row : read_row;
-        wire [WORD_W-1:0] ram_wdata = clear_busy_reg ? {WORD_W{1'b0}} : wr_data;
+        wire ram_we = word_write_bits[word*BANKS+bank];
+        wire ram_en = ram_we || read_sel[bank];
+        wire [ROW_W-1:0] ram_addr = ram_we ? word_rows[word*ROW_W+:ROW_W] : read_row;
 
         bol_ram_sp #(
             .WIDTH(WORD_W),
@@ -375,7 +440,7 @@ module bol_readout_lane (
             .en   (ram_en),
             .we   (ram_we),
             .addr (ram_addr),
-            .wdata(ram_wdata),
+            .wdata(word_data[word*WORD_W+:WORD_W]),
             .rdata(mask_rdata[bank*PARITY_W+word*WORD_W+:WORD_W])
         );
       end
@@ -425,6 +490,6 @@ module bol_readout_lane (
   assign room = queue_free >= ROOM_FREE;
   assign busy = walk_valid_reg || slots_valid_reg || halves_valid_reg || current_valid_reg ||
       !queue_empty || read_sel_reg != {BANKS{1'b0}} || mask_sum_valid_reg;
-  assign clear_busy = clear_busy_reg;
+  assign clear_busy = clear_busy_reg || clear_tail_reg;
 
 endmodule

@@ -4,13 +4,15 @@ module bol_code_tables_chk (
     clk,
     rst_n,
     wr_valid,
+    staged_write,
     clear,
     clear_busy,
     g2q_rd_en,
     adj_rd_en,
     adj_rd_index,
     c2g_rd_en,
-    q2c_rd_en
+    q2c_rd_en,
+    walk_rd_en
 );
 
   parameter integer MAX_QUBITS = 2048;
@@ -27,6 +29,7 @@ module bol_code_tables_chk (
   input logic clk;
   input logic rst_n;
   input logic wr_valid;
+  input logic [1:0] staged_write;
   input logic clear;
   input logic clear_busy;
   input logic g2q_rd_en;
@@ -34,6 +37,7 @@ module bol_code_tables_chk (
   input logic [NUM_ENGINES*BOL_GEN_W-1:0] adj_rd_index;
   input logic c2g_rd_en;
   input logic q2c_rd_en;
+  input logic walk_rd_en;
 
   function automatic logic [BOL_ADJ_BANK_W-1:0] bank_of(input logic [BOL_GEN_W-1:0] gen);
     return gen[2:0] ^ gen[5:3] ^ gen[8:6] ^ {2'b00, gen[9]};
@@ -50,7 +54,7 @@ module bol_code_tables_chk (
   end
   wire checking = rst_n && reset_seen;
 
-  wire any_read = g2q_rd_en || (|adj_rd_en) || c2g_rd_en || q2c_rd_en;
+  wire any_read = g2q_rd_en || (|adj_rd_en) || c2g_rd_en || q2c_rd_en || walk_rd_en;
 
   // Count clear cycles
   int  clear_cycles;
@@ -81,6 +85,12 @@ module bol_code_tables_chk (
   assert property (@(posedge clk) disable iff (!checking) (clear || clear_busy) |-> !any_read);
   no_read_writing :
   assert property (@(posedge clk) disable iff (!checking) wr_valid |-> !any_read);
+  no_read_staged :
+  assert property (@(posedge clk) disable iff (!checking) (|staged_write) |-> !any_read);
+
+  // A write reaches its RAM group in the next cycle
+  write_lands :
+  assert property (@(posedge clk) disable iff (!checking) staged_write[0] |=> staged_write[1]);
   no_write_clearing :
   assert property (@(posedge clk) disable iff (!checking) clear_busy |-> !wr_valid);
 
@@ -89,9 +99,10 @@ module bol_code_tables_chk (
   assert property (@(posedge clk) disable iff (!checking) clear |=> clear_busy);
   clear_bounded :
   assert property (@(posedge clk) disable iff (!checking) clear_busy |-> clear_cycles < CLEAR_LIMIT);
+  // The last row is written a cycle after the counter stops
   clear_ends :
   assert property (@(posedge clk) disable iff (!checking)
-      clear_busy && !clear && (clear_cycles == CLEAR_ROWS - 1) |=> !clear_busy);
+      clear_busy && !clear && (clear_cycles == CLEAR_ROWS) |=> !clear_busy);
 
 endmodule
 
@@ -103,11 +114,15 @@ bind bol_code_tables bol_code_tables_chk #(
     .clk(clk),
     .rst_n(rst_n),
     .wr_valid(wr_valid),
+    .staged_write({
+      g2q_write_reg || c2g_write_reg || (|q2c_write_reg) || (|adj_write_reg), in_valid_reg
+    }),
     .clear(clear),
     .clear_busy(clear_busy),
     .g2q_rd_en(g2q_rd_en),
     .adj_rd_en(adj_rd_en),
     .adj_rd_index(adj_rd_index),
     .c2g_rd_en(c2g_rd_en),
-    .q2c_rd_en(q2c_rd_en)
+    .q2c_rd_en(q2c_rd_en),
+    .walk_rd_en(walk_rd_en)
 );

@@ -127,6 +127,7 @@ module bol_readout_lane_chk (
     input logic queue_push,
     input logic queue_full,
     input logic wr_valid,
+    input logic staged_write,
     input logic clear_busy
 );
 
@@ -148,6 +149,10 @@ module bol_readout_lane_chk (
   assert property (@(posedge clk) disable iff (!rst_n)
       wr_valid || clear_busy |-> !walk_en && drain_sel == 8'd0)
   else $error("%m: mask table read during a write or clear");
+
+  a_no_read_staged :
+  assert property (@(posedge clk) disable iff (!rst_n) staged_write |-> !walk_en && drain_sel == 8'd0)
+  else $error("%m: mask table read before a staged write has landed");
 
 endmodule
 
@@ -210,6 +215,7 @@ bind bol_readout_lane bol_readout_lane_chk u_readout_lane_chk (
     .queue_push(queue_push),
     .queue_full(queue_full),
     .wr_valid(wr_valid),
+    .staged_write(in_valid_reg || (|word_write_bits)),
     .clear_busy(clear_busy)
 );
 
