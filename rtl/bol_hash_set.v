@@ -148,10 +148,13 @@ module bol_hash_set (
   reg [4*PAIRS-1:0] stage_pair_same_reg;
 
   // Writes of the last grant, not yet in the rows of the stage
+  // Which stage row each write lands in is kept as a hit matrix, bit
+  // p * PROBES + q for the write of lane q and the row of lane p.
   reg [PROBES-1:0] forward_valid_reg;
-  reg [PROBES*BUCKET_W-1:0] forward_bucket_reg;
   reg [PROBES*WAYS-1:0] forward_way_reg;
   reg [PROBES*INDEX_W-1:0] forward_gen_reg;
+  reg [PROBES*PROBES-1:0] forward_first_hit_reg;
+  reg [PROBES*PROBES-1:0] forward_second_hit_reg;
 
   // Merge the forwarded writes into the stage rows
   // A forwarded write only ever fills a way that the row shows free, so the
@@ -165,7 +168,6 @@ module bol_hash_set (
     integer p;
     integer q;
     integer w;
-    reg [BUCKET_W-1:0] bucket;
     reg hit_first;
     reg hit_second;
     merged_first_valid  = stage_first_valid_reg;
@@ -174,9 +176,8 @@ module bol_hash_set (
     merged_second_gens  = stage_second_gens_reg;
     for (p = 0; p < PROBES; p = p + 1) begin
       for (q = 0; q < PROBES; q = q + 1) begin
-        bucket = forward_bucket_reg[q*BUCKET_W+:BUCKET_W];
-        hit_first = forward_valid_reg[q] && bucket == stage_first_reg[p*BUCKET_W+:BUCKET_W];
-        hit_second = forward_valid_reg[q] && bucket == stage_second_reg[p*BUCKET_W+:BUCKET_W];
+        hit_first  = forward_first_hit_reg[p*PROBES+q];
+        hit_second = forward_second_hit_reg[p*PROBES+q];
         for (w = 0; w < WAYS; w = w + 1) begin
           if (hit_first && forward_way_reg[q*WAYS+w]) begin
             merged_first_valid[p*WAYS+w] = 1'b1;
@@ -316,11 +317,64 @@ module bol_hash_set (
     end
   end
 
+  // Match this grant's writes with the rows of the next stage
+  // The next stage holds either this vector's buckets or the probe
+  // vector's, and each write goes to one of its lane's two buckets. All
+  // four compares are made from early signals, and the grant's late bucket
+  // choice and load only select among them.
+  reg [PROBES*PROBES-1:0] forward_first_hit;
+  reg [PROBES*PROBES-1:0] forward_second_hit;
+
+  always @(*) begin : p_forward_hit
+    integer p;
+    integer q;
+    reg [BUCKET_W-1:0] load_first;
+    reg [BUCKET_W-1:0] load_second;
+    reg [BUCKET_W-1:0] keep_first;
+    reg [BUCKET_W-1:0] keep_second;
+    reg [BUCKET_W-1:0] write_first;
+    reg [BUCKET_W-1:0] write_second;
+    reg [3:0] load_same;
+    reg [3:0] keep_same;
+    reg [1:0] first_same;
+    reg [1:0] second_same;
+    for (p = 0; p < PROBES; p = p + 1) begin
+      load_first  = probe_first[p*BUCKET_W+:BUCKET_W];
+      load_second = probe_second[p*BUCKET_W+:BUCKET_W];
+      keep_first  = stage_first_reg[p*BUCKET_W+:BUCKET_W];
+      keep_second = stage_second_reg[p*BUCKET_W+:BUCKET_W];
+      for (q = 0; q < PROBES; q = q + 1) begin
+        write_first = stage_first_reg[q*BUCKET_W+:BUCKET_W];
+        write_second = stage_second_reg[q*BUCKET_W+:BUCKET_W];
+        load_same = {
+          load_second == write_second,
+          load_second == write_first,
+          load_first == write_second,
+          load_first == write_first
+        };
+        keep_same = {
+          keep_second == write_second,
+          keep_second == write_first,
+          keep_first == write_second,
+          keep_first == write_first
+        };
+        first_same = load ? load_same[1:0] : keep_same[1:0];
+        second_same = load ? load_same[3:2] : keep_same[3:2];
+        forward_first_hit[p*PROBES+q] = added[q] && first_same[take_second[q]];
+        forward_second_hit[p*PROBES+q] = added[q] && second_same[take_second[q]];
+      end
+    end
+  end
+
   always @(posedge clk) begin
     if (!rst_n || clear) begin
       forward_valid_reg <= {PROBES{1'b0}};
+      forward_first_hit_reg <= {PROBES * PROBES{1'b0}};
+      forward_second_hit_reg <= {PROBES * PROBES{1'b0}};
     end else begin
       forward_valid_reg <= added;
+      forward_first_hit_reg <= forward_first_hit;
+      forward_second_hit_reg <= forward_second_hit;
     end
   end
 
@@ -329,7 +383,6 @@ module bol_hash_set (
     for (p = 0; p < PROBES; p = p + 1) begin
       forward_gen_reg[p*INDEX_W+:INDEX_W] <= stage_gen_reg[p*BOL_GEN_W+:INDEX_W];
     end
-    forward_bucket_reg <= target;
     forward_way_reg <= target_way;
   end
 

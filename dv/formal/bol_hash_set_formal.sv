@@ -231,7 +231,14 @@ module bol_hash_set_formal #(
   wire [PROBES*6-1:0] stage_second = u_set.stage_second_reg;
   wire [PROBES*GenW-1:0] stage_gen = u_set.stage_gen_reg;
   wire [PROBES-1:0] forward_valid = u_set.forward_valid_reg;
-  wire [PROBES*6-1:0] forward_bucket = u_set.forward_bucket_reg;
+  wire [PROBES*PROBES-1:0] forward_first_hit = u_set.forward_first_hit_reg;
+  wire [PROBES*PROBES-1:0] forward_second_hit = u_set.forward_second_hit_reg;
+  logic [PROBES*6-1:0] forward_bucket;
+
+  // Keep the bucket of each forwarded write, as the grant chose it
+  always_ff @(posedge clk) begin
+    forward_bucket <= u_set.target;
+  end
   wire [PROBES*Ways-1:0] forward_way = u_set.forward_way_reg;
   wire [PROBES*INDEX_W-1:0] forward_gen = u_set.forward_gen_reg;
 
@@ -295,6 +302,16 @@ module bol_hash_set_formal #(
           if (forward_valid[r]) begin
             assert (forward_bucket[r*6+:6] != bucket);
           end
+        end
+      end
+    end
+
+    // The registered hits are the compares of the write's bucket with the stage's
+    for (genvar p = 0; p < PROBES; p++) begin : g_hit
+      always_ff @(posedge clk) begin
+        if (rst_n && !first_cycle) begin
+          assert (forward_first_hit[p*PROBES+q] == (forward_valid[q] && bucket == stage_first[p*6+:6]));
+          assert (forward_second_hit[p*PROBES+q] == (forward_valid[q] && bucket == stage_second[p*6+:6]));
         end
       end
     end

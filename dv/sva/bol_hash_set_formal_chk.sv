@@ -36,9 +36,11 @@ module bol_hash_set_formal_chk #(
     input logic [PROBES*4*INDEX_W-1:0] merged_second_gens,
     input logic [4*PROBES*(PROBES-1)/2-1:0] stage_pair_same,
     input logic [PROBES-1:0] forward_valid,
-    input logic [PROBES*6-1:0] forward_bucket,
+    input logic [PROBES*6-1:0] target,
     input logic [PROBES*4-1:0] forward_way,
-    input logic [PROBES*INDEX_W-1:0] forward_gen
+    input logic [PROBES*INDEX_W-1:0] forward_gen,
+    input logic [PROBES*PROBES-1:0] forward_first_hit,
+    input logic [PROBES*PROBES-1:0] forward_second_hit
 );
 
   localparam int GenW = 10;
@@ -221,6 +223,13 @@ module bol_hash_set_formal_chk #(
     else $error("%m: generator %0d stored outside its buckets", gen);
   end
 
+  // Buckets of the forwarded writes, kept from the grant's choice
+  logic [PROBES*6-1:0] forward_bucket;
+
+  always_ff @(posedge clk) begin
+    forward_bucket <= target;
+  end
+
   // Forwarded writes are in the rows, one per bucket
   for (genvar q = 0; q < PROBES; q++) begin : g_forward
     wire [5:0] bucket = forward_bucket[q*6+:6];
@@ -246,6 +255,15 @@ module bol_hash_set_formal_chk #(
         way
     ) && (valid_rows[bucket*Ways+:Ways] & way) == way && gen_match)
     else $error("%m: forwarded write %0d is not in the rows", q);
+
+    // The registered hits are the compares of the write's bucket with the stage's
+    for (genvar p = 0; p < PROBES; p++) begin : g_hit
+      a_forward_hit :
+      assert property (@(posedge clk) disable iff (!rst_n)
+          forward_first_hit[p*PROBES+q] == (forward_valid[q] && bucket == stage_first[p*6+:6]) &&
+          forward_second_hit[p*PROBES+q] == (forward_valid[q] && bucket == stage_second[p*6+:6]))
+      else $error("%m: forwarded write %0d is matched wrongly with the buckets of lane %0d", q, p);
+    end
   end
 
   // The stage's rows, merged with the forwarded writes, are the set's rows
@@ -341,7 +359,9 @@ bind bol_hash_set bol_hash_set_formal_chk #(
     .merged_second_gens(merged_second_gens),
     .stage_pair_same(stage_pair_same_reg),
     .forward_valid(forward_valid_reg),
-    .forward_bucket(forward_bucket_reg),
+    .target(target),
     .forward_way(forward_way_reg),
-    .forward_gen(forward_gen_reg)
+    .forward_gen(forward_gen_reg),
+    .forward_first_hit(forward_first_hit_reg),
+    .forward_second_hit(forward_second_hit_reg)
 );

@@ -570,14 +570,13 @@ class SetMonitor:
             forward = int(self.set.forward_valid_reg.value)
             if forward:
                 self.full_with_forward += 1
-                buckets = int(self.set.forward_bucket_reg.value)
-                forwarded = {(buckets >> (6 * lane)) & 0x3F for lane in range(self.probes) if (forward >> lane) & 1}
+                hits = int(self.set.forward_first_hit_reg.value) | int(self.set.forward_second_hit_reg.value)
                 full_lanes = int(self.set.stage_lanes_reg.value) & int(self.set.both_full.value) & \
                     ~int(self.set.stored.value) & ~int(self.set.repeated.value)
-                for gen in self.vector("stage_lanes_reg", "stage_gen_reg", lanes=full_lanes):
-                    if set(candidates(gen)) & forwarded:
-                        self.full_forward_into_lane += 1
-                        break
+                lane_mask = (1 << self.probes) - 1
+                if any((full_lanes >> lane) & 1 and (hits >> (lane * self.probes)) & lane_mask
+                       for lane in range(self.probes)):
+                    self.full_forward_into_lane += 1
 
         # Clear in a cycle that loads a probe or grants one
         if abort:
