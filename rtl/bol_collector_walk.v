@@ -76,8 +76,15 @@ module bol_collector_walk (
   output wire idle;
 
   // Generator limit of the lane, no larger than the build
+  // The limit is registered to keep its compare off the entry load. The
+  // geometry changes only between rounds, and the walk first reads the
+  // limit two cycles after an epoch starts.
   localparam [BOL_NG_W-1:0] BUILD_GENS = MAX_GENS[BOL_NG_W-1:0];
-  wire [BOL_NG_W-1:0] gen_limit = (num_gens < BUILD_GENS) ? num_gens : BUILD_GENS;
+  reg [BOL_NG_W-1:0] gen_limit_reg;
+
+  always @(posedge clk) begin
+    gen_limit_reg <= (num_gens < BUILD_GENS) ? num_gens : BUILD_GENS;
+  end
 
   // Bucket hashes, both XOR folds of the generator index
   function [BUCKET_W-1:0] hash_first;
@@ -186,13 +193,16 @@ module bol_collector_walk (
   end
 
   // Set bits of the first epoch, a word at a time
+  // Which words still hold a set bit is kept in flops beside the bits, so
+  // the pick of the next word starts without a reduction over each word.
   reg [LIVE_W-1:0] live_pending_reg;
+  reg [WORDS-1:0] word_any_reg;
+  reg [WORDS-1:0] live_kept_any;
   reg [WORD_W-1:0] word_reg;
   // A one-word build walks the bit index alone
   /* verilator lint_off UNUSEDSIGNAL */
   reg [WORD_INDEX_W-1:0] word_index_reg;
   /* verilator lint_on UNUSEDSIGNAL */
-  reg [WORDS-1:0] word_any;
   reg [WORDS-1:0] word_pick;
   reg [WORD_INDEX_W-1:0] pick_index;
   reg [WORD_W-1:0] pick_word;
@@ -204,13 +214,19 @@ module bol_collector_walk (
     pick_index = {WORD_INDEX_W{1'b0}};
     pick_word = {WORD_W{1'b0}};
     for (w = 0; w < WORDS; w = w + 1) begin
-      word_any[w]  = |live_pending_reg[w*WORD_W+:WORD_W];
-      word_pick[w] = word_any[w] && !seen;
+      word_pick[w] = word_any_reg[w] && !seen;
       if (word_pick[w]) begin
         pick_index = w[WORD_INDEX_W-1:0];
         pick_word  = live_pending_reg[w*WORD_W+:WORD_W];
       end
-      seen = seen || word_any[w];
+      seen = seen || word_any_reg[w];
+    end
+  end
+
+  always @(*) begin : p_live_kept_any
+    integer w;
+    for (w = 0; w < WORDS; w = w + 1) begin
+      live_kept_any[w] = |live_kept[w*WORD_W+:WORD_W];
     end
   end
 
@@ -308,17 +324,20 @@ module bol_collector_walk (
     if (!rst_n || abort) begin
       list_pending_reg <= {BOL_MAX_ADJ{1'b0}};
       live_pending_reg <= {LIVE_W{1'b0}};
+      word_any_reg <= {WORDS{1'b0}};
       word_reg <= {WORD_W{1'b0}};
       word_index_reg <= {WORD_INDEX_W{1'b0}};
     end else if (epoch_start) begin
       list_pending_reg <= epoch_first ? {BOL_MAX_ADJ{1'b0}} : changed_valid ? changed_keep :
           changed_seen_reg ? changed_keep_reg : {BOL_MAX_ADJ{1'b0}};
       live_pending_reg <= epoch_first ? live_kept : {LIVE_W{1'b0}};
+      word_any_reg <= epoch_first ? live_kept_any : {WORDS{1'b0}};
       word_reg <= {WORD_W{1'b0}};
       word_index_reg <= {WORD_INDEX_W{1'b0}};
     end else if (!walking || set_full) begin
       list_pending_reg <= {BOL_MAX_ADJ{1'b0}};
       live_pending_reg <= {LIVE_W{1'b0}};
+      word_any_reg <= {WORDS{1'b0}};
       word_reg <= {WORD_W{1'b0}};
     end else begin
       if (fetch && !first_reg) begin
@@ -328,6 +347,7 @@ module bol_collector_walk (
         word_reg <= pick_word;
         word_index_reg <= pick_index;
         live_pending_reg <= live_pending_reg & ~word_pick_bits;
+        word_any_reg <= word_any_reg & ~word_pick;
       end else if (fetch) begin
         word_reg <= word_rest;
       end
@@ -345,7 +365,7 @@ module bol_collector_walk (
     reg [BOL_GEN_W-1:0] gen;
     for (k = 0; k < SLOTS; k = k + 1) begin
       gen = c2g_rd_data[BOL_C2G_GEN_LSB+k*BOL_GEN_W+:BOL_GEN_W];
-      fetched_keep[k] = k < fetched_count && {1'b0, gen} < gen_limit;
+      fetched_keep[k] = k < fetched_count && {1'b0, gen} < gen_limit_reg;
     end
   end
 
@@ -378,7 +398,7 @@ module bol_collector_walk (
         end
       end
       sweep_gen = {sweep_base_reg[BOL_NG_W-1:PROBE_W], p[PROBE_W-1:0]};
-      sweep_lanes[p] = sweep_gen < gen_limit;
+      sweep_lanes[p] = sweep_gen < gen_limit_reg;
       if (sweep_reg) begin
         gen = sweep_gen[BOL_GEN_W-1:0];
       end
@@ -388,7 +408,7 @@ module bol_collector_walk (
     end
   end
 
-  wire sweeping = epoch_active && sweep_reg && sweep_base_reg < gen_limit;
+  wire sweeping = epoch_active && sweep_reg && sweep_base_reg < gen_limit_reg;
   wire probing = epoch_active && (sweep_reg ? sweeping : active_valid_reg);
   assign probe_insert = !sweep_reg;
   assign probe_valid  = {PROBES{probing}} & (sweep_reg ? sweep_lanes : group_pending);
@@ -497,7 +517,7 @@ module bol_collector_walk (
 
   // Idle once nothing is left to fetch or probe
   wire walk_idle = !check_ready && !fetch_reg && !held_valid_reg && !active_valid_reg &&
-      !(first_reg && |live_pending_reg);
+      !(first_reg && |word_any_reg);
 
   assign c2g_rd_en = fetch;
   assign c2g_rd_index = next_check;
