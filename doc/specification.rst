@@ -190,15 +190,22 @@ adjacency banks, while the walk goes on.
 A probe takes two cycles. In the first, both candidate rows of every lane
 are read and registered. In the second, the lanes are compared with the
 rows, and each new generator is given a bucket and written. The new
-generators are registered and enter the dispatch queue one cycle later. The
+generators enter the dispatch queue at the end of the second cycle. The
 writes of the second stage are forwarded to the probes behind it, so a
 generator probed in two consecutive cycles is added and queued once, and a
 bucket filled in one cycle is seen as full in the next. A lane held back by
 an earlier lane of the same cycle is probed again in the next cycle from
 its forwarded rows, and the walk moves on to its next group of slots only
 when every lane of the current one has been taken. The second stage waits
-while the dispatch queue has no room for its generators and for those still
-registered ahead of them.
+while the dispatch queue is full.
+
+The dispatcher picks from a window that holds the two oldest vectors of
+new generators. When the window has a free half that no queued vector
+takes, the vector of the second probe stage goes there instead of into the
+queue, so a generator added in cycle ``t`` can be picked in cycle ``t + 1``.
+A generator picked in cycle ``t`` has its adjacency read in cycle ``t + 1``,
+or later while the commit holds the banks, and reaches its engine in the
+cycle after the read.
 
 The set fills when a probe finds both candidate buckets full, judged in the
 second stage on the same forwarded rows as the grant. The walk then

@@ -62,53 +62,70 @@ module bol_collector_dispatch (
     end
   endfunction
 
-  // Hold the grant's vector for a cycle before the queue
-  // The grant settles its lanes late in the cycle, so they are registered
-  // here rather than steering the queue slot writes directly.
-  reg [PROBES-1:0] push_lanes_reg;
-  reg [PROBES*BOL_GEN_W-1:0] push_gen_reg;
+  // Banks of the grant's vector
+  reg [PROBES*BOL_ADJ_BANK_W-1:0] push_bank;
 
-  always @(posedge clk) begin
-    if (!rst_n || restart) begin
-      push_lanes_reg <= {PROBES{1'b0}};
-    end else begin
-      push_lanes_reg <= push_lanes;
+  always @(*) begin : p_push_bank
+    integer p;
+    for (p = 0; p < PROBES; p = p + 1) begin
+      push_bank[p*BOL_ADJ_BANK_W+:BOL_ADJ_BANK_W] = adj_bank(push_gen[p*BOL_GEN_W+:BOL_GEN_W]);
     end
   end
 
-  always @(posedge clk) begin
-    push_gen_reg <= push_gen;
-  end
-
-  // Queue the new generators of the grant stage
+  // Queue and window state
   reg [QUEUE_COUNT_W-1:0] queue_count_reg;
-  wire queue_push = |push_lanes_reg;
-
+  reg queue_room_reg;
   reg [QUEUE_PTR_W-1:0] head_reg;
   reg [QUEUE_PTR_W-1:0] tail_reg;
   wire [QUEUE_PTR_W-1:0] head_second = head_reg + 1'b1;
-  wire push_accept = queue_push;
+  wire queue_one = queue_count_reg != {QUEUE_COUNT_W{1'b0}};
+  wire queue_two = queue_count_reg > COUNT_ONE;
+  reg [WINDOW-1:0] window_valid_reg;
+  reg [WINDOW*BOL_GEN_W-1:0] window_gen_reg;
+  reg [WINDOW*BOL_ADJ_BANK_W-1:0] window_bank_reg;
+  reg [PAIRS-1:0] window_same_reg;
+  reg [WINDOW-1:0] take;
+  wire [WINDOW-1:0] window_kept = window_valid_reg & ~take;
+  wire head_left = |window_valid_reg[PROBES-1:0];
+  wire second_left = |window_valid_reg[WINDOW-1:PROBES];
+
+  // Pass the grant's vector to the window when the queue drains into it
+  // The vector then skips the queue, which would add a cycle. Whether it
+  // goes to the window or to the queue is decided from flops, because its
+  // lanes settle late in the grant cycle and only feed the data and the
+  // pointer updates.
+  wire bypass_head = !head_left && !second_left && !queue_one;
+  wire bypass_second = (head_left != second_left) && !queue_one ||
+      !head_left && !second_left && queue_one && !queue_two;
+  wire bypass = bypass_head || bypass_second;
+  wire push_accept = |push_lanes && !bypass;
+  wire slot_write = queue_room_reg && !bypass;
   wire [QUEUE_DEPTH*PROBES-1:0] slot_lanes;
   wire [QUEUE_DEPTH*PROBES*BOL_GEN_W-1:0] slot_gen;
+  wire [QUEUE_DEPTH*PROBES*BOL_ADJ_BANK_W-1:0] slot_bank;
 
   // Queue slots, each a vector of one probe cycle
-  // A slot's lanes are read only while the queue count covers it, so they
-  // need no reset.
+  // The tail slot is written whenever the queue has room, and becomes part
+  // of the queue only if the grant added a lane. A slot's lanes are read
+  // only while the queue count covers it, so they need no reset.
   genvar slot;
   generate
     for (slot = 0; slot < QUEUE_DEPTH; slot = slot + 1) begin : g_queue_slot
       reg [PROBES-1:0] lanes_reg;
       reg [PROBES*BOL_GEN_W-1:0] gen_reg;
+      reg [PROBES*BOL_ADJ_BANK_W-1:0] bank_reg;
 
       always @(posedge clk) begin
-        if (push_accept && tail_reg == slot) begin
-          lanes_reg <= push_lanes_reg;
-          gen_reg   <= push_gen_reg;
+        if (slot_write && tail_reg == slot) begin
+          lanes_reg <= push_lanes;
+          gen_reg   <= push_gen;
+          bank_reg  <= push_bank;
         end
       end
 
       assign slot_lanes[slot*PROBES+:PROBES] = lanes_reg;
       assign slot_gen[slot*PROBES*BOL_GEN_W+:PROBES*BOL_GEN_W] = gen_reg;
+      assign slot_bank[slot*PROBES*BOL_ADJ_BANK_W+:PROBES*BOL_ADJ_BANK_W] = bank_reg;
     end
   endgenerate
 
@@ -117,8 +134,8 @@ module bol_collector_dispatch (
   reg [PROBES-1:0] queue_second_lanes;
   reg [PROBES*BOL_GEN_W-1:0] queue_first_gen;
   reg [PROBES*BOL_GEN_W-1:0] queue_second_gen;
-  wire queue_one = queue_count_reg != {QUEUE_COUNT_W{1'b0}};
-  wire queue_two = queue_count_reg > COUNT_ONE;
+  reg [PROBES*BOL_ADJ_BANK_W-1:0] queue_first_bank;
+  reg [PROBES*BOL_ADJ_BANK_W-1:0] queue_second_bank;
 
   always @(*) begin : p_queue_read
     integer q;
@@ -128,6 +145,8 @@ module bol_collector_dispatch (
     queue_second_lanes = {PROBES{1'b0}};
     queue_first_gen = {PROBES * BOL_GEN_W{1'b0}};
     queue_second_gen = {PROBES * BOL_GEN_W{1'b0}};
+    queue_first_bank = {PROBES * BOL_ADJ_BANK_W{1'b0}};
+    queue_second_bank = {PROBES * BOL_ADJ_BANK_W{1'b0}};
     for (q = 0; q < QUEUE_DEPTH; q = q + 1) begin
       first_hit = head_reg == q[QUEUE_PTR_W-1:0];
       second_hit = head_second == q[QUEUE_PTR_W-1:0];
@@ -138,57 +157,71 @@ module bol_collector_dispatch (
           slot_gen[q*PROBES*BOL_GEN_W+:PROBES*BOL_GEN_W]);
       queue_second_gen = queue_second_gen | ({PROBES * BOL_GEN_W{second_hit}} &
           slot_gen[q*PROBES*BOL_GEN_W+:PROBES*BOL_GEN_W]);
+      queue_first_bank = queue_first_bank | ({PROBES * BOL_ADJ_BANK_W{first_hit}} &
+          slot_bank[q*PROBES*BOL_ADJ_BANK_W+:PROBES*BOL_ADJ_BANK_W]);
+      queue_second_bank = queue_second_bank | ({PROBES * BOL_ADJ_BANK_W{second_hit}} &
+          slot_bank[q*PROBES*BOL_ADJ_BANK_W+:PROBES*BOL_ADJ_BANK_W]);
     end
   end
 
-  // Dispatch window: the head vector and the one behind it, off the queue
-  // The window also holds whether each pair of its elements shares a bank,
-  // so the pick starts from flops and does no queue read or bank compare.
-  reg [WINDOW-1:0] window_valid_reg;
-  reg [WINDOW*BOL_GEN_W-1:0] window_gen_reg;
-  reg [PAIRS-1:0] window_same_reg;
-  reg [WINDOW-1:0] take;
-  wire [WINDOW-1:0] window_kept = window_valid_reg & ~take;
-  wire head_left = |window_valid_reg[PROBES-1:0];
-  wire second_left = |window_valid_reg[WINDOW-1:PROBES];
-
   // Refill the empty halves of the window
-  // Emptiness is read from the flops rather than from this cycle's pick, so
-  // a vector leaves the window in the cycle after its last element goes.
+  // The window holds the head vector and the one behind it, with the bank
+  // of every element and whether each pair of elements shares a bank, so
+  // the pick starts from flops. Emptiness is read from the flops rather
+  // than from this cycle's pick, so a vector leaves the window in the cycle
+  // after its last element goes.
   reg [PROBES-1:0] head_next_valid;
   reg [PROBES-1:0] second_next_valid;
   reg [PROBES*BOL_GEN_W-1:0] head_next_gen;
   reg [PROBES*BOL_GEN_W-1:0] second_next_gen;
+  reg [PROBES*BOL_ADJ_BANK_W-1:0] head_next_bank;
+  reg [PROBES*BOL_ADJ_BANK_W-1:0] second_next_bank;
   reg [1:0] queue_pops;
 
   always @(*) begin : p_window_next
     if (head_left) begin
       head_next_valid = window_kept[PROBES-1:0];
       head_next_gen   = window_gen_reg[PROBES*BOL_GEN_W-1:0];
+      head_next_bank  = window_bank_reg[PROBES*BOL_ADJ_BANK_W-1:0];
     end else if (second_left) begin
       head_next_valid = window_kept[WINDOW-1:PROBES];
       head_next_gen   = window_gen_reg[WINDOW*BOL_GEN_W-1:PROBES*BOL_GEN_W];
-    end else begin
-      head_next_valid = queue_first_lanes & {PROBES{queue_one}};
+      head_next_bank  = window_bank_reg[WINDOW*BOL_ADJ_BANK_W-1:PROBES*BOL_ADJ_BANK_W];
+    end else if (queue_one) begin
+      head_next_valid = queue_first_lanes;
       head_next_gen   = queue_first_gen;
+      head_next_bank  = queue_first_bank;
+    end else begin
+      head_next_valid = push_lanes;
+      head_next_gen   = push_gen;
+      head_next_bank  = push_bank;
     end
     if (head_left && second_left) begin
       second_next_valid = window_kept[WINDOW-1:PROBES];
       second_next_gen   = window_gen_reg[WINDOW*BOL_GEN_W-1:PROBES*BOL_GEN_W];
+      second_next_bank  = window_bank_reg[WINDOW*BOL_ADJ_BANK_W-1:PROBES*BOL_ADJ_BANK_W];
       queue_pops        = 2'd0;
-    end else if (head_left || second_left) begin
-      second_next_valid = queue_first_lanes & {PROBES{queue_one}};
-      second_next_gen   = queue_first_gen;
-      queue_pops        = {1'b0, queue_one};
-    end else begin
-      second_next_valid = queue_second_lanes & {PROBES{queue_two}};
+    end else if (queue_two && !head_left && !second_left) begin
+      second_next_valid = queue_second_lanes;
       second_next_gen   = queue_second_gen;
-      queue_pops        = queue_two ? 2'd2 : {1'b0, queue_one};
+      second_next_bank  = queue_second_bank;
+      queue_pops        = 2'd2;
+    end else if (queue_one && (head_left || second_left)) begin
+      second_next_valid = queue_first_lanes;
+      second_next_gen   = queue_first_gen;
+      second_next_bank  = queue_first_bank;
+      queue_pops        = 2'd1;
+    end else begin
+      second_next_valid = push_lanes & {PROBES{bypass_second}};
+      second_next_gen   = push_gen;
+      second_next_bank  = push_bank;
+      queue_pops        = {1'b0, queue_one};
     end
   end
 
   // Compare the banks of the next window
   wire [WINDOW*BOL_GEN_W-1:0] window_next_gen = {second_next_gen, head_next_gen};
+  wire [WINDOW*BOL_ADJ_BANK_W-1:0] window_next_bank = {second_next_bank, head_next_bank};
   reg [PAIRS-1:0] window_next_same;
 
   always @(*) begin : p_window_same
@@ -196,8 +229,8 @@ module bol_collector_dispatch (
     integer j;
     for (i = 1; i < WINDOW; i = i + 1) begin
       for (j = 0; j < i; j = j + 1) begin
-        window_next_same[i*(i-1)/2+j] = adj_bank(window_next_gen[i*BOL_GEN_W+:BOL_GEN_W]) ==
-            adj_bank(window_next_gen[j*BOL_GEN_W+:BOL_GEN_W]);
+        window_next_same[i*(i-1)/2+j] = window_next_bank[i*BOL_ADJ_BANK_W+:BOL_ADJ_BANK_W] ==
+            window_next_bank[j*BOL_ADJ_BANK_W+:BOL_ADJ_BANK_W];
       end
     end
   end
@@ -212,6 +245,7 @@ module bol_collector_dispatch (
 
   always @(posedge clk) begin
     window_gen_reg  <= window_next_gen;
+    window_bank_reg <= window_next_bank;
     window_same_reg <= window_next_same;
   end
 
@@ -297,18 +331,23 @@ module bol_collector_dispatch (
   end
 
   // Move the queue pointers
+  // The room for the next cycle is worked out here, both with and without
+  // the grant's push, so that the grant reads it from a flop.
+  wire [QUEUE_COUNT_W-1:0] count_popped = queue_count_reg - {{(QUEUE_COUNT_W - 2) {1'b0}}, queue_pops};
+
   always @(posedge clk) begin
     if (!rst_n || restart) begin
       head_reg <= {QUEUE_PTR_W{1'b0}};
       tail_reg <= {QUEUE_PTR_W{1'b0}};
       queue_count_reg <= {QUEUE_COUNT_W{1'b0}};
+      queue_room_reg <= 1'b1;
     end else begin
       if (push_accept) begin
         tail_reg <= tail_reg + 1'b1;
       end
       head_reg <= head_reg + (queue_pops[1] ? PTR_TWO : {{(QUEUE_PTR_W - 1) {1'b0}}, queue_pops[0]});
-      queue_count_reg <= queue_count_reg + {{(QUEUE_COUNT_W - 1) {1'b0}}, push_accept} -
-          {{(QUEUE_COUNT_W - 2) {1'b0}}, queue_pops};
+      queue_count_reg <= push_accept ? count_popped + COUNT_ONE : count_popped;
+      queue_room_reg <= push_accept ? count_popped != QUEUE_FULL - COUNT_ONE : count_popped != QUEUE_FULL;
     end
   end
 
@@ -345,16 +384,12 @@ module bol_collector_dispatch (
     disp_gen_reg <= request_gen_reg;
   end
 
-  // Leave room for the vector in the push register
-  // A grant that fires now is written to the queue a cycle after the one
-  // held in the push register, and pops are not counted on.
-  assign queue_room = queue_count_reg != QUEUE_FULL &&
-      !(queue_push && queue_count_reg == QUEUE_FULL - COUNT_ONE);
+  assign queue_room = queue_room_reg;
   assign adj_rd_en = issue;
   assign adj_rd_index = request_gen_reg;
   assign disp_valid = disp_valid_reg;
   assign disp_gen = disp_gen_reg;
-  assign idle = !queue_push && queue_count_reg == {QUEUE_COUNT_W{1'b0}} &&
+  assign idle = queue_count_reg == {QUEUE_COUNT_W{1'b0}} &&
       window_valid_reg == {WINDOW{1'b0}} &&
       request_valid_reg == {NUM_ENGINES{1'b0}};
 
