@@ -30,7 +30,6 @@ module bol_hash_set (
   localparam integer BUCKETS = 64;
   localparam integer BUCKET_W = 6;
   localparam integer WAYS = 4;
-  localparam integer OCCUPANCY_W = 3;
   localparam integer ROW_W = WAYS * INDEX_W;
   localparam integer PAIRS = PROBES * (PROBES - 1) / 2;
 
@@ -59,18 +58,14 @@ module bol_hash_set (
   /* verilator lint_on UNUSEDSIGNAL */
   reg empty_reg;
 
-  function [OCCUPANCY_W-1:0] occupancy;
-    input [WAYS-1:0] ways;
-    begin
-      occupancy = {2'b00, ways[0]} + {2'b00, ways[1]} + {2'b00, ways[2]} + {2'b00, ways[3]};
-    end
-  endfunction
-
   // Lowest free way, one-hot
+  // A row fills from way 0 up and empties only by a clear, so its valid
+  // bits are a thermometer code. The free way and the emptier of two rows
+  // are then found by masks rather than by an increment and counts.
   function [WAYS-1:0] free_way;
     input [WAYS-1:0] ways;
     begin
-      free_way = ~ways & (ways + 1'b1);
+      free_way = ~ways & {ways[WAYS-2:0], 1'b1};
     end
   endfunction
 
@@ -155,12 +150,15 @@ module bol_hash_set (
   reg [PROBES*INDEX_W-1:0] forward_gen_reg;
   reg [PROBES*PROBES-1:0] forward_first_hit_reg;
   reg [PROBES*PROBES-1:0] forward_second_hit_reg;
+  // Ways that the forwarded writes fill in each stage row
+  reg [PROBES*WAYS-1:0] forward_first_ways_reg;
+  reg [PROBES*WAYS-1:0] forward_second_ways_reg;
 
   // Merge the forwarded writes into the stage rows
   // A forwarded write only ever fills a way that the row shows free, so the
   // row's entry is replaced rather than combined.
-  reg [PROBES*WAYS-1:0] merged_first_valid;
-  reg [PROBES*WAYS-1:0] merged_second_valid;
+  wire [PROBES*WAYS-1:0] merged_first_valid = stage_first_valid_reg | forward_first_ways_reg;
+  wire [PROBES*WAYS-1:0] merged_second_valid = stage_second_valid_reg | forward_second_ways_reg;
   reg [PROBES*ROW_W-1:0] merged_first_gens;
   reg [PROBES*ROW_W-1:0] merged_second_gens;
 
@@ -170,21 +168,17 @@ module bol_hash_set (
     integer w;
     reg hit_first;
     reg hit_second;
-    merged_first_valid  = stage_first_valid_reg;
-    merged_second_valid = stage_second_valid_reg;
-    merged_first_gens   = stage_first_gens_reg;
-    merged_second_gens  = stage_second_gens_reg;
+    merged_first_gens  = stage_first_gens_reg;
+    merged_second_gens = stage_second_gens_reg;
     for (p = 0; p < PROBES; p = p + 1) begin
       for (q = 0; q < PROBES; q = q + 1) begin
         hit_first  = forward_first_hit_reg[p*PROBES+q];
         hit_second = forward_second_hit_reg[p*PROBES+q];
         for (w = 0; w < WAYS; w = w + 1) begin
           if (hit_first && forward_way_reg[q*WAYS+w]) begin
-            merged_first_valid[p*WAYS+w] = 1'b1;
             merged_first_gens[(p*WAYS+w)*INDEX_W+:INDEX_W] = forward_gen_reg[q*INDEX_W+:INDEX_W];
           end
           if (hit_second && forward_way_reg[q*WAYS+w]) begin
-            merged_second_valid[p*WAYS+w] = 1'b1;
             merged_second_gens[(p*WAYS+w)*INDEX_W+:INDEX_W] = forward_gen_reg[q*INDEX_W+:INDEX_W];
           end
         end
@@ -247,7 +241,7 @@ module bol_hash_set (
       first_valid = merged_first_valid[p*WAYS+:WAYS];
       second_valid = merged_second_valid[p*WAYS+:WAYS];
       both_full[p] = (&first_valid) && (&second_valid);
-      take_second[p] = occupancy(second_valid) < occupancy(first_valid);
+      take_second[p] = |(first_valid & ~second_valid);
       target[p*BUCKET_W+:BUCKET_W] = take_second[p] ? stage_second_reg[p*BUCKET_W+:BUCKET_W] :
           stage_first_reg[p*BUCKET_W+:BUCKET_W];
       target_way[p*WAYS+:WAYS] = free_way(take_second[p] ? second_valid : first_valid);
@@ -366,15 +360,38 @@ module bol_hash_set (
     end
   end
 
+  // Gather the ways that the hits fill in each row of the next stage
+  reg [PROBES*WAYS-1:0] forward_first_ways;
+  reg [PROBES*WAYS-1:0] forward_second_ways;
+
+  always @(*) begin : p_forward_ways
+    integer p;
+    integer q;
+    forward_first_ways  = {PROBES * WAYS{1'b0}};
+    forward_second_ways = {PROBES * WAYS{1'b0}};
+    for (p = 0; p < PROBES; p = p + 1) begin
+      for (q = 0; q < PROBES; q = q + 1) begin
+        forward_first_ways[p*WAYS+:WAYS] = forward_first_ways[p*WAYS+:WAYS] |
+            ({WAYS{forward_first_hit[p*PROBES+q]}} & target_way[q*WAYS+:WAYS]);
+        forward_second_ways[p*WAYS+:WAYS] = forward_second_ways[p*WAYS+:WAYS] |
+            ({WAYS{forward_second_hit[p*PROBES+q]}} & target_way[q*WAYS+:WAYS]);
+      end
+    end
+  end
+
   always @(posedge clk) begin
     if (!rst_n || clear) begin
       forward_valid_reg <= {PROBES{1'b0}};
       forward_first_hit_reg <= {PROBES * PROBES{1'b0}};
       forward_second_hit_reg <= {PROBES * PROBES{1'b0}};
+      forward_first_ways_reg <= {PROBES * WAYS{1'b0}};
+      forward_second_ways_reg <= {PROBES * WAYS{1'b0}};
     end else begin
       forward_valid_reg <= added;
       forward_first_hit_reg <= forward_first_hit;
       forward_second_hit_reg <= forward_second_hit;
+      forward_first_ways_reg <= forward_first_ways;
+      forward_second_ways_reg <= forward_second_ways;
     end
   end
 

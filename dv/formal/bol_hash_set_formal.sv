@@ -186,7 +186,7 @@ module bol_hash_set_formal #(
     end
   end
 
-  // Writes go to free ways, one per bucket per cycle
+  // Writes go to free ways, one per bucket per cycle, and rows fill from way 0 up
   for (genvar bucket = 0; bucket < Buckets; bucket++) begin : g_bucket
     wire [Ways-1:0] write_way = u_set.write_ways[bucket*Ways+:Ways];
     wire [Ways-1:0] valid_way = u_set.valid_rows[bucket*Ways+:Ways];
@@ -194,6 +194,7 @@ module bol_hash_set_formal #(
     always_ff @(posedge clk) begin
       if (rst_n && !first_cycle) begin
         assert ((write_way & valid_way) == '0 && $countones(write_way) <= 1);
+        rows_in_order : assert ((valid_way & (valid_way + 1'b1)) == '0);
       end
     end
   end
@@ -352,6 +353,28 @@ module bol_hash_set_formal #(
                   second == stage_second[q*6+:6], second == stage_first[q*6+:6],
                   first == stage_second[q*6+:6], first == stage_first[q*6+:6]});
         end
+      end
+    end
+  end
+
+  // The registered ways of each stage row are those of its hits
+  for (genvar p = 0; p < PROBES; p++) begin : g_forward_ways
+    logic [Ways-1:0] first_ways;
+    logic [Ways-1:0] second_ways;
+
+    always_comb begin
+      first_ways  = '0;
+      second_ways = '0;
+      for (int q = 0; q < PROBES; q++) begin
+        first_ways  = first_ways | ({Ways{forward_first_hit[p*PROBES+q]}} & forward_way[q*Ways+:Ways]);
+        second_ways = second_ways | ({Ways{forward_second_hit[p*PROBES+q]}} & forward_way[q*Ways+:Ways]);
+      end
+    end
+
+    always_ff @(posedge clk) begin
+      if (rst_n && !first_cycle) begin
+        assert (u_set.forward_first_ways_reg[p*Ways+:Ways] == first_ways);
+        assert (u_set.forward_second_ways_reg[p*Ways+:Ways] == second_ways);
       end
     end
   end

@@ -40,7 +40,9 @@ module bol_hash_set_formal_chk #(
     input logic [PROBES*4-1:0] forward_way,
     input logic [PROBES*INDEX_W-1:0] forward_gen,
     input logic [PROBES*PROBES-1:0] forward_first_hit,
-    input logic [PROBES*PROBES-1:0] forward_second_hit
+    input logic [PROBES*PROBES-1:0] forward_second_hit,
+    input logic [PROBES*4-1:0] forward_first_ways,
+    input logic [PROBES*4-1:0] forward_second_ways
 );
 
   localparam int GenW = 10;
@@ -266,6 +268,27 @@ module bol_hash_set_formal_chk #(
     end
   end
 
+  // The registered ways of each stage row are those of its hits
+  for (genvar p = 0; p < PROBES; p++) begin : g_forward_ways
+    logic [Ways-1:0] first_ways;
+    logic [Ways-1:0] second_ways;
+
+    always_comb begin
+      first_ways  = '0;
+      second_ways = '0;
+      for (int q = 0; q < PROBES; q++) begin
+        first_ways  = first_ways | ({Ways{forward_first_hit[p*PROBES+q]}} & forward_way[q*Ways+:Ways]);
+        second_ways = second_ways | ({Ways{forward_second_hit[p*PROBES+q]}} & forward_way[q*Ways+:Ways]);
+      end
+    end
+
+    a_forward_ways :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        forward_first_ways[p*Ways+:Ways] == first_ways &&
+        forward_second_ways[p*Ways+:Ways] == second_ways)
+    else $error("%m: forwarded ways of lane %0d do not match its hits", p);
+  end
+
   // The stage's rows, merged with the forwarded writes, are the set's rows
   for (genvar p = 0; p < PROBES; p++) begin : g_stage
     wire [5:0] first = stage_first[p*6+:6];
@@ -319,6 +342,11 @@ module bol_hash_set_formal_chk #(
         write_ways[bucket*Ways+:Ways]
     ) <= 1)
     else $error("%m: bucket %0d written on a taken way or twice", bucket);
+
+    a_rows_in_order :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        (valid_rows[bucket*Ways+:Ways] & (valid_rows[bucket*Ways+:Ways] + 1'b1)) == '0)
+    else $error("%m: bucket %0d does not fill from way 0 up", bucket);
   end
 
 endmodule
@@ -363,5 +391,7 @@ bind bol_hash_set bol_hash_set_formal_chk #(
     .forward_way(forward_way_reg),
     .forward_gen(forward_gen_reg),
     .forward_first_hit(forward_first_hit_reg),
-    .forward_second_hit(forward_second_hit_reg)
+    .forward_second_hit(forward_second_hit_reg),
+    .forward_first_ways(forward_first_ways_reg),
+    .forward_second_ways(forward_second_ways_reg)
 );
