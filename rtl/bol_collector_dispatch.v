@@ -78,25 +78,28 @@ module bol_collector_dispatch (
   reg [QUEUE_PTR_W-1:0] head_reg;
   reg [QUEUE_PTR_W-1:0] tail_reg;
   wire [QUEUE_PTR_W-1:0] head_second = head_reg + 1'b1;
-  wire queue_one = queue_count_reg != {QUEUE_COUNT_W{1'b0}};
-  wire queue_two = queue_count_reg > COUNT_ONE;
+  // Whether the queue holds one or two vectors, and whether each half of
+  // the window holds an element, are kept in flops of their own, because
+  // they steer every refill multiplexer.
+  reg queue_one_reg;
+  reg queue_two_reg;
+  reg head_left_reg;
+  reg second_left_reg;
   reg [WINDOW-1:0] window_valid_reg;
   reg [WINDOW*BOL_GEN_W-1:0] window_gen_reg;
   reg [WINDOW*BOL_ADJ_BANK_W-1:0] window_bank_reg;
   reg [PAIRS-1:0] window_same_reg;
   reg [WINDOW-1:0] take;
   wire [WINDOW-1:0] window_kept = window_valid_reg & ~take;
-  wire head_left = |window_valid_reg[PROBES-1:0];
-  wire second_left = |window_valid_reg[WINDOW-1:PROBES];
 
   // Pass the grant's vector to the window when the queue drains into it
   // The vector then skips the queue, which would add a cycle. Whether it
   // goes to the window or to the queue is decided from flops, because its
   // lanes settle late in the grant cycle and only feed the data and the
   // pointer updates.
-  wire bypass_head = !head_left && !second_left && !queue_one;
-  wire bypass_second = (head_left != second_left) && !queue_one ||
-      !head_left && !second_left && queue_one && !queue_two;
+  wire bypass_head = !head_left_reg && !second_left_reg && !queue_one_reg;
+  wire bypass_second = (head_left_reg != second_left_reg) && !queue_one_reg ||
+      !head_left_reg && !second_left_reg && queue_one_reg && !queue_two_reg;
   wire bypass = bypass_head || bypass_second;
   wire push_accept = |push_lanes && !bypass;
   wire slot_write = queue_room_reg && !bypass;
@@ -179,15 +182,15 @@ module bol_collector_dispatch (
   reg [1:0] queue_pops;
 
   always @(*) begin : p_window_next
-    if (head_left) begin
+    if (head_left_reg) begin
       head_next_valid = window_kept[PROBES-1:0];
       head_next_gen   = window_gen_reg[PROBES*BOL_GEN_W-1:0];
       head_next_bank  = window_bank_reg[PROBES*BOL_ADJ_BANK_W-1:0];
-    end else if (second_left) begin
+    end else if (second_left_reg) begin
       head_next_valid = window_kept[WINDOW-1:PROBES];
       head_next_gen   = window_gen_reg[WINDOW*BOL_GEN_W-1:PROBES*BOL_GEN_W];
       head_next_bank  = window_bank_reg[WINDOW*BOL_ADJ_BANK_W-1:PROBES*BOL_ADJ_BANK_W];
-    end else if (queue_one) begin
+    end else if (queue_one_reg) begin
       head_next_valid = queue_first_lanes;
       head_next_gen   = queue_first_gen;
       head_next_bank  = queue_first_bank;
@@ -196,17 +199,17 @@ module bol_collector_dispatch (
       head_next_gen   = push_gen;
       head_next_bank  = push_bank;
     end
-    if (head_left && second_left) begin
+    if (head_left_reg && second_left_reg) begin
       second_next_valid = window_kept[WINDOW-1:PROBES];
       second_next_gen   = window_gen_reg[WINDOW*BOL_GEN_W-1:PROBES*BOL_GEN_W];
       second_next_bank  = window_bank_reg[WINDOW*BOL_ADJ_BANK_W-1:PROBES*BOL_ADJ_BANK_W];
       queue_pops        = 2'd0;
-    end else if (queue_two && !head_left && !second_left) begin
+    end else if (queue_two_reg && !head_left_reg && !second_left_reg) begin
       second_next_valid = queue_second_lanes;
       second_next_gen   = queue_second_gen;
       second_next_bank  = queue_second_bank;
       queue_pops        = 2'd2;
-    end else if (queue_one && (head_left || second_left)) begin
+    end else if (queue_one_reg && (head_left_reg || second_left_reg)) begin
       second_next_valid = queue_first_lanes;
       second_next_gen   = queue_first_gen;
       second_next_bank  = queue_first_bank;
@@ -215,7 +218,7 @@ module bol_collector_dispatch (
       second_next_valid = push_lanes & {PROBES{bypass_second}};
       second_next_gen   = push_gen;
       second_next_bank  = push_bank;
-      queue_pops        = {1'b0, queue_one};
+      queue_pops        = {1'b0, queue_one_reg};
     end
   end
 
@@ -238,8 +241,12 @@ module bol_collector_dispatch (
   always @(posedge clk) begin
     if (!rst_n || restart) begin
       window_valid_reg <= {WINDOW{1'b0}};
+      head_left_reg <= 1'b0;
+      second_left_reg <= 1'b0;
     end else begin
       window_valid_reg <= {second_next_valid, head_next_valid};
+      head_left_reg <= |head_next_valid;
+      second_left_reg <= |second_next_valid;
     end
   end
 
@@ -331,8 +338,9 @@ module bol_collector_dispatch (
   end
 
   // Move the queue pointers
-  // The room for the next cycle is worked out here, both with and without
-  // the grant's push, so that the grant reads it from a flop.
+  // The room and fill flags of the next cycle are worked out here, both with
+  // and without the grant's push, so that the grant reads the room from a
+  // flop.
   wire [QUEUE_COUNT_W-1:0] count_popped = queue_count_reg - {{(QUEUE_COUNT_W - 2) {1'b0}}, queue_pops};
 
   always @(posedge clk) begin
@@ -341,6 +349,8 @@ module bol_collector_dispatch (
       tail_reg <= {QUEUE_PTR_W{1'b0}};
       queue_count_reg <= {QUEUE_COUNT_W{1'b0}};
       queue_room_reg <= 1'b1;
+      queue_one_reg <= 1'b0;
+      queue_two_reg <= 1'b0;
     end else begin
       if (push_accept) begin
         tail_reg <= tail_reg + 1'b1;
@@ -348,6 +358,8 @@ module bol_collector_dispatch (
       head_reg <= head_reg + (queue_pops[1] ? PTR_TWO : {{(QUEUE_PTR_W - 1) {1'b0}}, queue_pops[0]});
       queue_count_reg <= push_accept ? count_popped + COUNT_ONE : count_popped;
       queue_room_reg <= push_accept ? count_popped != QUEUE_FULL - COUNT_ONE : count_popped != QUEUE_FULL;
+      queue_one_reg <= push_accept || count_popped != {QUEUE_COUNT_W{1'b0}};
+      queue_two_reg <= push_accept ? count_popped != {QUEUE_COUNT_W{1'b0}} : count_popped > COUNT_ONE;
     end
   end
 

@@ -375,36 +375,63 @@ module bol_collector_walk (
   reg [SLOTS*BOL_GEN_W-1:0] held_gens_reg;
   reg [SLOTS-1:0] held_keep_reg;
   reg [SLOTS*BOL_GEN_W-1:0] active_gens_reg;
+  reg [SLOTS*BUCKET_W-1:0] active_first_reg;
+  reg [SLOTS*BUCKET_W-1:0] active_second_reg;
   reg [SLOTS-1:0] active_pending_reg;
   reg [GROUPS-1:0] group_reg;
 
+  // Hash every slot of an entry as it becomes active
+  // The buckets are kept with the entry, so the probe reads them from flops
+  // and the hashes stay off the path into the hash set's rows.
+  reg [SLOTS*BUCKET_W-1:0] load_first;
+  reg [SLOTS*BUCKET_W-1:0] load_second;
+
+  always @(*) begin : p_load_hash
+    integer k;
+    reg [BOL_GEN_W-1:0] gen;
+    for (k = 0; k < SLOTS; k = k + 1) begin
+      gen = held_valid_reg ? held_gens_reg[k*BOL_GEN_W+:BOL_GEN_W] :
+          fetched_gens[k*BOL_GEN_W+:BOL_GEN_W];
+      load_first[k*BUCKET_W+:BUCKET_W] = hash_first(gen);
+      load_second[k*BUCKET_W+:BUCKET_W] = hash_second(gen);
+    end
+  end
+
   // Probe one group of the active entry, or one sweep group
   reg [BOL_NG_W-1:0] sweep_base_reg;
-  reg [PROBES-1:0] group_pending;
-  reg [PROBES-1:0] sweep_lanes;
+  reg [  PROBES-1:0] group_pending;
+  reg [  PROBES-1:0] sweep_lanes;
 
   always @(*) begin : p_probe_lanes
     integer p;
     integer g;
     reg [BOL_GEN_W-1:0] gen;
+    reg [BUCKET_W-1:0] first;
+    reg [BUCKET_W-1:0] second;
     reg [BOL_NG_W-1:0] sweep_gen;
     group_pending = {PROBES{1'b0}};
     for (p = 0; p < PROBES; p = p + 1) begin
       gen = {BOL_GEN_W{1'b0}};
+      first = {BUCKET_W{1'b0}};
+      second = {BUCKET_W{1'b0}};
       for (g = 0; g < GROUPS; g = g + 1) begin
         if (group_reg[g]) begin
           group_pending[p] = active_pending_reg[g*PROBES+p];
           gen = gen | active_gens_reg[(g*PROBES+p)*BOL_GEN_W+:BOL_GEN_W];
+          first = first | active_first_reg[(g*PROBES+p)*BUCKET_W+:BUCKET_W];
+          second = second | active_second_reg[(g*PROBES+p)*BUCKET_W+:BUCKET_W];
         end
       end
       sweep_gen = {sweep_base_reg[BOL_NG_W-1:PROBE_W], p[PROBE_W-1:0]};
       sweep_lanes[p] = sweep_gen < gen_limit_reg;
       if (sweep_reg) begin
         gen = sweep_gen[BOL_GEN_W-1:0];
+        first = hash_first(gen);
+        second = hash_second(gen);
       end
       probe_gen[p*BOL_GEN_W+:BOL_GEN_W]  = gen;
-      probe_first[p*BUCKET_W+:BUCKET_W]  = hash_first(gen);
-      probe_second[p*BUCKET_W+:BUCKET_W] = hash_second(gen);
+      probe_first[p*BUCKET_W+:BUCKET_W]  = first;
+      probe_second[p*BUCKET_W+:BUCKET_W] = second;
     end
   end
 
@@ -485,6 +512,10 @@ module bol_collector_walk (
     if (hold_fetched) begin
       held_gens_reg <= fetched_gens;
       held_keep_reg <= fetched_keep;
+    end
+    if (load_held || load_fetched) begin
+      active_first_reg  <= load_first;
+      active_second_reg <= load_second;
     end
     if (load_held) begin
       active_gens_reg <= held_gens_reg;

@@ -30,7 +30,10 @@ module bol_collector_chk #(
     input logic set_empty,
     input logic [WINDOW-1:0] window_valid,
     input logic [WINDOW*10-1:0] window_gen,
-    input logic [WINDOW*(WINDOW-1)/2-1:0] window_same
+    input logic [WINDOW*(WINDOW-1)/2-1:0] window_same,
+    input logic [1:0] window_left,
+    input logic [3:0] queue_count,
+    input logic [2:0] queue_flags
 );
 
   localparam int GenW = 10;
@@ -129,6 +132,19 @@ module bol_collector_chk #(
       window_same_checked <= window_same;
     end
   end
+
+  // Flags kept beside the window and the queue count agree with them
+  localparam int QueueDepth = (MAX_GENS < 64) ? 4 : 8;
+
+  a_window_left :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      window_left == {|window_valid[WINDOW-1:WINDOW/2], |window_valid[WINDOW/2-1:0]})
+  else $error("window half flags %b do not match the window", window_left);
+
+  a_queue_flags :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      queue_flags == {queue_count > 1, queue_count != 0, int'(queue_count) != QueueDepth})
+  else $error("queue flags %b do not match the count %0d", queue_flags, queue_count);
 
   // The window is empty in the cycle that finishes the epoch
   a_window_drained :
@@ -379,7 +395,10 @@ bind bol_collector bol_collector_chk #(
     .set_empty(set_empty),
     .window_valid(u_dispatch.window_valid_reg),
     .window_gen(u_dispatch.window_gen_reg),
-    .window_same(u_dispatch.window_same_reg)
+    .window_same(u_dispatch.window_same_reg),
+    .window_left({u_dispatch.second_left_reg, u_dispatch.head_left_reg}),
+    .queue_count(u_dispatch.queue_count_reg),
+    .queue_flags({u_dispatch.queue_two_reg, u_dispatch.queue_one_reg, u_dispatch.queue_room_reg})
 );
 
 // Hash set checker
