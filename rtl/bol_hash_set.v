@@ -314,70 +314,61 @@ module bol_hash_set (
   // Match this grant's writes with the rows of the next stage
   // The next stage holds either this vector's buckets or the probe
   // vector's, and each write goes to one of its lane's two buckets. All
-  // four compares are made from early signals, and the grant's late bucket
-  // choice and load only select among them.
-  reg [PROBES*PROBES-1:0] forward_first_hit;
-  reg [PROBES*PROBES-1:0] forward_second_hit;
+  // compares are made from early signals, the grant's bucket choice selects
+  // among them, and the stage load, which settles last, picks one of the
+  // two finished results.
+  reg [PROBES*PROBES-1:0] load_first_hit;
+  reg [PROBES*PROBES-1:0] load_second_hit;
+  reg [PROBES*PROBES-1:0] keep_first_hit;
+  reg [PROBES*PROBES-1:0] keep_second_hit;
+  reg [  PROBES*WAYS-1:0] load_first_ways;
+  reg [  PROBES*WAYS-1:0] load_second_ways;
+  reg [  PROBES*WAYS-1:0] keep_first_ways;
+  reg [  PROBES*WAYS-1:0] keep_second_ways;
 
   always @(*) begin : p_forward_hit
     integer p;
     integer q;
-    reg [BUCKET_W-1:0] load_first;
-    reg [BUCKET_W-1:0] load_second;
-    reg [BUCKET_W-1:0] keep_first;
-    reg [BUCKET_W-1:0] keep_second;
     reg [BUCKET_W-1:0] write_first;
     reg [BUCKET_W-1:0] write_second;
-    reg [3:0] load_same;
-    reg [3:0] keep_same;
-    reg [1:0] first_same;
-    reg [1:0] second_same;
+    reg [WAYS-1:0] way;
+    load_first_ways  = {PROBES * WAYS{1'b0}};
+    load_second_ways = {PROBES * WAYS{1'b0}};
+    keep_first_ways  = {PROBES * WAYS{1'b0}};
+    keep_second_ways = {PROBES * WAYS{1'b0}};
     for (p = 0; p < PROBES; p = p + 1) begin
-      load_first  = probe_first[p*BUCKET_W+:BUCKET_W];
-      load_second = probe_second[p*BUCKET_W+:BUCKET_W];
-      keep_first  = stage_first_reg[p*BUCKET_W+:BUCKET_W];
-      keep_second = stage_second_reg[p*BUCKET_W+:BUCKET_W];
       for (q = 0; q < PROBES; q = q + 1) begin
         write_first = stage_first_reg[q*BUCKET_W+:BUCKET_W];
         write_second = stage_second_reg[q*BUCKET_W+:BUCKET_W];
-        load_same = {
-          load_second == write_second,
-          load_second == write_first,
-          load_first == write_second,
-          load_first == write_first
-        };
-        keep_same = {
-          keep_second == write_second,
-          keep_second == write_first,
-          keep_first == write_second,
-          keep_first == write_first
-        };
-        first_same = load ? load_same[1:0] : keep_same[1:0];
-        second_same = load ? load_same[3:2] : keep_same[3:2];
-        forward_first_hit[p*PROBES+q] = added[q] && first_same[take_second[q]];
-        forward_second_hit[p*PROBES+q] = added[q] && second_same[take_second[q]];
+        way = target_way[q*WAYS+:WAYS];
+        load_first_hit[p*PROBES+q] = added[q] && (take_second[q] ?
+            probe_first[p*BUCKET_W+:BUCKET_W] == write_second :
+            probe_first[p*BUCKET_W+:BUCKET_W] == write_first);
+        load_second_hit[p*PROBES+q] = added[q] && (take_second[q] ?
+            probe_second[p*BUCKET_W+:BUCKET_W] == write_second :
+            probe_second[p*BUCKET_W+:BUCKET_W] == write_first);
+        keep_first_hit[p*PROBES+q] = added[q] && (take_second[q] ?
+            stage_first_reg[p*BUCKET_W+:BUCKET_W] == write_second :
+            stage_first_reg[p*BUCKET_W+:BUCKET_W] == write_first);
+        keep_second_hit[p*PROBES+q] = added[q] && (take_second[q] ?
+            stage_second_reg[p*BUCKET_W+:BUCKET_W] == write_second :
+            stage_second_reg[p*BUCKET_W+:BUCKET_W] == write_first);
+        load_first_ways[p*WAYS+:WAYS] = load_first_ways[p*WAYS+:WAYS] |
+            ({WAYS{load_first_hit[p*PROBES+q]}} & way);
+        load_second_ways[p*WAYS+:WAYS] = load_second_ways[p*WAYS+:WAYS] |
+            ({WAYS{load_second_hit[p*PROBES+q]}} & way);
+        keep_first_ways[p*WAYS+:WAYS] = keep_first_ways[p*WAYS+:WAYS] |
+            ({WAYS{keep_first_hit[p*PROBES+q]}} & way);
+        keep_second_ways[p*WAYS+:WAYS] = keep_second_ways[p*WAYS+:WAYS] |
+            ({WAYS{keep_second_hit[p*PROBES+q]}} & way);
       end
     end
   end
 
-  // Gather the ways that the hits fill in each row of the next stage
-  reg [PROBES*WAYS-1:0] forward_first_ways;
-  reg [PROBES*WAYS-1:0] forward_second_ways;
-
-  always @(*) begin : p_forward_ways
-    integer p;
-    integer q;
-    forward_first_ways  = {PROBES * WAYS{1'b0}};
-    forward_second_ways = {PROBES * WAYS{1'b0}};
-    for (p = 0; p < PROBES; p = p + 1) begin
-      for (q = 0; q < PROBES; q = q + 1) begin
-        forward_first_ways[p*WAYS+:WAYS] = forward_first_ways[p*WAYS+:WAYS] |
-            ({WAYS{forward_first_hit[p*PROBES+q]}} & target_way[q*WAYS+:WAYS]);
-        forward_second_ways[p*WAYS+:WAYS] = forward_second_ways[p*WAYS+:WAYS] |
-            ({WAYS{forward_second_hit[p*PROBES+q]}} & target_way[q*WAYS+:WAYS]);
-      end
-    end
-  end
+  wire [PROBES*PROBES-1:0] forward_first_hit = load ? load_first_hit : keep_first_hit;
+  wire [PROBES*PROBES-1:0] forward_second_hit = load ? load_second_hit : keep_second_hit;
+  wire [  PROBES*WAYS-1:0] forward_first_ways = load ? load_first_ways : keep_first_ways;
+  wire [  PROBES*WAYS-1:0] forward_second_ways = load ? load_second_ways : keep_second_ways;
 
   always @(posedge clk) begin
     if (!rst_n || clear) begin
