@@ -179,16 +179,16 @@ module bol_collector_walk (
     end
   endgenerate
 
+  // Mask each word as a whole below the count and by the partial word at it
   always @(*) begin : p_live_kept
     integer w;
+    reg below;
+    reg at;
     for (w = 0; w < WORDS; w = w + 1) begin
-      if (w < checks_word) begin
-        live_kept[w*WORD_W+:WORD_W] = live_words[w*WORD_W+:WORD_W];
-      end else if (w == checks_word) begin
-        live_kept[w*WORD_W+:WORD_W] = live_words[w*WORD_W+:WORD_W] & partial_word;
-      end else begin
-        live_kept[w*WORD_W+:WORD_W] = {WORD_W{1'b0}};
-      end
+      below = w < checks_word;
+      at = w == checks_word;
+      live_kept[w*WORD_W+:WORD_W] = live_words[w*WORD_W+:WORD_W] &
+          ({WORD_W{below}} | {WORD_W{at}} & partial_word);
     end
   end
 
@@ -223,10 +223,13 @@ module bol_collector_walk (
     end
   end
 
+  // Reduce each word before the check count selects, which keeps the
+  // count's compares off the reductions
   always @(*) begin : p_live_kept_any
     integer w;
     for (w = 0; w < WORDS; w = w + 1) begin
-      live_kept_any[w] = |live_kept[w*WORD_W+:WORD_W];
+      live_kept_any[w] = (w < checks_word) ? |live_words[w*WORD_W+:WORD_W] :
+          (w == checks_word) && |(live_words[w*WORD_W+:WORD_W] & partial_word);
     end
   end
 
@@ -325,32 +328,41 @@ module bol_collector_walk (
       list_pending_reg <= {BOL_MAX_ADJ{1'b0}};
       live_pending_reg <= {LIVE_W{1'b0}};
       word_any_reg <= {WORDS{1'b0}};
-      word_reg <= {WORD_W{1'b0}};
       word_index_reg <= {WORD_INDEX_W{1'b0}};
     end else if (epoch_start) begin
       list_pending_reg <= epoch_first ? {BOL_MAX_ADJ{1'b0}} : changed_valid ? changed_keep :
           changed_seen_reg ? changed_keep_reg : {BOL_MAX_ADJ{1'b0}};
       live_pending_reg <= epoch_first ? live_kept : {LIVE_W{1'b0}};
       word_any_reg <= epoch_first ? live_kept_any : {WORDS{1'b0}};
-      word_reg <= {WORD_W{1'b0}};
       word_index_reg <= {WORD_INDEX_W{1'b0}};
     end else if (!walking || set_full) begin
       list_pending_reg <= {BOL_MAX_ADJ{1'b0}};
       live_pending_reg <= {LIVE_W{1'b0}};
       word_any_reg <= {WORDS{1'b0}};
-      word_reg <= {WORD_W{1'b0}};
     end else begin
       if (fetch && !first_reg) begin
         list_pending_reg <= list_pending_reg & ~list_low;
       end
       if (word_refill) begin
-        word_reg <= pick_word;
         word_index_reg <= pick_index;
         live_pending_reg <= live_pending_reg & ~word_pick_bits;
         word_any_reg <= word_any_reg & ~word_pick;
-      end else if (fetch) begin
-        word_reg <= word_rest;
       end
+    end
+  end
+
+  // Step through the picked word
+  // The word is cleared whenever the walk is stopped, which includes the
+  // cycle that starts an epoch, because an epoch starts only on an idle
+  // collector. A word left by an abort or a fill is cleared in the next
+  // cycle, when the walk has stopped, and nothing reads it before then.
+  always @(posedge clk) begin
+    if (!rst_n || !walking) begin
+      word_reg <= {WORD_W{1'b0}};
+    end else if (word_refill) begin
+      word_reg <= pick_word;
+    end else if (fetch) begin
+      word_reg <= word_rest;
     end
   end
 
