@@ -76,8 +76,15 @@ module bol_collector_walk (
   output wire idle;
 
   // Generator limit of the lane, no larger than the build
+  // The limit is registered to keep its compare off the entry load. The
+  // geometry changes only between rounds, and the walk first reads the
+  // limit two cycles after an epoch starts.
   localparam [BOL_NG_W-1:0] BUILD_GENS = MAX_GENS[BOL_NG_W-1:0];
-  wire [BOL_NG_W-1:0] gen_limit = (num_gens < BUILD_GENS) ? num_gens : BUILD_GENS;
+  reg [BOL_NG_W-1:0] gen_limit_reg;
+
+  always @(posedge clk) begin
+    gen_limit_reg <= (num_gens < BUILD_GENS) ? num_gens : BUILD_GENS;
+  end
 
   // Bucket hashes, both XOR folds of the generator index
   function [BUCKET_W-1:0] hash_first;
@@ -172,27 +179,30 @@ module bol_collector_walk (
     end
   endgenerate
 
+  // Mask each word as a whole below the count and by the partial word at it
   always @(*) begin : p_live_kept
     integer w;
+    reg below;
+    reg at;
     for (w = 0; w < WORDS; w = w + 1) begin
-      if (w < checks_word) begin
-        live_kept[w*WORD_W+:WORD_W] = live_words[w*WORD_W+:WORD_W];
-      end else if (w == checks_word) begin
-        live_kept[w*WORD_W+:WORD_W] = live_words[w*WORD_W+:WORD_W] & partial_word;
-      end else begin
-        live_kept[w*WORD_W+:WORD_W] = {WORD_W{1'b0}};
-      end
+      below = w < checks_word;
+      at = w == checks_word;
+      live_kept[w*WORD_W+:WORD_W] = live_words[w*WORD_W+:WORD_W] &
+          ({WORD_W{below}} | {WORD_W{at}} & partial_word);
     end
   end
 
   // Set bits of the first epoch, a word at a time
+  // Which words still hold a set bit is kept in flops beside the bits, so
+  // the pick of the next word starts without a reduction over each word.
   reg [LIVE_W-1:0] live_pending_reg;
+  reg [WORDS-1:0] word_any_reg;
+  reg [WORDS-1:0] live_kept_any;
   reg [WORD_W-1:0] word_reg;
   // A one-word build walks the bit index alone
   /* verilator lint_off UNUSEDSIGNAL */
   reg [WORD_INDEX_W-1:0] word_index_reg;
   /* verilator lint_on UNUSEDSIGNAL */
-  reg [WORDS-1:0] word_any;
   reg [WORDS-1:0] word_pick;
   reg [WORD_INDEX_W-1:0] pick_index;
   reg [WORD_W-1:0] pick_word;
@@ -204,13 +214,22 @@ module bol_collector_walk (
     pick_index = {WORD_INDEX_W{1'b0}};
     pick_word = {WORD_W{1'b0}};
     for (w = 0; w < WORDS; w = w + 1) begin
-      word_any[w]  = |live_pending_reg[w*WORD_W+:WORD_W];
-      word_pick[w] = word_any[w] && !seen;
+      word_pick[w] = word_any_reg[w] && !seen;
       if (word_pick[w]) begin
         pick_index = w[WORD_INDEX_W-1:0];
         pick_word  = live_pending_reg[w*WORD_W+:WORD_W];
       end
-      seen = seen || word_any[w];
+      seen = seen || word_any_reg[w];
+    end
+  end
+
+  // Reduce each word before the check count selects, which keeps the
+  // count's compares off the reductions
+  always @(*) begin : p_live_kept_any
+    integer w;
+    for (w = 0; w < WORDS; w = w + 1) begin
+      live_kept_any[w] = (w < checks_word) ? |live_words[w*WORD_W+:WORD_W] :
+          (w == checks_word) && |(live_words[w*WORD_W+:WORD_W] & partial_word);
     end
   end
 
@@ -308,29 +327,42 @@ module bol_collector_walk (
     if (!rst_n || abort) begin
       list_pending_reg <= {BOL_MAX_ADJ{1'b0}};
       live_pending_reg <= {LIVE_W{1'b0}};
-      word_reg <= {WORD_W{1'b0}};
+      word_any_reg <= {WORDS{1'b0}};
       word_index_reg <= {WORD_INDEX_W{1'b0}};
     end else if (epoch_start) begin
       list_pending_reg <= epoch_first ? {BOL_MAX_ADJ{1'b0}} : changed_valid ? changed_keep :
           changed_seen_reg ? changed_keep_reg : {BOL_MAX_ADJ{1'b0}};
       live_pending_reg <= epoch_first ? live_kept : {LIVE_W{1'b0}};
-      word_reg <= {WORD_W{1'b0}};
+      word_any_reg <= epoch_first ? live_kept_any : {WORDS{1'b0}};
       word_index_reg <= {WORD_INDEX_W{1'b0}};
     end else if (!walking || set_full) begin
       list_pending_reg <= {BOL_MAX_ADJ{1'b0}};
       live_pending_reg <= {LIVE_W{1'b0}};
-      word_reg <= {WORD_W{1'b0}};
+      word_any_reg <= {WORDS{1'b0}};
     end else begin
       if (fetch && !first_reg) begin
         list_pending_reg <= list_pending_reg & ~list_low;
       end
       if (word_refill) begin
-        word_reg <= pick_word;
         word_index_reg <= pick_index;
         live_pending_reg <= live_pending_reg & ~word_pick_bits;
-      end else if (fetch) begin
-        word_reg <= word_rest;
+        word_any_reg <= word_any_reg & ~word_pick;
       end
+    end
+  end
+
+  // Step through the picked word
+  // The word is cleared whenever the walk is stopped, which includes the
+  // cycle that starts an epoch, because an epoch starts only on an idle
+  // collector. A word left by an abort or a fill is cleared in the next
+  // cycle, when the walk has stopped, and nothing reads it before then.
+  always @(posedge clk) begin
+    if (!rst_n || !walking) begin
+      word_reg <= {WORD_W{1'b0}};
+    end else if (word_refill) begin
+      word_reg <= pick_word;
+    end else if (fetch) begin
+      word_reg <= word_rest;
     end
   end
 
@@ -345,7 +377,7 @@ module bol_collector_walk (
     reg [BOL_GEN_W-1:0] gen;
     for (k = 0; k < SLOTS; k = k + 1) begin
       gen = c2g_rd_data[BOL_C2G_GEN_LSB+k*BOL_GEN_W+:BOL_GEN_W];
-      fetched_keep[k] = k < fetched_count && {1'b0, gen} < gen_limit;
+      fetched_keep[k] = k < fetched_count && {1'b0, gen} < gen_limit_reg;
     end
   end
 
@@ -355,40 +387,67 @@ module bol_collector_walk (
   reg [SLOTS*BOL_GEN_W-1:0] held_gens_reg;
   reg [SLOTS-1:0] held_keep_reg;
   reg [SLOTS*BOL_GEN_W-1:0] active_gens_reg;
+  reg [SLOTS*BUCKET_W-1:0] active_first_reg;
+  reg [SLOTS*BUCKET_W-1:0] active_second_reg;
   reg [SLOTS-1:0] active_pending_reg;
   reg [GROUPS-1:0] group_reg;
 
+  // Hash every slot of an entry as it becomes active
+  // The buckets are kept with the entry, so the probe reads them from flops
+  // and the hashes stay off the path into the hash set's rows.
+  reg [SLOTS*BUCKET_W-1:0] load_first;
+  reg [SLOTS*BUCKET_W-1:0] load_second;
+
+  always @(*) begin : p_load_hash
+    integer k;
+    reg [BOL_GEN_W-1:0] gen;
+    for (k = 0; k < SLOTS; k = k + 1) begin
+      gen = held_valid_reg ? held_gens_reg[k*BOL_GEN_W+:BOL_GEN_W] :
+          fetched_gens[k*BOL_GEN_W+:BOL_GEN_W];
+      load_first[k*BUCKET_W+:BUCKET_W] = hash_first(gen);
+      load_second[k*BUCKET_W+:BUCKET_W] = hash_second(gen);
+    end
+  end
+
   // Probe one group of the active entry, or one sweep group
   reg [BOL_NG_W-1:0] sweep_base_reg;
-  reg [PROBES-1:0] group_pending;
-  reg [PROBES-1:0] sweep_lanes;
+  reg [  PROBES-1:0] group_pending;
+  reg [  PROBES-1:0] sweep_lanes;
 
   always @(*) begin : p_probe_lanes
     integer p;
     integer g;
     reg [BOL_GEN_W-1:0] gen;
+    reg [BUCKET_W-1:0] first;
+    reg [BUCKET_W-1:0] second;
     reg [BOL_NG_W-1:0] sweep_gen;
     group_pending = {PROBES{1'b0}};
     for (p = 0; p < PROBES; p = p + 1) begin
       gen = {BOL_GEN_W{1'b0}};
+      first = {BUCKET_W{1'b0}};
+      second = {BUCKET_W{1'b0}};
       for (g = 0; g < GROUPS; g = g + 1) begin
         if (group_reg[g]) begin
           group_pending[p] = active_pending_reg[g*PROBES+p];
           gen = gen | active_gens_reg[(g*PROBES+p)*BOL_GEN_W+:BOL_GEN_W];
+          first = first | active_first_reg[(g*PROBES+p)*BUCKET_W+:BUCKET_W];
+          second = second | active_second_reg[(g*PROBES+p)*BUCKET_W+:BUCKET_W];
         end
       end
       sweep_gen = {sweep_base_reg[BOL_NG_W-1:PROBE_W], p[PROBE_W-1:0]};
-      sweep_lanes[p] = sweep_gen < gen_limit;
+      sweep_lanes[p] = sweep_gen < gen_limit_reg;
       if (sweep_reg) begin
         gen = sweep_gen[BOL_GEN_W-1:0];
+        first = hash_first(gen);
+        second = hash_second(gen);
       end
       probe_gen[p*BOL_GEN_W+:BOL_GEN_W]  = gen;
-      probe_first[p*BUCKET_W+:BUCKET_W]  = hash_first(gen);
-      probe_second[p*BUCKET_W+:BUCKET_W] = hash_second(gen);
+      probe_first[p*BUCKET_W+:BUCKET_W]  = first;
+      probe_second[p*BUCKET_W+:BUCKET_W] = second;
     end
   end
 
-  wire sweeping = epoch_active && sweep_reg && sweep_base_reg < gen_limit;
+  wire sweeping = epoch_active && sweep_reg && sweep_base_reg < gen_limit_reg;
   wire probing = epoch_active && (sweep_reg ? sweeping : active_valid_reg);
   assign probe_insert = !sweep_reg;
   assign probe_valid  = {PROBES{probing}} & (sweep_reg ? sweep_lanes : group_pending);
@@ -466,6 +525,10 @@ module bol_collector_walk (
       held_gens_reg <= fetched_gens;
       held_keep_reg <= fetched_keep;
     end
+    if (load_held || load_fetched) begin
+      active_first_reg  <= load_first;
+      active_second_reg <= load_second;
+    end
     if (load_held) begin
       active_gens_reg <= held_gens_reg;
       active_pending_reg <= held_keep_reg;
@@ -497,7 +560,7 @@ module bol_collector_walk (
 
   // Idle once nothing is left to fetch or probe
   wire walk_idle = !check_ready && !fetch_reg && !held_valid_reg && !active_valid_reg &&
-      !(first_reg && |live_pending_reg);
+      !(first_reg && |word_any_reg);
 
   assign c2g_rd_en = fetch;
   assign c2g_rd_index = next_check;

@@ -30,7 +30,6 @@ module bol_hash_set (
   localparam integer BUCKETS = 64;
   localparam integer BUCKET_W = 6;
   localparam integer WAYS = 4;
-  localparam integer OCCUPANCY_W = 3;
   localparam integer ROW_W = WAYS * INDEX_W;
   localparam integer PAIRS = PROBES * (PROBES - 1) / 2;
 
@@ -59,18 +58,14 @@ module bol_hash_set (
   /* verilator lint_on UNUSEDSIGNAL */
   reg empty_reg;
 
-  function [OCCUPANCY_W-1:0] occupancy;
-    input [WAYS-1:0] ways;
-    begin
-      occupancy = {2'b00, ways[0]} + {2'b00, ways[1]} + {2'b00, ways[2]} + {2'b00, ways[3]};
-    end
-  endfunction
-
   // Lowest free way, one-hot
+  // A row fills from way 0 up and empties only by a clear, so its valid
+  // bits are a thermometer code. The free way and the emptier of two rows
+  // are then found by masks rather than by an increment and counts.
   function [WAYS-1:0] free_way;
     input [WAYS-1:0] ways;
     begin
-      free_way = ~ways & (ways + 1'b1);
+      free_way = ~ways & {ways[WAYS-2:0], 1'b1};
     end
   endfunction
 
@@ -148,16 +143,22 @@ module bol_hash_set (
   reg [4*PAIRS-1:0] stage_pair_same_reg;
 
   // Writes of the last grant, not yet in the rows of the stage
+  // Which stage row each write lands in is kept as a hit matrix, bit
+  // p * PROBES + q for the write of lane q and the row of lane p.
   reg [PROBES-1:0] forward_valid_reg;
-  reg [PROBES*BUCKET_W-1:0] forward_bucket_reg;
   reg [PROBES*WAYS-1:0] forward_way_reg;
   reg [PROBES*INDEX_W-1:0] forward_gen_reg;
+  reg [PROBES*PROBES-1:0] forward_first_hit_reg;
+  reg [PROBES*PROBES-1:0] forward_second_hit_reg;
+  // Ways that the forwarded writes fill in each stage row
+  reg [PROBES*WAYS-1:0] forward_first_ways_reg;
+  reg [PROBES*WAYS-1:0] forward_second_ways_reg;
 
   // Merge the forwarded writes into the stage rows
   // A forwarded write only ever fills a way that the row shows free, so the
   // row's entry is replaced rather than combined.
-  reg [PROBES*WAYS-1:0] merged_first_valid;
-  reg [PROBES*WAYS-1:0] merged_second_valid;
+  wire [PROBES*WAYS-1:0] merged_first_valid = stage_first_valid_reg | forward_first_ways_reg;
+  wire [PROBES*WAYS-1:0] merged_second_valid = stage_second_valid_reg | forward_second_ways_reg;
   reg [PROBES*ROW_W-1:0] merged_first_gens;
   reg [PROBES*ROW_W-1:0] merged_second_gens;
 
@@ -165,25 +166,19 @@ module bol_hash_set (
     integer p;
     integer q;
     integer w;
-    reg [BUCKET_W-1:0] bucket;
     reg hit_first;
     reg hit_second;
-    merged_first_valid  = stage_first_valid_reg;
-    merged_second_valid = stage_second_valid_reg;
-    merged_first_gens   = stage_first_gens_reg;
-    merged_second_gens  = stage_second_gens_reg;
+    merged_first_gens  = stage_first_gens_reg;
+    merged_second_gens = stage_second_gens_reg;
     for (p = 0; p < PROBES; p = p + 1) begin
       for (q = 0; q < PROBES; q = q + 1) begin
-        bucket = forward_bucket_reg[q*BUCKET_W+:BUCKET_W];
-        hit_first = forward_valid_reg[q] && bucket == stage_first_reg[p*BUCKET_W+:BUCKET_W];
-        hit_second = forward_valid_reg[q] && bucket == stage_second_reg[p*BUCKET_W+:BUCKET_W];
+        hit_first  = forward_first_hit_reg[p*PROBES+q];
+        hit_second = forward_second_hit_reg[p*PROBES+q];
         for (w = 0; w < WAYS; w = w + 1) begin
           if (hit_first && forward_way_reg[q*WAYS+w]) begin
-            merged_first_valid[p*WAYS+w] = 1'b1;
             merged_first_gens[(p*WAYS+w)*INDEX_W+:INDEX_W] = forward_gen_reg[q*INDEX_W+:INDEX_W];
           end
           if (hit_second && forward_way_reg[q*WAYS+w]) begin
-            merged_second_valid[p*WAYS+w] = 1'b1;
             merged_second_gens[(p*WAYS+w)*INDEX_W+:INDEX_W] = forward_gen_reg[q*INDEX_W+:INDEX_W];
           end
         end
@@ -246,7 +241,7 @@ module bol_hash_set (
       first_valid = merged_first_valid[p*WAYS+:WAYS];
       second_valid = merged_second_valid[p*WAYS+:WAYS];
       both_full[p] = (&first_valid) && (&second_valid);
-      take_second[p] = occupancy(second_valid) < occupancy(first_valid);
+      take_second[p] = |(first_valid & ~second_valid);
       target[p*BUCKET_W+:BUCKET_W] = take_second[p] ? stage_second_reg[p*BUCKET_W+:BUCKET_W] :
           stage_first_reg[p*BUCKET_W+:BUCKET_W];
       target_way[p*WAYS+:WAYS] = free_way(take_second[p] ? second_valid : first_valid);
@@ -316,11 +311,78 @@ module bol_hash_set (
     end
   end
 
+  // Match this grant's writes with the rows of the next stage
+  // The next stage holds either this vector's buckets or the probe
+  // vector's, and each write goes to one of its lane's two buckets. All
+  // compares are made from early signals, the grant's bucket choice selects
+  // among them, and the stage load, which settles last, picks one of the
+  // two finished results.
+  reg [PROBES*PROBES-1:0] load_first_hit;
+  reg [PROBES*PROBES-1:0] load_second_hit;
+  reg [PROBES*PROBES-1:0] keep_first_hit;
+  reg [PROBES*PROBES-1:0] keep_second_hit;
+  reg [  PROBES*WAYS-1:0] load_first_ways;
+  reg [  PROBES*WAYS-1:0] load_second_ways;
+  reg [  PROBES*WAYS-1:0] keep_first_ways;
+  reg [  PROBES*WAYS-1:0] keep_second_ways;
+
+  always @(*) begin : p_forward_hit
+    integer p;
+    integer q;
+    reg [BUCKET_W-1:0] write_first;
+    reg [BUCKET_W-1:0] write_second;
+    reg [WAYS-1:0] way;
+    load_first_ways  = {PROBES * WAYS{1'b0}};
+    load_second_ways = {PROBES * WAYS{1'b0}};
+    keep_first_ways  = {PROBES * WAYS{1'b0}};
+    keep_second_ways = {PROBES * WAYS{1'b0}};
+    for (p = 0; p < PROBES; p = p + 1) begin
+      for (q = 0; q < PROBES; q = q + 1) begin
+        write_first = stage_first_reg[q*BUCKET_W+:BUCKET_W];
+        write_second = stage_second_reg[q*BUCKET_W+:BUCKET_W];
+        way = target_way[q*WAYS+:WAYS];
+        load_first_hit[p*PROBES+q] = added[q] && (take_second[q] ?
+            probe_first[p*BUCKET_W+:BUCKET_W] == write_second :
+            probe_first[p*BUCKET_W+:BUCKET_W] == write_first);
+        load_second_hit[p*PROBES+q] = added[q] && (take_second[q] ?
+            probe_second[p*BUCKET_W+:BUCKET_W] == write_second :
+            probe_second[p*BUCKET_W+:BUCKET_W] == write_first);
+        keep_first_hit[p*PROBES+q] = added[q] && (take_second[q] ?
+            stage_first_reg[p*BUCKET_W+:BUCKET_W] == write_second :
+            stage_first_reg[p*BUCKET_W+:BUCKET_W] == write_first);
+        keep_second_hit[p*PROBES+q] = added[q] && (take_second[q] ?
+            stage_second_reg[p*BUCKET_W+:BUCKET_W] == write_second :
+            stage_second_reg[p*BUCKET_W+:BUCKET_W] == write_first);
+        load_first_ways[p*WAYS+:WAYS] = load_first_ways[p*WAYS+:WAYS] |
+            ({WAYS{load_first_hit[p*PROBES+q]}} & way);
+        load_second_ways[p*WAYS+:WAYS] = load_second_ways[p*WAYS+:WAYS] |
+            ({WAYS{load_second_hit[p*PROBES+q]}} & way);
+        keep_first_ways[p*WAYS+:WAYS] = keep_first_ways[p*WAYS+:WAYS] |
+            ({WAYS{keep_first_hit[p*PROBES+q]}} & way);
+        keep_second_ways[p*WAYS+:WAYS] = keep_second_ways[p*WAYS+:WAYS] |
+            ({WAYS{keep_second_hit[p*PROBES+q]}} & way);
+      end
+    end
+  end
+
+  wire [PROBES*PROBES-1:0] forward_first_hit = load ? load_first_hit : keep_first_hit;
+  wire [PROBES*PROBES-1:0] forward_second_hit = load ? load_second_hit : keep_second_hit;
+  wire [  PROBES*WAYS-1:0] forward_first_ways = load ? load_first_ways : keep_first_ways;
+  wire [  PROBES*WAYS-1:0] forward_second_ways = load ? load_second_ways : keep_second_ways;
+
   always @(posedge clk) begin
     if (!rst_n || clear) begin
       forward_valid_reg <= {PROBES{1'b0}};
+      forward_first_hit_reg <= {PROBES * PROBES{1'b0}};
+      forward_second_hit_reg <= {PROBES * PROBES{1'b0}};
+      forward_first_ways_reg <= {PROBES * WAYS{1'b0}};
+      forward_second_ways_reg <= {PROBES * WAYS{1'b0}};
     end else begin
       forward_valid_reg <= added;
+      forward_first_hit_reg <= forward_first_hit;
+      forward_second_hit_reg <= forward_second_hit;
+      forward_first_ways_reg <= forward_first_ways;
+      forward_second_ways_reg <= forward_second_ways;
     end
   end
 
@@ -329,7 +391,6 @@ module bol_hash_set (
     for (p = 0; p < PROBES; p = p + 1) begin
       forward_gen_reg[p*INDEX_W+:INDEX_W] <= stage_gen_reg[p*BOL_GEN_W+:INDEX_W];
     end
-    forward_bucket_reg <= target;
     forward_way_reg <= target_way;
   end
 

@@ -186,7 +186,7 @@ module bol_hash_set_formal #(
     end
   end
 
-  // Writes go to free ways, one per bucket per cycle
+  // Writes go to free ways, one per bucket per cycle, and rows fill from way 0 up
   for (genvar bucket = 0; bucket < Buckets; bucket++) begin : g_bucket
     wire [Ways-1:0] write_way = u_set.write_ways[bucket*Ways+:Ways];
     wire [Ways-1:0] valid_way = u_set.valid_rows[bucket*Ways+:Ways];
@@ -194,6 +194,7 @@ module bol_hash_set_formal #(
     always_ff @(posedge clk) begin
       if (rst_n && !first_cycle) begin
         assert ((write_way & valid_way) == '0 && $countones(write_way) <= 1);
+        rows_in_order : assert ((valid_way & (valid_way + 1'b1)) == '0);
       end
     end
   end
@@ -231,7 +232,14 @@ module bol_hash_set_formal #(
   wire [PROBES*6-1:0] stage_second = u_set.stage_second_reg;
   wire [PROBES*GenW-1:0] stage_gen = u_set.stage_gen_reg;
   wire [PROBES-1:0] forward_valid = u_set.forward_valid_reg;
-  wire [PROBES*6-1:0] forward_bucket = u_set.forward_bucket_reg;
+  wire [PROBES*PROBES-1:0] forward_first_hit = u_set.forward_first_hit_reg;
+  wire [PROBES*PROBES-1:0] forward_second_hit = u_set.forward_second_hit_reg;
+  logic [PROBES*6-1:0] forward_bucket;
+
+  // Keep the bucket of each forwarded write, as the grant chose it
+  always_ff @(posedge clk) begin
+    forward_bucket <= u_set.target;
+  end
   wire [PROBES*Ways-1:0] forward_way = u_set.forward_way_reg;
   wire [PROBES*INDEX_W-1:0] forward_gen = u_set.forward_gen_reg;
 
@@ -298,6 +306,16 @@ module bol_hash_set_formal #(
         end
       end
     end
+
+    // The registered hits are the compares of the write's bucket with the stage's
+    for (genvar p = 0; p < PROBES; p++) begin : g_hit
+      always_ff @(posedge clk) begin
+        if (rst_n && !first_cycle) begin
+          assert (forward_first_hit[p*PROBES+q] == (forward_valid[q] && bucket == stage_first[p*6+:6]));
+          assert (forward_second_hit[p*PROBES+q] == (forward_valid[q] && bucket == stage_second[p*6+:6]));
+        end
+      end
+    end
   end
 
   // The stage's lanes carry their own buckets and see the rows
@@ -335,6 +353,28 @@ module bol_hash_set_formal #(
                   second == stage_second[q*6+:6], second == stage_first[q*6+:6],
                   first == stage_second[q*6+:6], first == stage_first[q*6+:6]});
         end
+      end
+    end
+  end
+
+  // The registered ways of each stage row are those of its hits
+  for (genvar p = 0; p < PROBES; p++) begin : g_forward_ways
+    logic [Ways-1:0] first_ways;
+    logic [Ways-1:0] second_ways;
+
+    always_comb begin
+      first_ways  = '0;
+      second_ways = '0;
+      for (int q = 0; q < PROBES; q++) begin
+        first_ways  = first_ways | ({Ways{forward_first_hit[p*PROBES+q]}} & forward_way[q*Ways+:Ways]);
+        second_ways = second_ways | ({Ways{forward_second_hit[p*PROBES+q]}} & forward_way[q*Ways+:Ways]);
+      end
+    end
+
+    always_ff @(posedge clk) begin
+      if (rst_n && !first_cycle) begin
+        assert (u_set.forward_first_ways_reg[p*Ways+:Ways] == first_ways);
+        assert (u_set.forward_second_ways_reg[p*Ways+:Ways] == second_ways);
       end
     end
   end
