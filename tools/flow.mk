@@ -157,7 +157,10 @@ tool-check:
 # OpenROAD-flow-scripts with the settings in syn/layout. The synthesized
 # netlist and SDC are put in place as the flow's own synthesis results, and
 # make gets -o on both, so that the flow does not run its own synthesis.
+# PNR_GOAL names the flow's last step (finish, or a stage such as
+# 3_3_place_gp for a trial of a large block).
 PNR_ROUTER ?= laypnr
+PNR_GOAL ?= finish
 PNR_UNIT ?= bol_top
 PNR_PARAMS ?=
 PNR_LIST ?= $(FULL_LIST)
@@ -189,10 +192,15 @@ tool-pnr-flow:
 	@mkdir -p $(PNR_RESULTS)
 	@cp -p $(PNR_NETLIST) $(PNR_RESULTS)/1_2_yosys.v
 	@cp -p syn/bol_top.sdc $(PNR_RESULTS)/1_2_yosys.sdc
-	@echo "pnr: $(PNR_ROUTER) on $(PNR_UNIT), log in $(PNR_DIR)/flow.log"
-	@$(PNR_FLOW) -o $(PNR_RESULTS)/1_2_yosys.v -o $(PNR_RESULTS)/1_2_yosys.sdc finish \
+	@echo "pnr: $(PNR_ROUTER) on $(PNR_UNIT) to $(PNR_GOAL), $(PNR_THREADS) threads, log in $(PNR_DIR)/flow.log"
+	@$(PNR_FLOW) -o $(PNR_RESULTS)/1_2_yosys.v -o $(PNR_RESULTS)/1_2_yosys.sdc $(PNR_GOAL) \
 	  > $(PNR_DIR)/flow.log 2>&1 || { tail -30 $(PNR_DIR)/flow.log; exit 1; }
-	@echo "pnr: $(PNR_UNIT) done"
+	@grep -h -E "^Elapsed time" $(PNR_DIR)/logs/asap7/$(PNR_UNIT)/base/*.log | \
+	  awk '{ time = $$3; sub(/\[.*/, "", time); count = split(time, part, ":"); seconds = 0; \
+	    for (i = 1; i <= count; i++) seconds = seconds * 60 + part[i]; \
+	    total += seconds; kb = $$(NF) + 0; if (kb > peak) peak = kb } \
+	  END { printf "pnr: %d steps, %.0f min in all, peak memory of a step %.1f GB\n", NR, total / 60, peak / 1048576 }'
+	@echo "pnr: $(PNR_UNIT) reached $(PNR_GOAL)"
 
 # Gate-level simulation of a synthesized netlist with the kit's cell models
 # and the RAM macro models. The reset check runs in poppy sim, four-state
