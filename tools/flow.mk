@@ -158,9 +158,12 @@ tool-check:
 # netlist and SDC are put in place as the flow's own synthesis results, and
 # make gets -o on both, so that the flow does not run its own synthesis.
 # PNR_GOAL names the flow's last step (finish, or a stage such as
-# 3_3_place_gp for a trial of a large block).
+# 3_3_place_gp for a trial of a large block). PNR_RESUME=1 keeps the steps
+# that an earlier run of the same netlist finished, and the flow goes on
+# from the last of them.
 PNR_ROUTER ?= laypnr
 PNR_GOAL ?= finish
+PNR_RESUME ?= 0
 PNR_UNIT ?= bol_top
 PNR_PARAMS ?=
 PNR_LIST ?= $(FULL_LIST)
@@ -188,10 +191,15 @@ tool-pnr-synth:
 tool-pnr-flow:
 	@test -s $(PNR_NETLIST) || { echo "pnr: no netlist $(PNR_NETLIST)"; exit 1; }
 	@command -v $(PNR_ROUTER) >/dev/null || { echo "pnr: $(PNR_ROUTER) is not installed"; exit 1; }
-	@rm -rf $(PNR_DIR)/results $(PNR_DIR)/logs $(PNR_DIR)/reports $(PNR_DIR)/objects
-	@mkdir -p $(PNR_RESULTS)
-	@cp -p $(PNR_NETLIST) $(PNR_RESULTS)/1_2_yosys.v
-	@cp -p syn/bol_top.sdc $(PNR_RESULTS)/1_2_yosys.sdc
+	@if [ "$(PNR_RESUME)" = 1 ] && cmp -s $(PNR_NETLIST) $(PNR_RESULTS)/1_2_yosys.v \
+	  && cmp -s syn/bol_top.sdc $(PNR_RESULTS)/1_2_yosys.sdc; then \
+	  echo "pnr: going on from the steps already finished in $(PNR_RESULTS)"; \
+	else \
+	  rm -rf $(PNR_DIR)/results $(PNR_DIR)/logs $(PNR_DIR)/reports $(PNR_DIR)/objects; \
+	  mkdir -p $(PNR_RESULTS); \
+	  cp -p $(PNR_NETLIST) $(PNR_RESULTS)/1_2_yosys.v; \
+	  cp -p syn/bol_top.sdc $(PNR_RESULTS)/1_2_yosys.sdc; \
+	fi
 	@echo "pnr: $(PNR_ROUTER) on $(PNR_UNIT) to $(PNR_GOAL), $(PNR_THREADS) threads, log in $(PNR_DIR)/flow.log"
 	@$(PNR_FLOW) -o $(PNR_RESULTS)/1_2_yosys.v -o $(PNR_RESULTS)/1_2_yosys.sdc $(PNR_GOAL) \
 	  > $(PNR_DIR)/flow.log 2>&1 || { tail -30 $(PNR_DIR)/flow.log; exit 1; }
