@@ -23,12 +23,11 @@ export PARAMS_lean PARAMS_layout PARAMS_full LIST_lean LIST_layout LIST_full
 SYNTH_BUILD := full
 
 # Layout units
-# The layout build synthesizes to about 1.55 million cells, far more than the
-# layout flow takes in reasonable time, so make pnr lays out the units of one
-# lane, its BP pre-decoder, the shared host-side units and the readout
-# decoder, each with the parameters that the layout build gives it, from the
-# same settings and SDC. The BP pre-decoder and the readout decoder are laid
-# out whole after their parts.
+# make pnr lays out the whole layout build. make pnr-unit lays out the units
+# of one lane, its BP pre-decoder, the shared host-side units and the
+# readout decoder one by one, each with the parameters that the layout build
+# gives it, from the same settings and SDC. The BP pre-decoder and the
+# readout decoder are laid out whole after their parts.
 PNR_UNITS := bol_score_engine bol_collector bol_selector bol_tracker bol_commit bol_term_ctrl bol_code_tables \
   bol_bp_seed bol_bp_check bol_bp_tables bol_bp_proc bol_bp_store bol_bp \
   bol_host_regs bol_table_loader bol_syn_ingest bol_cor_output bol_readout_lane bol_readout
@@ -57,7 +56,7 @@ PNR_PARAMS = $(PNR_PARAMS_$(PNR_UNIT))
 
 include tools/flow.mk
 
-.PHONY: pnr pnr-unit pnr-check eq gate-sim gate-sim-four-state
+.PHONY: pnr pnr-unit pnr-check pnr-unit-check eq eq-unit gate-sim gate-sim-four-state
 .PHONY: all ci lint test test-bp-full test-case4-full test-case3-full elab coverage mutants mutants-ci mutants-prove formal formal-full synth synth-cells synth-units rank-table model-figures clean
 
 all: lint test elab
@@ -157,28 +156,40 @@ synth-units:
 	  UNIT_LIST=$(FULL_LIST) || status=1; \
 	exit $$status
 
-# Layout of each unit in PNR_UNITS, then the check of its reports (outside CI)
-# A unit whose flow stops is reported by the check as a missing report.
+# Layout of the whole layout build, then the check of its reports (outside
+# CI). A flow that stops is reported by the check as a missing report.
 pnr:
-	@for unit in $(PNR_UNITS); do \
-	  $(MAKE) --no-print-directory pnr-unit PNR_UNIT=$$unit || echo "pnr: $$unit stopped"; \
+	@$(MAKE) --no-print-directory tool-pnr-synth tool-pnr-flow PNR_UNIT=bol_top || echo "pnr: bol_top stopped"
+	@$(MAKE) --no-print-directory pnr-check PNR_UNIT=bol_top
+
+# PNR_UNIT on the command line narrows the unit runs, their check and their
+# equivalence to one unit
+UNIT_RUNS = $(if $(filter command line,$(origin PNR_UNIT)),$(PNR_UNIT),$(PNR_UNITS))
+
+# Layout of each unit in PNR_UNITS, then the check of their reports (outside CI)
+pnr-unit:
+	@for unit in $(UNIT_RUNS); do \
+	  $(MAKE) --no-print-directory tool-pnr-synth tool-pnr-flow PNR_UNIT=$$unit || echo "pnr: $$unit stopped"; \
 	done
-	@$(MAKE) --no-print-directory pnr-check
+	@$(MAKE) --no-print-directory pnr-unit-check
 
-pnr-unit: tool-pnr-synth tool-pnr-flow
-
-# PNR_UNIT on the command line narrows the check and the equivalence to one unit
-CHECK_UNITS = $(if $(filter command line,$(origin PNR_UNIT)),$(PNR_UNIT),$(PNR_UNITS))
-
+# Layout figures of the whole block, or of the unit runs
 pnr-check:
-	$(PYTHON) syn/layout/pnr_report.py $(addprefix $(BUILD)/pnr/,$(CHECK_UNITS))
+	$(PYTHON) syn/layout/pnr_report.py $(BUILD)/pnr/$(if $(filter command line,$(origin PNR_UNIT)),$(PNR_UNIT),bol_top)
 
-# Equivalence of each routed unit and its RTL (outside CI)
+pnr-unit-check:
+	$(PYTHON) syn/layout/pnr_report.py $(addprefix $(BUILD)/pnr/,$(UNIT_RUNS))
+
+# Equivalence of the routed block, or of each routed unit, and its RTL
+# (outside CI)
 eq:
-	@failed=0; for unit in $(CHECK_UNITS); do \
+	@$(MAKE) --no-print-directory tool-eq PNR_UNIT=$(if $(filter command line,$(origin PNR_UNIT)),$(PNR_UNIT),bol_top)
+
+eq-unit:
+	@failed=0; for unit in $(UNIT_RUNS); do \
 	  $(MAKE) --no-print-directory tool-eq PNR_UNIT=$$unit || failed=$$((failed + 1)); \
 	done; \
-	echo "eq: $$failed of $(words $(CHECK_UNITS)) units failed"; test $$failed -eq 0
+	echo "eq: $$failed of $(words $(UNIT_RUNS)) units failed"; test $$failed -eq 0
 
 # Gate-level simulation of the synthesized layout build (outside CI)
 gate-sim:

@@ -49,6 +49,22 @@ ifeq ($(PNR_UNIT),bol_bp)
 export HOLD_SLACK_MARGIN = 30
 endif
 
+# Whole block floorplan
+# The collector's hash-set buses are the densest wiring of the block and
+# needed a lower density than the other units when laid out alone, so the
+# whole block is placed below the units' settings too.
+ifeq ($(PNR_UNIT),bol_top)
+export CORE_UTILIZATION = 40
+export PLACE_DENSITY = 0.50
+endif
+
 # Port timing and the corner report
+# The whole block's ports are timed from its clock as the SDC gives them. A
+# unit's ports are counted from one of its own flops instead (port_timing.tcl),
+# since they face other units on the same clock tree.
+ifeq ($(PNR_UNIT),bol_top)
+export PRE_CTS_TCL = $(LAYOUT_DIR)/reset_timing.tcl
+else
 export PRE_CTS_TCL = $(LAYOUT_DIR)/port_timing.tcl
+endif
 export POST_FINAL_REPORT_TCL = $(LAYOUT_DIR)/corner_report.tcl

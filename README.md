@@ -89,8 +89,8 @@ For the release, CI (`bash .ci/run`) ran its six targets, and these were run
 outside CI: `make test-bp-full`, `make test-case4-full`, `make test-case3-full`,
 `make test-readout-196`, `make model-figures`, `make synth` twice,
 `make synth-cells`, `make synth-units`, the layout and the checks of every
-unit in `PNR_UNITS` (`make pnr-unit`, `make pnr-check` and `make eq` unit by
-unit), `make gate-sim` and the formal proofs named in Measured results.
+unit in `PNR_UNITS` (`make pnr-unit`, `make pnr-unit-check` and
+`make eq-unit`), `make gate-sim` and the formal proofs named in Measured results.
 Not run for the release: a layout of the whole block, the rounds of the
 400-qubit code on the netlist in four states, `make gate-sim-four-state` on
 the current netlist, and `make formal-full` to its end, whose lane proof has
@@ -125,9 +125,12 @@ make test-readout-196 # readout of the 196-operator code on the full BP build (n
 make model-figures    # the model's BP figures (not in CI)
 make mutants-prove    # equivalence proofs of the mutant rows that have one (not in CI)
 make formal-full      # every formal task, the lane proof and covers included (not in CI)
-make pnr              # layout of the layout build unit by unit, then make pnr-check (not in CI)
-make pnr-check        # figures of the units already laid out, fails on a miss (not in CI)
-make eq               # equivalence of each routed unit and its RTL (not in CI)
+make pnr              # layout of the whole layout build, then make pnr-check (not in CI)
+make pnr-check        # figures of the laid-out block, fails on a miss (not in CI)
+make eq               # equivalence of the routed block and its RTL (not in CI)
+make pnr-unit         # layout of the layout build unit by unit, then make pnr-unit-check (not in CI)
+make pnr-unit-check   # figures of the units already laid out, fails on a miss (not in CI)
+make eq-unit          # equivalence of each routed unit and its RTL (not in CI)
 make gate-sim         # synthesized layout build: reset from unknown state, three decoded rounds of the 400-qubit and the 13-qubit code (not in CI)
 make gate-sim-four-state # the 13-qubit rounds in four states on the netlist of make gate-sim, about an hour (not in CI)
 ```
@@ -201,35 +204,77 @@ fan-out, which is stricter than the estimate, grouped by unit and register.
 
 ## Layout
 
-The layout build synthesizes to 1,573,976 cells (281,827 um2, 314,979
-registers, `make gate-sim`), far more than the layout flow takes in reasonable time, so
-`make pnr` lays it out unit by unit. Each unit of one lane and each shared
-host-side unit is synthesized on its own with the parameters that the layout build gives it, then placed and
-routed by the router under the stock OpenROAD-flow-scripts from one
-`syn/layout/config.mk` and one SDC (`syn/bol_top.sdc`), at 1.876 ns with the
-slow (WC) and fast (BC) ASAP7 corners. `tools/README.rst` names the tools.
+`make pnr` lays out the whole layout build, flat: it synthesizes `bol_top`
+with the Makefile's `PARAMS_layout`, then places and routes it with the
+router under the stock OpenROAD-flow-scripts from `syn/layout/config.mk` and
+`syn/bol_top.sdc`, at 1.876 ns with the slow (WC) and fast (BC) ASAP7
+corners. `make pnr-check` reads the result and `make eq` proves the routed
+netlist equal to the RTL. `tools/README.rst` names the tools.
 
-The SDC gives every data port a maximum delay of 500 ps and a minimum of
-50 ps. Every port of a unit is driven or sampled by a flop of a neighbouring
-unit on the same clock tree, so `syn/layout/port_timing.tcl` counts these
-delays from the clock's arrival at one of the unit's own flops (the first
-flop clock pin by name) just before clock tree synthesis. Counted from the
-ideal clock edge instead, the 50 ps minimum would ask for the whole
-insertion delay of the unit's tree (about 200 ps in the collector) in hold
-buffers on every input path. This assumes that the block's tree reaches
-all units within their hold margins of each other, which only a layout of
-the whole block can check. The reset input fans out to every flop and is
-not buffered until placement, so it is left untimed up to that point, and
-the same script gives it the same two delays, from which point every later
-repair and report times it.
+The SDC times every data port from the block's clock, with a maximum delay
+of 500 ps and a minimum of 50 ps on each input and each output. Once the
+clock tree is built, a 50 ps minimum on an input is well short of the
+tree's insertion delay, so the hold repair pads each input path by the
+difference. The reset input fans out to every flop and is not buffered
+until placement, so the SDC leaves it untimed and
+`syn/layout/reset_timing.tcl` gives it the same two delays just before
+clock tree synthesis, from which point every later repair and report times
+it.
 
-The RAM macros come from the PDK's fakeram set through `ADDITIONAL_LEFS` and
-`ADDITIONAL_LIBS`. Every unit is placed at 50% utilization and 0.60
-placement density, except the collector, whose hash-set buses ran global
-routing out of tracks at 50% and which is placed at 35% and 0.45.
-`syn/layout/pnr_report.py` reads the flow's reports and fails a unit on any
-negative setup or hold slack at either corner, an unrouted net, a router
-DRC violation, or a missing or unparsed report.
+The RAM macros (308 in the layout build) come from the PDK's fakeram set
+through `ADDITIONAL_LEFS` and `ADDITIONAL_LIBS`, and the flow's macro placer
+places them with a 2 um halo. The power grid is the platform's own. The
+whole block is placed at 40% utilization and 0.50 placement density, below
+the units' 50% and 0.60, because the collector's hash-set buses ran global
+routing out of tracks at 50% when it was laid out alone.
+`syn/layout/pnr_report.py` reads the flow's reports and fails a layout on
+any negative setup or hold slack at either corner, an unrouted net, a
+router DRC violation, or a missing or unparsed report.
+
+### Whole block
+
+The whole block has not yet been laid out to the end. On the current RTL
+the layout build synthesizes to 1,573,976 cells (281,827 um2, 314,979
+registers, 308 RAM macros), and one trial ran the flow of `make pnr` up to
+global placement (`make tool-pnr-flow PNR_UNIT=bol_top
+PNR_GOAL=3_3_place_gp`, three threads, on a shared machine).
+
+| Step | Wall time | Peak memory |
+|---|---|---|
+| Synthesis (three threads) | 4 min 49 s | 5.7 GB |
+| Netlist to database | 16 s | 2.3 GB |
+| Floorplan, with the repair before placement | 1 min 51 s | 6.4 GB |
+| Macro placement | 2 min 15 s | 5.0 GB |
+| Taps and power grid | 24 s | 2.4 GB |
+| Global placement without and with the pins | 18 min 22 s | 11.3 GB |
+| Floorplan to global placement, in all | 23 min 32 s | 11.3 GB |
+
+The die is 848 um square. After global placement the router's estimate put
+the fullest 1% of the routing at 0.97 of its target, and the timing estimate
+before any repair showed a worst setup slack of -444 ps (total -34.1 ns)
+with ideal clocks. The worst path runs from a BP placement-table macro of
+the Z lane, at the die's edge, to logic near the die's centre and back to
+the enable of the same table's other macro, which is the BP control's read
+of that table.
+
+### Unit by unit
+
+`make pnr-unit` lays out the units of one lane, its BP pre-decoder, the
+shared host-side units and the readout decoder one by one, each synthesized
+on its own with the parameters that the layout build gives it, from the
+same settings and SDC, and `make pnr-unit-check` and `make eq-unit` check
+them. `make pnr-unit PNR_UNIT=bol_collector` (and likewise the two checks)
+takes one unit. Every port of a unit is driven or sampled by a flop of a
+neighbouring unit on the same clock tree, so for these runs
+`syn/layout/port_timing.tcl` counts the port delays, reset included, from
+the clock's arrival at one of the unit's own flops (the first flop clock pin
+by name) just before clock tree synthesis. Counted from the ideal clock
+edge instead, the 50 ps minimum would ask for the whole insertion delay of
+the unit's tree (about 200 ps in the collector) in hold buffers on every
+input path. This holds only if the block's clock tree reaches all units
+within their hold margins of each other, which the layout of the whole
+block checks. Every unit is placed at 50% utilization and 0.60 placement
+density, except the collector, which is placed at 35% and 0.45.
 
 | Unit (parameters) | Cells | Area (um2) | Setup WNS/TNS, WC | Hold WNS/TNS, WC | Setup WNS/TNS, BC | Hold WNS/TNS, BC | DRC, unrouted nets | Equivalence |
 |---|---|---|---|---|---|---|---|---|
@@ -255,8 +300,8 @@ DRC violation, or a missing or unparsed report.
 
 Cells and area count every placed cell but taps and fillers, after repair
 and clock tree synthesis, and include the RAM macros. The figures were
-measured by `make pnr`, or `make pnr-unit` for one unit (`make pnr-check` prints them), and `make eq`, with
-the port timing above. The code tables' clock tree reaches its flops and macros
+measured by `make pnr-unit` (`make pnr-unit-check` prints them) and
+`make eq-unit`, with the port timing of the unit runs. The code tables' clock tree reaches its flops and macros
 between 202 and 435 ps, and the repairs put 6,014 hold buffers into that
 unit (a quarter of its cells).
 
@@ -344,7 +389,7 @@ each must fail with, so that `make test` counts them apart from new failures.
 |---|---|
 | The full build's timing of the whole netlist fails at the slow corner (`make synth`) | The synthesis estimate meets 1.876 ns by 4 ps (two runs of the same RTL, identical figures), but the stricter timing of the whole netlist with ideal clocks and wires by fan-out lists 6,811 endpoints with negative slack, worst -262 ps. Two attempts were made on this RTL. The hash-set probe was split into a read stage and a grant stage with forwarded writes, which took the estimate from -213 ps to -17 ps. The walk's next check was then picked by a tree instead of a carry chain, the walk's probe outcomes were taken from flops, and the queue push was registered, which gave the +4 ps estimate and cost about 16 cycles at the 99th percentile of use case 1. The paths left are the table loader's write register into the check-to-generator RAM address of each lane (-262 ps, 200 endpoints, a fan-out of the load path) and the hash set's forwarded bucket compare into its stage rows, its buckets and the walk's entry registers (worst -183 ps). The next step is a register on the loader's RAM address and a grant that takes its forwarded rows from a registered compare |
 | Use case 1 meets its target with no margin | On the lean build 297 of 300 rounds end within 800 cycles, exactly the 99% asked for. The registered queue push of the collector's second timing change added about one cycle to each epoch after a commit and 16 cycles at the 99th percentile, so another seed set could miss the target |
-| Layout unit by unit | The layout build as a whole (1,573,976 cells) was not laid out. Each unit's port delays are counted from the clock at one of its own flops, which holds only if the block's clock tree reaches every unit at about the same time, and no layout of the whole block checks that yet |
+| Whole-block layout not finished | `make pnr` lays out the whole layout build, but it has been run only to global placement on the 1,573,976-cell netlist (see Layout), so the block has no routed layout, no timing after the clock tree and no equivalence proof of a routed netlist. The unit layouts of `make pnr-unit` count each unit's port delays from the clock at one of its own flops, which holds only if the block's clock tree reaches every unit within the hold margins, and no finished layout of the whole block checks that yet |
 | Gate-level rounds in two states only | The rounds tests of `make gate-sim` run on a compiled two-state model of the netlist, so an unknown value that reaches an output during a round cannot show there. Only the reset check runs in four states. The four-state simulator takes about 0.75 cycles per second on this netlist, so the 400-qubit rounds (24,405 cycles) would take about 9 hours in it and were not run. `make gate-sim-four-state` runs the 13-qubit rounds in four states in about an hour and was not run on the current netlist |
 | Lane proof of SPEC-INV-2 and SPEC-INV-3 not finished | The lane proof (`make formal-full`) is stated to 77 cycles, which hold the second commit and the rescore after it, but its runs stopped at steps 29 to 34, before the first commit completes (step 33 in the unguided cover); each step past the first selection took 1.5 to 2 times the solver time of the one before. SPEC-INV-2's weight check and SPEC-INV-3 past the first epoch rest on the bound assertions in simulation. The proof is on one fixed code, its commit covers are guided, and it uses the hash-set stand-in, whose rules the unbounded hash set proof shows the real set keeps. The three lane proof tasks reach the two-hour limit, so `make formal-full` fails. The four-generator collector proof of `make formal-full` has not been run to its end (no failure in steps 0 to 12) |
 | Readout toggle queue proof rests on an assumption | The proof that the eight-entry queue never overflows assumes that at most six toggles reach it after the last cycle in which it showed room, which is read from the lane's handling of seeds and commits and is not proved on the lane. A bound assertion checks the queue in every test |
