@@ -254,8 +254,9 @@ the fullest 1% of the routing at 0.97 of its target, and the timing estimate
 before any repair showed a worst setup slack of -444 ps (total -34.1 ns)
 with ideal clocks. The worst path runs from a BP placement-table macro of
 the Z lane, at the die's edge, to logic near the die's centre and back to
-the enable of the same table's other macro, which is the BP control's read
-of that table.
+the enable of the same table's other macro. It is the BP seed unit's choice
+of its next placement-table read, which depends on the entry just read in
+the same cycle.
 
 In the unit runs of `make pnr-unit` the detailed router used the most memory
 of any step: 1.3 GB for the collector (55,871 cells after synthesis) and
