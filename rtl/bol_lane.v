@@ -53,10 +53,6 @@ module bol_lane (
   parameter integer NUM_ENGINES = 4;
   parameter integer HAS_BP = 0;
   parameter integer HAS_READOUT = 0;
-  // The lane index only labels the bound checker's messages
-  /* verilator lint_off UNUSEDPARAM */
-  parameter integer LANE = 0;
-  /* verilator lint_on UNUSEDPARAM */
 
   `include "bol_defs.vh"
 

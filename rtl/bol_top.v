@@ -462,8 +462,7 @@ module bol_top (
       .MAX_GENS(MAX_GENS),
       .NUM_ENGINES(NUM_ENGINES),
       .HAS_BP(HAS_BP),
-      .HAS_READOUT(HAS_READOUT),
-      .LANE(LANE_X)
+      .HAS_READOUT(HAS_READOUT)
   ) u_x_lane (
       .clk(clk),
       .rst_n(rst_n),
@@ -517,8 +516,7 @@ module bol_top (
       .MAX_GENS(MAX_GENS),
       .NUM_ENGINES(NUM_ENGINES),
       .HAS_BP(HAS_BP),
-      .HAS_READOUT(HAS_READOUT),
-      .LANE(LANE_Z)
+      .HAS_READOUT(HAS_READOUT)
   ) u_z_lane (
       .clk(clk),
       .rst_n(rst_n),

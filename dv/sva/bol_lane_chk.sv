@@ -3,8 +3,7 @@
 module bol_lane_chk #(
     parameter integer ENTRY_W = 389,
     parameter integer MAX_GENS = 1024,
-    parameter integer NUM_ENGINES = 4,
-    parameter integer LANE = 0
+    parameter integer NUM_ENGINES = 4
 ) (
     input logic clk,
     input logic rst_n,
@@ -77,7 +76,7 @@ module bol_lane_chk #(
   a_live_matches_frame :
   assert property (@(posedge clk) disable iff (!rst_n)
       shadow_valid && !track_busy |-> live == (measured_shadow ^ frame_syndrome))
-  else $error("lane %0d: live differs from measured XOR frame syndrome", LANE);
+  else $error("%m: live differs from measured XOR frame syndrome");
 
   // The frame keeps its value through reset and is unknown until the first
   // clear or round, so the check waits for the shadow
@@ -89,31 +88,31 @@ module bol_lane_chk #(
   )) == (frame_syndrome ^ $past(
       frame_syndrome
   )))
-  else $error("lane %0d: a toggle changed live and frame syndrome differently", LANE);
+  else $error("%m: a toggle changed live and frame syndrome differently");
 
   a_weight_counts_live :
   assert property (@(posedge clk) disable iff (!rst_n)
       shadow_valid && !track_busy |-> live_weight == $countones(
       live
   ))
-  else $error("lane %0d: live weight %0d, live has %0d ones", LANE, live_weight, $countones(live));
+  else $error("%m: live weight %0d, live has %0d ones", live_weight, $countones(live));
 
   a_zero_flag :
   assert property (@(posedge clk) disable iff (!rst_n)
       !track_busy |-> live_zero == (live_weight == '0))
-  else $error("lane %0d: live_zero disagrees with the weight", LANE);
+  else $error("%m: live_zero disagrees with the weight");
 
   // The toggle pipeline takes one toggle per cycle, as the BP seed drives it,
   // but a load must find the tracker idle and no toggle may overlap a load.
   a_tracker_one_job :
   assert property (@(posedge clk) disable iff (!rst_n)
       track_load |-> !track_busy && !tog_valid)
-  else $error("lane %0d: tracker load started while it was busy", LANE);
+  else $error("%m: tracker load started while it was busy");
 
   a_toggle_after_load :
   assert property (@(posedge clk) disable iff (!rst_n)
       tog_valid |-> !$past(track_load) && !$past(track_load, 2))
-  else $error("lane %0d: toggle during a tracker load", LANE);
+  else $error("%m: toggle during a tracker load");
 
   // Invariant 2: every commit lowers the weight by its gain
   logic [6:0] chosen_rank;
@@ -147,7 +146,7 @@ module bol_lane_chk #(
   assert property (@(posedge clk) disable iff (!rst_n) commit_start |-> bol_rank_gain(
       chosen_rank
   ) != '0 && !track_busy)
-  else $error("lane %0d: commit of rank %0d has no positive gain", LANE, chosen_rank);
+  else $error("%m: commit of rank %0d has no positive gain", chosen_rank);
 
   a_commit_lowers_weight :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -155,8 +154,7 @@ module bol_lane_chk #(
       live_weight == weight_before - 11'(commit_gain))
   else
     $error(
-        "lane %0d: commit moved the weight from %0d to %0d, gain %0d",
-        LANE,
+        "%m: commit moved the weight from %0d to %0d, gain %0d",
         weight_before,
         live_weight,
         commit_gain
@@ -270,8 +268,7 @@ module bol_lane_chk #(
         assert (fits)
         else
           $error(
-              "lane %0d: generator %0d scored %0d times before the selection",
-              LANE,
+              "%m: generator %0d scored %0d times before the selection",
               g,
               score_count[g]
           );
@@ -297,11 +294,11 @@ module bol_lane_chk #(
   a_select_drained :
   assert property (@(posedge clk) disable iff (!rst_n)
       sel_start |-> in_flight == '0 && upd_valid == '0 && engine_in_valid == '0)
-  else $error("lane %0d: selection started with %0d engine results in flight", LANE, in_flight);
+  else $error("%m: selection started with %0d engine results in flight", in_flight);
 
   a_no_score_in_selection :
   assert property (@(posedge clk) disable iff (!rst_n) selecting |-> engine_in_valid == '0)
-  else $error("lane %0d: engine started during a selection", LANE);
+  else $error("%m: engine started during a selection");
 
   // Engines never score on a live bit that a commit is about to toggle
   // Live is stale from the commit start until the tracker applies the
@@ -326,7 +323,7 @@ module bol_lane_chk #(
   a_engine_live_fresh :
   assert property (@(posedge clk) disable iff (!rst_n)
       engine_in_valid != '0 |-> !live_stale && !commit_start && !tog_valid && !toggle_applying)
-  else $error("lane %0d: engine started before the commit's toggle reached live", LANE);
+  else $error("%m: engine started before the commit's toggle reached live");
 
   // The commit and the collector never read one adjacency bank together
   function automatic logic [2:0] bank_of(input logic [9:0] gen);
@@ -339,13 +336,13 @@ module bol_lane_chk #(
         if (sweep_adj_rd_en[e]) begin
           a_readers_apart :
           assert (bank_of(sweep_adj_rd_index[e*GenW+:GenW]) != bank_of(commit_adj_rd_index))
-          else $error("lane %0d: commit and collector port %0d read bank %0d together", LANE, e,
+          else $error("%m: commit and collector port %0d read bank %0d together", e,
                       bank_of(commit_adj_rd_index));
         end
       end
       a_commit_reads_alone :
       assert (sweep_adj_rd_en == '0)
-      else $error("lane %0d: collector read in the commit's adjacency cycle", LANE);
+      else $error("%m: collector read in the commit's adjacency cycle");
     end
   end
 
@@ -353,26 +350,25 @@ module bol_lane_chk #(
 
   a_start_when_idle :
   assert property (@(posedge clk) disable iff (!rst_n) round_start |-> idle)
-  else $error("lane %0d: round started while the lane was busy", LANE);
+  else $error("%m: round started while the lane was busy");
 
   a_start_clean :
   assert property (@(posedge clk) disable iff (!rst_n)
       round_start && idle |->
       sel_empty && set_empty && !sweep_busy && in_flight == '0 && !track_busy && !commit_busy)
-  else $error("lane %0d: round started with state left from the last round", LANE);
+  else $error("%m: round started with state left from the last round");
 
   // Output room
   a_push_with_room :
   assert property (@(posedge clk) disable iff (!rst_n) cor_push |-> cor_room != '0)
-  else $error("lane %0d: beat pushed into a full output FIFO", LANE);
+  else $error("%m: beat pushed into a full output FIFO");
 
 endmodule
 
 bind bol_lane bol_lane_chk #(
     .ENTRY_W(BOL_ENTRY_W),
     .MAX_GENS(MAX_GENS),
-    .NUM_ENGINES(NUM_ENGINES),
-    .LANE(LANE)
+    .NUM_ENGINES(NUM_ENGINES)
 ) u_lane_chk (
     .clk(clk),
     .rst_n(rst_n),
