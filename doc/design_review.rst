@@ -135,7 +135,7 @@ Architecture review
        keep the engine at five or six stages.
      - Synthesis of the scoring engine alone at 533 MHz (``make
        synth-units``), outside CI, and its layout at the layout build's
-       size (``make pnr``), which meets setup and hold at both corners.
+       size (``make pnr-unit``), which meets setup and hold at both corners.
    * - R10
      - The mean case 1 round without BP takes about 516 cycles, close to
        the 533-cycle period, so streamed rounds would queue and the
@@ -390,8 +390,7 @@ abort lands with a vector in flight.
        grant stage. Its generators are queued after the selection has
        started and are scored in the wrong epoch.
      - Serious
-     - ``done`` waits until the grant stage and the queue's push register
-       are empty.
+     - ``done`` waits until the grant stage is empty.
      - Every collector test requires ``done`` after the last dispatch and
        the model's generators exactly.
    * - P7
@@ -399,8 +398,10 @@ abort lands with a vector in flight.
        the grant stage, one on its way into the queue), so a push finds the
        queue full and is lost.
      - Moderate
-     - The grant stage's result is registered and pushed into the queue in
-       the next cycle. The grant waits unless the queue has room for both
-       its own vector and the one in the push register.
+     - The grant stage pushes its vector into the queue, or straight into
+       a free half of the dispatch window, in the cycle of the grant. The
+       grant waits while the queue is full, judged by a room flag that is
+       registered a cycle ahead from the queue count and the pushes and
+       pops of that cycle.
      - ``test_random_epochs`` holds the dispatch in random ``adj_hold``
        bursts. How often the queue is full in those tests was not counted.
