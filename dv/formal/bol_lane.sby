@@ -1,59 +1,60 @@
-# Lane invariants and progress on a small build with one fixed code, and
-# the points the bound must reach
-# The lane's RTL files are listed here twice, in the read_slang line and
-# under [files]. The hash set is replaced by its stand-in, which can fill at
-# any time, so the sweep fallback is reachable with few generators. The
-# commit covers run on a guided harness (GUIDE_COMMITS) whose traces also
-# meet the proof's assumptions, and the early covers on the proof's own.
-# A depth of 77 holds the selection after the second commit, which the
-# commit cover reaches at step 76.
+# Lane invariants on one fixed code, proved by parts, and the points the
+# bound must reach
+# The parts tasks replace the scoring engine, the selector and the hash set
+# by stand-ins that keep the rules their own proofs show. parts_prove and
+# parts_room_prove run one round from reset to a depth that holds the
+# second commit and the selection after it, one with a single fill or
+# held-back lane of the hash set and one with a single stretch of short
+# output room, and parts_cover reaches those points on the first one's
+# model. parts_free_prove leaves every input free to a shallower depth.
+# cover_commits runs the real units on a guided harness whose traces also
+# meet the proof's assumptions. The RTL files are listed twice, in the
+# read_slang lines and under [files].
 [tasks]
-prove free_round gates
-prove_round one_round gates
-prove_inv3 free_round gates
-cover free_round
-cover_commits guided
+parts_prove parts set_event gates
+parts_room_prove parts room_stretch gates
+parts_cover parts set_event
+parts_free_prove parts free_round gates
+cover_commits real guided
 
 [options]
-prove: mode bmc
-prove: depth 77
-prove_round: mode bmc
-prove_round: depth 77
-prove_inv3: mode bmc
-prove_inv3: depth 77
-cover: mode cover
-cover: depth 40
+parts_prove: mode bmc
+parts_prove: depth 80
+parts_room_prove: mode bmc
+parts_room_prove: depth 80
+parts_cover: mode cover
+parts_cover: depth 80
+parts_free_prove: mode bmc
+parts_free_prove: depth 25
 cover_commits: mode cover
 cover_commits: depth 77
 
 [engines]
-prove: abc bmc3
-prove_round: abc bmc3
-prove_inv3: abc bmc3
-cover: smtbmc yices
+parts_prove: abc bmc3
+parts_room_prove: abc bmc3
+parts_cover: smtbmc yices
+parts_free_prove: abc bmc3
 cover_commits: smtbmc yices
 
 [script]
+set_event: read_slang -G ONE_ROUND=1 -G ONE_SET_EVENT=1 -G FULL_ROOM=1 --top bol_lane_formal bol_ram_sp.v bol_code_tables.v bol_tracker.v bol_score_engine_abstract.sv bol_selector_abstract.sv bol_hash_set_abstract.sv bol_collector_walk.v bol_collector_dispatch.v bol_collector.v bol_commit.v bol_term_ctrl.v bol_lane.v bol_lane_formal.sv
+room_stretch: read_slang -G ONE_ROUND=1 -G SET_TAKES_ALL=1 -G ONE_ROOM_STRETCH=1 --top bol_lane_formal bol_ram_sp.v bol_code_tables.v bol_tracker.v bol_score_engine_abstract.sv bol_selector_abstract.sv bol_hash_set_abstract.sv bol_collector_walk.v bol_collector_dispatch.v bol_collector.v bol_commit.v bol_term_ctrl.v bol_lane.v bol_lane_formal.sv
+free_round: read_slang --top bol_lane_formal bol_ram_sp.v bol_code_tables.v bol_tracker.v bol_score_engine_abstract.sv bol_selector_abstract.sv bol_hash_set_abstract.sv bol_collector_walk.v bol_collector_dispatch.v bol_collector.v bol_commit.v bol_term_ctrl.v bol_lane.v bol_lane_formal.sv
 guided: read_slang -G GUIDE_COMMITS=1 --top bol_lane_formal bol_ram_sp.v bol_code_tables.v bol_tracker.v bol_score_engine.v bol_selector.v bol_hash_set_abstract.sv bol_collector_walk.v bol_collector_dispatch.v bol_collector.v bol_commit.v bol_term_ctrl.v bol_lane.v bol_lane_formal.sv
-one_round: read_slang -G ONE_ROUND=1 --top bol_lane_formal bol_ram_sp.v bol_code_tables.v bol_tracker.v bol_score_engine.v bol_selector.v bol_hash_set_abstract.sv bol_collector_walk.v bol_collector_dispatch.v bol_collector.v bol_commit.v bol_term_ctrl.v bol_lane.v bol_lane_formal.sv
-free_round: read_slang --top bol_lane_formal bol_ram_sp.v bol_code_tables.v bol_tracker.v bol_score_engine.v bol_selector.v bol_hash_set_abstract.sv bol_collector_walk.v bol_collector_dispatch.v bol_collector.v bol_commit.v bol_term_ctrl.v bol_lane.v bol_lane_formal.sv
 hierarchy -top bol_lane_formal
 proc
 flatten
-# Keep only SPEC-INV-3 in its own task, and the points each cover task
-# is meant to reach
-prove_inv3: chformal -assert -remove c:* c:scored_once %d
-cover: chformal -cover -remove c:second_commit c:rescore_after_second
-cover_commits: chformal -cover -remove c:sweep_fallback c:deadline_stop
+# Keep the commit points in the real-unit cover task
+guided: chformal -cover -remove c:sweep_fallback c:deadline_stop
 setundef -undriven -anyseq
 opt -full
 wreduce
 peepopt
 opt -fast
-# Map the table RAMs and the rank table ROMs of the engine to flops and
-# logic. The prove tasks lower to gates for the AIGER writer, which takes no
-# x, so every undefined bit is freed, and a free value covers whatever the x
-# stands for.
+# Map the table RAMs, and in the real engine the rank table ROMs, to flops
+# and logic. The prove tasks lower to gates for the AIGER writer, which
+# takes no x, so every undefined bit is freed, and a free value covers
+# whatever the x stands for.
 memory_map -formal
 opt -fast
 opt -full
@@ -78,5 +79,7 @@ rtl/bol_collector.v
 rtl/bol_commit.v
 rtl/bol_term_ctrl.v
 rtl/bol_lane.v
+dv/formal/bol_score_engine_abstract.sv
+dv/formal/bol_selector_abstract.sv
 dv/formal/bol_hash_set_abstract.sv
 dv/formal/bol_lane_formal.sv

@@ -7,7 +7,11 @@ module bol_lane_formal #(
     parameter integer CODE_WEIGHT = 4,
     parameter integer FIXED_CODE = 1,
     parameter integer ONE_ROUND = 0,
-    parameter integer GUIDE_COMMITS = 0
+    parameter integer GUIDE_COMMITS = 0,
+    parameter integer ONE_SET_EVENT = 0,
+    parameter integer ONE_ROOM_STRETCH = 0,
+    parameter integer FULL_ROOM = 0,
+    parameter integer SET_TAKES_ALL = 0
 ) (
     input logic clk,
     input logic round_start,
@@ -641,6 +645,70 @@ module bol_lane_formal #(
         guide_set_takes_all :
         assume (u_lane.u_collector.u_hash_set.choose_add == '1 &&
             u_lane.u_collector.u_hash_set.choose_full == '0);
+      end
+    end
+  end
+
+  // Narrowed hash set and output room
+  // With ONE_SET_EVENT set, the hash set stand-in takes every new generator
+  // in every grant after the first grant in which it reports a fill or holds
+  // a lane back. With ONE_ROOM_STRETCH set, the output room is full after
+  // the first cycle in which it comes back to full. FULL_ROOM and
+  // SET_TAKES_ALL remove the choice altogether. Either choice left free in
+  // every cycle makes each step of the proof cost about twice the one
+  // before.
+  if (ONE_SET_EVENT != 0) begin : g_one_set_event
+    logic departed = 1'b0;
+
+    always_ff @(posedge clk) begin
+      if (u_lane.u_collector.u_hash_set.full || u_lane.u_collector.u_hash_set.replay) begin
+        departed <= 1'b1;
+      end
+    end
+
+    always_comb begin
+      if (departed) begin
+        one_set_event :
+        assume (u_lane.u_collector.u_hash_set.choose_add == '1 &&
+            u_lane.u_collector.u_hash_set.choose_full == '0);
+      end
+    end
+  end
+
+  if (SET_TAKES_ALL != 0) begin : g_set_takes_all
+    always_comb begin
+      set_takes_all :
+      assume (u_lane.u_collector.u_hash_set.choose_add == '1 &&
+          u_lane.u_collector.u_hash_set.choose_full == '0);
+    end
+  end
+
+  wire room_full = cor_room == BOL_COR_ROOM_W'(BOL_COR_FIFO_DEPTH);
+
+  if (ONE_ROOM_STRETCH != 0) begin : g_one_room_stretch
+    logic short_seen = 1'b0;
+    logic stretch_over = 1'b0;
+
+    always_ff @(posedge clk) begin
+      if (!first_cycle && !room_full) begin
+        short_seen <= 1'b1;
+      end
+      if (short_seen && room_full) begin
+        stretch_over <= 1'b1;
+      end
+    end
+
+    always_comb begin
+      if (stretch_over) begin
+        one_room_stretch : assume (room_full);
+      end
+    end
+  end
+
+  if (FULL_ROOM != 0) begin : g_full_room
+    always_comb begin
+      if (!first_cycle) begin
+        full_room : assume (room_full);
       end
     end
   end
