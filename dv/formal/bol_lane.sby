@@ -25,7 +25,7 @@ parts_room_prove: depth 80
 parts_cover: mode cover
 parts_cover: depth 80
 parts_free_prove: mode bmc
-parts_free_prove: depth 25
+parts_free_prove: depth 27
 cover_commits: mode cover
 cover_commits: depth 77
 
@@ -45,7 +45,7 @@ hierarchy -top bol_lane_formal
 proc
 flatten
 # Keep the commit points in the real-unit cover task
-guided: chformal -cover -remove c:sweep_fallback c:deadline_stop
+guided: chformal -cover -remove c:first_selection c:sweep_fallback c:deadline_stop
 setundef -undriven -anyseq
 opt -full
 wreduce

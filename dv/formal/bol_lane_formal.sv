@@ -713,8 +713,8 @@ module bol_lane_formal #(
     end
   end
 
-  // Reach points: two commits, the selection after them, a sweep fallback
-  // and a deadline stop
+  // Reach points: the first selection, two commits, the selection after
+  // them, a sweep fallback and a deadline stop
   logic [1:0] commits = '0;
 
   always_ff @(posedge clk) begin
@@ -725,6 +725,7 @@ module bol_lane_formal #(
 
   always_ff @(posedge clk) begin
     if (!first_cycle) begin
+      first_selection : cover (sel_start && commits == 2'd0);
       first_commit : cover (commit_done && commits == 2'd0);
       second_commit : cover (commit_done && commits == 2'd1);
       rescore_after_second : cover (sel_start && commits == 2'd2);
