@@ -2050,26 +2050,32 @@ properties are ``checker.property``.
        test, tracker ``test_tracker::test_tracker_random``, and
        ``frame_syndrome_is_code`` and ``live_matches_frame`` on the tracker
        in ``make formal``, and ``live_matches_frame``, ``toggle_hits_both``,
-       ``weight_counts_live`` and ``frame_syndrome_is_code`` on the lane in
-       ``make formal-full``
-     - The tracker proof is unbounded. The lane proof is stated to
-       77 cycles on one code and has not finished (see Formal
-       proof).
+       ``weight_counts_live`` and ``frame_syndrome_is_code`` in the lane
+       proof by parts (``bol_lane`` tasks of ``make formal`` and
+       ``make formal-full``)
+     - The tracker proof is unbounded. The lane proof is bounded to
+       80 cycles on one code (see Formal proof).
    * - SPEC-INV-2
      - ``bol_lane_chk.a_commit_gain_positive``,
        ``bol_lane_chk.a_commit_lowers_weight`` in every top-level and lane
        test, model ``test_ssf`` weight checks, and ``commit_gain_positive``
-       and ``commit_lowers_weight`` in ``make formal-full``
-     - The lane proof is stated to 77 cycles, which hold the second
-       commit, and has not finished. Its runs hold the first commit only
-       (see Formal proof).
+       and ``commit_lowers_weight`` in the lane proof by parts
+       (``bol_lane`` ``parts_prove`` and ``parts_room_prove`` in
+       ``make formal-full``, ``parts_free_prove`` in ``make formal``)
+     - The lane proof holds 80 cycles, which hold the second commit, for
+       one round from reset with one fill or held-back lane of the hash set
+       or one stretch of short output room, and 25 cycles, which hold no
+       commit, with every input free (see Formal proof). It rests on the
+       rules of the scoring engine and selector, which their own proofs
+       show.
    * - SPEC-INV-3
      - ``bol_lane_chk.a_scored_once``,
        ``bol_collector_chk.a_dispatch_once``,
        ``bol_collector_chk.a_dispatch_all``, model
        ``test_ssf::test_incremental_matches_full_rescore``, and
-       ``scored_once`` in ``make formal-full``, the collector and hash set
-       proofs in ``make formal``, ``test_corners::test_hash_set_burst``
+       ``scored_once`` in the lane proof by parts (``make formal-full``
+       and ``make formal``), the collector and hash set proofs in
+       ``make formal``, ``test_corners::test_hash_set_burst``
        (the set fills on both lanes, every beat equal to the model),
        ``test_sweep_fallback::test_sweep_after_commit`` and
        ``test_sweep_after_commit_small`` (the set fills in the epoch after a
@@ -2077,9 +2083,9 @@ properties are ``checker.property``.
        collector ``test_collector`` (every test: each generator of the walked
        checks dispatched exactly once per epoch, or every generator once
        after the set fills)
-     - The lane proof is stated to 77 cycles, which hold the rescore
-       after the second commit, and has not finished. Its runs hold the
-       first epoch only. The collector proof is bounded to 15 cycles (two
+     - The lane proof holds 80 cycles, which hold the rescore after the
+       second commit, under the narrowed inputs of SPEC-INV-2, and the
+       first epoch with every input free. The collector proof is bounded to 15 cycles (two
        generators in ``make formal``, four in ``make formal-full``). The
        share of epochs after a
        commit that fall back to a sweep is reported by
@@ -2459,41 +2465,50 @@ bounded one, and its depth is given below.
      - cover, 15 cycles
      - As ``prove_full``.
      - ``make formal-full``
-   * - ``bol_lane`` ``prove``
+   * - ``bol_lane`` ``parts_prove``
      - SPEC-INV-1 (``frame_syndrome_is_code``, ``live_matches_frame``,
        ``weight_counts_live``, ``toggle_hits_both``), SPEC-INV-2
        (``commit_gain_positive``, ``commit_lowers_weight``), SPEC-INV-3
-       (``scored_once``), and progress (``selection_in_bound``: a selection
+       (``scored_once``), progress (``selection_in_bound``: a selection
        within 16 cycles of the collector's done for the epoch, unless the
-       deadline has expired)
-     - BMC, 77 cycles
+       deadline has expired), and the inputs that the engine and selector
+       stand-ins accept (``weight_in_rule``, ``no_update_in_selection``)
+     - BMC, 80 cycles
      - Lane without BP or readout, ``MAX_QUBITS`` 6, ``MAX_GENS`` 4, one
-       engine, the hash set stand-in. One fixed code (below), any frame with
-       its syndrome, any measured syndrome, round kind, flip cap, deadline
-       and output room, and any choice of the stand-in.
+       engine, with the scoring engine, selector and hash set replaced by
+       stand-ins (see Lane proof by parts). One fixed code (below), one
+       decode round from reset (``ONE_ROUND``), any frame with its
+       syndrome, any measured syndrome, flip cap and deadline. The hash set
+       stand-in may fill or hold back a lane in one grant
+       (``ONE_SET_EVENT``), and the output room is full.
+     - ``make formal``
+   * - ``bol_lane`` ``parts_room_prove``
+     - As ``parts_prove``
+     - BMC, 80 cycles
+     - As ``parts_prove``, but the hash set stand-in takes every new
+       generator, and the output room may take any value in one stretch of
+       cycles of any start and length (``ONE_ROOM_STRETCH``).
      - ``make formal-full``
-   * - ``bol_lane`` ``prove_round``
-     - As ``prove``
-     - BMC, 77 cycles
-     - As above, for one decode round that starts in the first cycle in
-       which the lane is idle, with no later round or frame clear
-       (``ONE_ROUND``).
+   * - ``bol_lane`` ``parts_cover``
+     - A first commit, a second commit, the selection after the second
+       commit (which checks the rescore that followed it), a sweep fallback
+       and a deadline stop
+     - cover, 80 cycles
+     - As ``parts_prove``.
      - ``make formal-full``
-   * - ``bol_lane`` ``prove_inv3``
-     - SPEC-INV-3 (``scored_once``) alone
-     - BMC, 77 cycles
-     - As ``prove``.
-     - ``make formal-full``
-   * - ``bol_lane`` ``cover``
-     - A first commit, a sweep fallback and a deadline stop
-     - cover, 40 cycles
-     - As above.
-     - ``make formal-full``
+   * - ``bol_lane`` ``parts_free_prove``
+     - As ``parts_prove``
+     - BMC, 27 cycles
+     - As ``parts_prove``, with every input free: any number of rounds of
+       any kind and frame clears between them, any output room, and any
+       choice of the hash set stand-in in every grant.
+     - ``make formal``
    * - ``bol_lane`` ``cover_commits``
      - A first commit, a second commit and the selection after the second
-       commit, which checks the rescore that followed it
+       commit
      - cover, 77 cycles
-     - As above, narrowed to one guided round (below).
+     - The real scoring engine and selector, with the hash set stand-in, on
+       one guided round (below).
      - ``make formal-full``
 
 The lane harness (``dv/formal/bol_lane_formal.sv``) runs the lane on one
@@ -2555,6 +2570,104 @@ guarantees:
        the qubit count.
    * - ``no_toggle_held``, ``no_clear_held``
      - The lane is in reset in the first cycle.
+
+Lane proof by parts
+~~~~~~~~~~~~~~~~~~~
+
+A proof of the whole lane did not reach the second commit. Past the first
+selection each step took 1.5 to 2 times the solver time of the one before,
+and no run got past step 34 of the 77 that the second commit and the
+selection after it need. The lane is therefore proved in parts, as the
+hash set already was. Each unit below has a proof of its own on the real
+unit, and the lane proof replaces the unit by a stand-in with the same
+ports and latency that keeps exactly that unit's rule:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 14 44 42
+
+   * - Unit
+     - Rule shown by the unit's own proof
+     - In the lane proof
+   * - Scoring engine
+     - For any adjacency entry of a weight-4 generator and any live bits,
+       the result names the subset, gain and rank that the order of
+       SPEC-ALG-2 gives, and the gain equals the drop in weight of the
+       generator's adjacent checks when that subset is flipped. This holds
+       at the full latency of six cycles, for every input.
+     - Stand-in ``dv/formal/bol_score_engine_abstract.sv``. It works the
+       result out from the entry and the live bits of the input cycle,
+       takes the subset of highest rank (the lower mask on a tie), and
+       delays it by six cycles. It asserts that every entry it takes
+       belongs to a weight-4 generator (``weight_in_rule``).
+   * - Selector
+     - The named candidate is the best, in the order of SPEC-ALG-2, of the
+       results with positive gain written since the last clear, and no
+       entry survives a clear or a rescore of its generator. The name
+       follows ``sel_start`` by four cycles.
+     - Stand-in ``dv/formal/bol_selector_abstract.sv``. It holds one entry
+       per generator and names the entry of highest rank, the lower
+       generator on a tie, and a clear during a selection ends it with
+       nothing found. It asserts that no result arrives during a selection
+       (``no_update_in_selection``), which the selector's rule requires.
+   * - Hash set
+     - The rules of the ``bol_hash_set`` rows above, proved without a
+       bound.
+     - Stand-in ``dv/formal/bol_hash_set_abstract.sv``, as in the
+       collector proof.
+   * - Commit and tracker
+     - A commit toggles exactly the frame bits of its subset and the checks
+       that the adjacency entry says they cover, and SPEC-INV-1 holds on
+       the tracker without a bound.
+     - The real units.
+
+The lane proof shows that SPEC-INV-2 and SPEC-INV-3 hold on a lane built
+from the real tracker, commit, collector, termination control and code
+tables together with any engine, selector and hash set that keep these
+rules, in every trace within its depth and assumptions. The units' own
+proofs show that the real engine, selector and hash set keep the rules for
+every input that the lane gives them, and the stand-ins' assertions check
+in the lane proof that the lane gives them no other. The real lane
+therefore meets both invariants in the same traces. The engine and
+selector rules leave one result for each input, so their stand-ins add no
+behaviour and lose none. The selector stand-in's ``empty`` flag, which
+only holds back the next round, is outside the selector's rule and follows
+the entries one cycle later, as the selector's own flag does. The hash set
+stand-in allows more than the real set does. Because every stand-in keeps
+its unit's latency, the lane keeps the timing of the real lane. The guided
+round of ``cover_commits``, on the real engine and selector, reaches the
+second commit and the selection after it at the same steps (60 and 76) as
+``parts_cover`` on the stand-ins.
+
+Each part assumes only what another part or the rest of the block
+guarantees. The engine's proof takes any adjacency entry of a weight-4
+generator with any live bits, and ``weight_in_rule`` checks in the lane
+proof that the lane gives it no other entry. The selector's proof assumes
+that no result arrives during a selection, which
+``no_update_in_selection`` checks in the lane proof. The hash set proof
+assumes that each generator keeps one pair of candidate buckets, which the
+hash functions of the specification give. The lane proof assumes the
+interface rules in the table below and, in its deep tasks, the narrowed
+inputs described next. The hash set and tracker proofs have no bound. The
+lane proof runs to 80 cycles in ``parts_prove`` (141 s) and
+``parts_room_prove`` (739 s), and to 27 cycles in ``parts_free_prove``
+(95 s). The depths and run times of the engine, selector and commit proofs
+are given with their tasks.
+
+The lane proof still cannot leave every input free to that depth. With
+the hash set stand-in free in every grant, or the output room free in every
+cycle, each step again took about twice the time of the one before. The
+deep tasks therefore run one decode round from reset (``ONE_ROUND``) and
+keep one of the two free in a limited form. ``parts_prove`` lets the hash
+set fill or hold back a lane in any one grant of the round, at any step and
+for any lanes, and takes every new generator in the other grants
+(``ONE_SET_EVENT``), with the output room full. ``parts_room_prove`` lets
+the room take any value in one stretch of cycles of any start and length
+(``ONE_ROOM_STRETCH``), with the hash set taking every new generator. Both
+leave the frame, the measured syndrome, the flip cap and the deadline free,
+so a deadline can expire in any cycle, between a selection and its commit
+included. ``parts_free_prove`` leaves every input free, to a depth that
+holds the first selection only.
 
 The table write port is held idle, and its data bits that no entry of the
 code sets are tied to zero. Synthesis then folds those bits of the table
@@ -2650,12 +2763,10 @@ The last runs gave these results. ``make formal`` was run on two cores
 (``taskset -c 5,6``, ``FORMAL_JOBS=2``) of an eight-core machine shared with
 other jobs (load average about 27), and the four-generator collector tasks
 alone, one core each. Run times are wall-clock times under that load. The
-lane tasks were run with SymbiYosys directly, up to three at a time on four
-cores shared with other jobs (load average about 25 on eight cores), on
-copies of the job file with a larger depth, and the proofs were stopped by
-hand. The solver times are the model checker's own figures. The ``cover``
-row comes from a run that held all five covers, whose first three points it
-reached.
+lane tasks were run one at a time with ``scripts/run_formal.py --task``,
+``cover_commits`` with SymbiYosys directly, with up to three of them at
+once on the shared eight-core machine (load average about 15). The solver
+times are the model checker's own figures.
 
 .. list-table::
    :header-rows: 1
@@ -2706,35 +2817,29 @@ reached.
      - 15 cycles
      - walk end at step 12, sweep end at step 14
      - 300 s
-   * - ``bol_lane`` ``prove``
-     - 77 cycles
-     - not finished: no assertion fails in steps 0 to 29, when the run
-       was stopped
-     - 15 minutes building the model, then 661 s of solver time to step
-       29
-   * - ``bol_lane`` ``prove_round``
-     - 77 cycles
-     - not finished: no assertion fails in steps 0 to 33, when the run
-       was stopped
-     - 19 minutes building the model, then 1,593 s of solver time to step
-       33
-   * - ``bol_lane`` ``prove_inv3``
-     - 77 cycles
-     - not finished: no assertion fails in steps 0 to 34, when the run
-       was stopped
-     - 17 minutes building the model, then 2,688 s of solver time to step
-       34
-   * - ``bol_lane`` ``cover``
-     - 40 cycles
-     - deadline stop at step 6, sweep fallback at step 12, first commit at
-       step 33
-     - 14 minutes, of which about 10 building the model
+   * - ``bol_lane`` ``parts_prove``
+     - 80 cycles
+     - no assertion fails
+     - 141 s (110 s of solver time)
+   * - ``bol_lane`` ``parts_room_prove``
+     - 80 cycles
+     - no assertion fails
+     - 739 s
+   * - ``bol_lane`` ``parts_cover``
+     - 80 cycles
+     - deadline stop at step 6, sweep fallback at step 12, first selection
+       at step 24, first commit at step 33, second commit at step 60,
+       selection after the second commit at step 76
+     - 565 s
+   * - ``bol_lane`` ``parts_free_prove``
+     - 27 cycles
+     - no assertion fails
+     - 95 s (61 s of solver time)
    * - ``bol_lane`` ``cover_commits``
      - 77 cycles
      - first commit at step 34, second commit at step 60, selection after
        the second commit at step 76
-     - 36 minutes (555 s of CPU time), of which about 13 building the
-       model
+     - 16 minutes, of which about 5 building the model
 
 The whole of ``make formal`` took 428 s of wall-clock time and 344 s of
 CPU time, and passed. In that run the hash set cover took 239 s, four
@@ -2759,22 +2864,37 @@ engine. Beyond these bounds the collector
 is checked only in simulation, and no epoch is proved that needs a second
 probe vector for its sweep.
 
-In the lane, the first commit completes at step 33. In the guided round of
-``cover_commits``, the second commit completes at step 60 and the
-selection after it, which checks the rescore that the second commit
-caused, starts at step 76, so the stated depth of 77 cycles holds both.
-The lane's proofs have not reached that depth. Past the first selection
-(about step 22), each step took 1.5 to 2 times the solver time of the one
-before, in every task. No run got past step 34. The runs hold the first
-selection and the start of the first commit (about step 28), but not its
-toggle or its end, which means that ``commit_gain_positive`` is proved for
-the first commit, ``commit_lowers_weight`` for no commit, and SPEC-INV-3
-for the first epoch only. Proving SPEC-INV-3 alone, or one round from
-reset, gained only four or five steps. Earlier runs on every code of up to 4 qubits
-and 4 generators, with the unused table bits tied, got to step 25 in 259 s
-of solver time, and on every code of up to 8 qubits and 8 generators to
-step 21. The lane proof uses the hash set stand-in, whose
-rules the unbounded hash set proof shows the real set keeps.
+In the lane, the first selection starts at step 24, the first commit
+completes at step 33, the second at step 60, and the selection after it,
+which checks the rescore that the second commit caused, starts at step
+76. The lane's deep proofs run to 80 cycles (steps 0 to 79), which
+hold all of these, and ``make formal-full`` fails if ``parts_cover``
+reaches a point past the depth of ``parts_prove``. On the real engine and selector
+the guided round of ``cover_commits`` reaches the commits at steps 34 and
+60 and the selection after the second at step 76, inside the same depth.
+Its first commit comes one step later because its all-ones syndrome gives
+the first epoch more checks to walk. ``parts_free_prove`` holds the first
+selection and SPEC-INV-3 for the first epoch of a round, in any round of a
+run, but no commit. With every input free, steps 22 to 26 took 2.8, 5.0, 8.4,
+15.8 and 25.4 s of solver time, about 1.7 times more at each step, so a
+proof with every input free to the second commit remains out of reach.
+
+Other forms of the lane proof were tried on the stand-ins, each on one core
+of the shared machine. Left free in every cycle, the hash set stand-in's
+choices or the output room made each step about twice as costly as the one
+before: with every input free the AIG engine reached step 30 in 575 s and
+the SMT solver (Yices) step 25 in 213 s, and with only the
+room free the AIG engine needed about 30 s per step by step 54 and more at
+each step after it. One round that allowed both a single hash set event and
+a single room stretch reached step 56 in 783 s and was stopped. Several
+rounds from reset with a single hash set event and full room reached step
+44 in 318 s and was stopped. PDR on the model with every input free had
+proved two of its properties and decided none of the others when it was
+stopped after 11 minutes. One
+round with the hash set taking every generator, the room full and the flip
+cap and deadline free passed 80 cycles in about six minutes. The lane's
+proofs use the hash set stand-in, whose rules the unbounded hash set proof
+shows the real set keeps.
 
 Mutants
 -------

@@ -192,8 +192,8 @@ test module names the model of each of its tests.
 | Synthesized layout build, three decoded rounds with BP of the 13-qubit code surface3, compiled two-state model | bit for bit with the model | 3 rounds checked, 0 mismatches, in 2,780 cycles (2,555 of them the code load), 24 s of simulation | `make gate-sim` (`test_gate_rounds`, surface3) |
 | Synthesized layout build, three decoded rounds of surface3, four states | bit for bit with the model | 3 rounds checked, 0 mismatches, in 2,779 cycles, 3,688 s of simulation at 0.75 cycles per second on a shared machine; measured when `make gate-sim` ran this test in four states, not rerun on the current netlist | `make gate-sim-four-state` |
 | Line and branch coverage of the shipped RTL over the CI tests, unit benches and top level | 90% of lines and of branches, every cover point hit | 1,944 of 1,981 lines (98.1%) and 954 of 962 branches (99.2%), 7 exclusions with their reasons in `dv/cover/exclusions.tsv`; 36 of 36 cover points hit, `cp_bp_off_by_register` in the BP unit testbench only; the full-size models are not instrumented | `make coverage` (after `make test`) |
-| Formal proofs in CI (`make formal`, 8 tasks) | proved, depth stated, every cover reached | SPEC-INV-1 on the tracker, the readout toggle queue and the hash set (no generator twice, no bucket past four, forwarded rows) proved without a bound; collector exactly once bounded to 15 cycles at two generators, with its first dispatching epoch (step 12) and first sweep fallback (step 14) inside the bound; output order bounded to 12 cycles; every cover reached within its proof's depth; 106 s on two cores and 68 s on six in CI | `make formal` |
-| Lane invariants and progress, bounded proof (one six-qubit CSS code with weight-4 generators, one engine) | proved, depth stated | stated depth 77 cycles, not finished: no assertion fails to step 29 (all properties), 33 (one round) and 34 (SPEC-INV-3 alone) in runs that were stopped; the covers reach a deadline stop (step 6), a sweep fallback (12) and a first commit (33), and, in a guided round, a second commit (60) and the selection after it (76) | `make formal-full` |
+| Formal proofs in CI (`make formal`, 10 tasks) | proved, depth stated, every cover reached | SPEC-INV-1 on the tracker, the readout toggle queue and the hash set (no generator twice, no bucket past four, forwarded rows) proved without a bound; collector exactly once bounded to 15 cycles at two generators, with its first dispatching epoch (step 12) and first sweep fallback (step 14) inside the bound; output order bounded to 12 cycles; every cover reached within its proof's depth; the lane's invariants by parts (next row); 106 s on two cores and 68 s on six in CI for the eight tasks before the two lane tasks joined, which took 141 s and 95 s on one core each | `make formal` |
+| Lane invariants and progress by parts (one six-qubit CSS code with weight-4 generators, one engine; the scoring engine, selector and hash set replaced by stand-ins that keep the rules of their own proofs) | proved, depth stated | no assertion fails to 80 cycles in one round from reset with one fill or held-back lane of the hash set (141 s) or with one stretch of short output room (739 s), and to 27 cycles with every input free (95 s); the covers reach a deadline stop (step 6), a sweep fallback (12), the first selection (24), the first commit (33), the second commit (60) and the selection after it (76) in 565 s; with the real engine and selector a guided round reaches the commits at steps 34 and 60 and the selection after the second at 76 (16 minutes) | `make formal` (`parts_prove`, `parts_free_prove`), `make formal-full` |
 
 Synthesis figures are the synthesis tool's own estimate of the layout. `make synth` also lists every endpoint with negative
 slack in a timing of the whole netlist with ideal clocks and wires by
@@ -346,7 +346,7 @@ each must fail with, so that `make test` counts them apart from new failures.
 | Use case 1 meets its target with no margin | On the lean build 297 of 300 rounds end within 800 cycles, exactly the 99% asked for. The registered queue push of the collector's second timing change added about one cycle to each epoch after a commit and 16 cycles at the 99th percentile, so another seed set could miss the target |
 | Layout unit by unit | The layout build as a whole (1,573,976 cells) was not laid out. Each unit's port delays are counted from the clock at one of its own flops, which holds only if the block's clock tree reaches every unit at about the same time, and no layout of the whole block checks that yet |
 | Gate-level rounds in two states only | The rounds tests of `make gate-sim` run on a compiled two-state model of the netlist, so an unknown value that reaches an output during a round cannot show there. Only the reset check runs in four states. The four-state simulator takes about 0.75 cycles per second on this netlist, so the 400-qubit rounds (24,405 cycles) would take about 9 hours in it and were not run. `make gate-sim-four-state` runs the 13-qubit rounds in four states in about an hour and was not run on the current netlist |
-| Lane proof of SPEC-INV-2 and SPEC-INV-3 not finished | The lane proof (`make formal-full`) is stated to 77 cycles, which hold the second commit and the rescore after it, but its runs stopped at steps 29 to 34, before the first commit completes (step 33 in the unguided cover); each step past the first selection took 1.5 to 2 times the solver time of the one before. SPEC-INV-2's weight check and SPEC-INV-3 past the first epoch rest on the bound assertions in simulation. The proof is on one fixed code, its commit covers are guided, and it uses the hash-set stand-in, whose rules the unbounded hash set proof shows the real set keeps. The three lane proof tasks reach the two-hour limit, so `make formal-full` fails. The four-generator collector proof of `make formal-full` has not been run to its end (no failure in steps 0 to 12) |
+| Lane proof of SPEC-INV-2 and SPEC-INV-3 narrowed | The lane proof by parts holds the second commit and the rescore after it (80 cycles) only for one round from reset, with at most one fill or held-back lane of the hash set or one stretch of short output room, never both. With every input free it reaches 27 cycles, which hold the first selection but no commit. Either choice left free in every cycle made each step cost about twice the one before. The proof rests on the rules of the scoring engine and selector, which their own proofs show on the real units, is on one fixed code, and uses the hash-set stand-in, whose rules the unbounded hash set proof shows the real set keeps. The four-generator collector proof of `make formal-full` has not been run to its end (no failure in steps 0 to 12) |
 | Readout toggle queue proof rests on an assumption | The proof that the eight-entry queue never overflows assumes that at most six toggles reach it after the last cycle in which it showed room, which is read from the lane's handling of seeds and commits and is not proved on the lane. A bound assertion checks the queue in every test |
 | Full-size tests mostly outside CI | Use case 1 with BP, the BP iteration length, use case 4 on all 2,000 patterns, use case 3 on the 1,600-qubit code and the 196-operator readout run by `make test-bp-full`, `make test-case4-full`, `make test-case3-full` and `make test-readout-196`, so CI builds no full-size BP model. CI runs use case 3 with two shots on the 400-qubit code. |
 | CI takes 93 minutes on two cores, over its 90 | `.ci/run` of the released tree passed on two cores (`taskset -c 0,1`) in 5,553 s, with `make test` taking 4,296 s of it, against the 90 minutes asked for. On eight cores it passed in 2,199 s (37 minutes), against an aim of 30. Two rounds of cuts took the two-core run from 116 minutes to this figure. The top-level suites, most of whose time is loading codes through the host port, are the largest part left (see the verification plan, Measured CI time) |
