@@ -2649,7 +2649,7 @@ assumes that each generator keeps one pair of candidate buckets, which the
 hash functions of the specification give. The lane proof assumes the
 interface rules in the table below and, in its deep tasks, the narrowed
 inputs described next. The hash set and tracker proofs have no bound. The
-lane proof runs to 80 cycles in ``parts_prove`` (141 s) and
+lane proof runs to 80 cycles in ``parts_prove`` (147 s) and
 ``parts_room_prove`` (739 s), and to 27 cycles in ``parts_free_prove``
 (95 s). The depths and run times of the engine, selector and commit proofs
 are given with their tasks.
@@ -2820,11 +2820,11 @@ times are the model checker's own figures.
    * - ``bol_lane`` ``parts_prove``
      - 80 cycles
      - no assertion fails
-     - 141 s (110 s of solver time)
+     - 147 s (120 s of solver time)
    * - ``bol_lane`` ``parts_room_prove``
      - 80 cycles
      - no assertion fails
-     - 739 s
+     - 739 s (707 s of solver time)
    * - ``bol_lane`` ``parts_cover``
      - 80 cycles
      - deadline stop at step 6, sweep fallback at step 12, first selection
@@ -2878,6 +2878,15 @@ selection and SPEC-INV-3 for the first epoch of a round, in any round of a
 run, but no commit. With every input free, steps 22 to 26 took 2.8, 5.0, 8.4,
 15.8 and 25.4 s of solver time, about 1.7 times more at each step, so a
 proof with every input free to the second commit remains out of reach.
+
+As a check that the lane proof can fail, ``parts_prove`` was run on copies
+of the RTL with one planted fault each. A termination control that starts
+the selection without waiting for the epoch's last engine result failed
+``scored_once`` at step 19, and one that commits the selected subset with
+support slot 0 added failed ``commit_lowers_weight`` at step 36. A lane
+whose adjacency reads no longer wait for the commit's toggle to reach live
+still passed, which suggests that in this build the walk of the changed
+checks outlasts that wait.
 
 Other forms of the lane proof were tried on the stand-ins, each on one core
 of the shared machine. Left free in every cycle, the hash set stand-in's
