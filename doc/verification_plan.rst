@@ -2676,8 +2676,9 @@ unused slots and subsets without changing any trace. A tie that
 contradicted the preloaded code would leave no trace at all, and the cover
 tasks would then reach nothing.
 
-The covers of the commits run in their own task on a guided harness
-(``GUIDE_COMMITS``). It narrows the inputs to one decode round that starts
+The covers of the commits on the real engine and selector
+(``cover_commits``) run on a guided harness (``GUIDE_COMMITS``). It
+narrows the inputs to one decode round that starts
 as early as the lane allows, on an all-ones live syndrome, with a flip cap
 of 8, a deadline of 1,000 cycles, a full output FIFO's room, and a stand-in
 hash set that takes every new generator at once. The guidance only narrows
@@ -2686,8 +2687,8 @@ Without it, a cover run that skipped the first 50 steps reached the
 deadline stop and the sweep fallback at step 50, and had not decided the
 commit covers there when it was stopped after 20 minutes.
 
-The lane model used to take more than 30 minutes to build. Two parts of it
-were the cause. The harness placed each adjacent check at a slot index
+The lane model with the real engine used to take more than 30 minutes to
+build. Two parts of it were the cause. The harness placed each adjacent check at a slot index
 computed at run time, and every such index became a 32-bit multiplier when
 the model was lowered to gates. The harness now gives every slot a fixed
 position. The engine also holds 255 copies of the rank table, a 512 by 7
@@ -2698,7 +2699,9 @@ lowered. With the unused table bits tied off, the fixed code's model has
 about 6,800 cells before it is lowered. Its build took about 2 minutes of
 CPU time for a cover task and about 3 for a proof task, which also lowers
 it to gates and writes AIGER. On the loaded shared machine that was 10 to
-15 minutes of wall-clock time.
+15 minutes of wall-clock time. With the stand-ins the lane model has about
+9,600 cells after it is lowered to gates and builds in under half a
+minute.
 
 Earlier forms of the lane harness tied all of the table write port's data
 to zero. Synthesis then folded the whole table storage into constant zeros,
