@@ -2842,7 +2842,7 @@ times are the model checker's own figures.
      - 77 cycles
      - first commit at step 34, second commit at step 60, selection after
        the second commit at step 76
-     - 16 minutes, of which about 5 building the model
+     - 337 s, of which 77 s building the model
 
 The whole of ``make formal`` took 428 s of wall-clock time and 344 s of
 CPU time, and passed. In that run the hash set cover took 239 s, four
