@@ -2850,6 +2850,12 @@ minutes of which went into mapping its model to gates, which the SMT solver
 does not need. The mapping was then dropped from the cover task, which alone
 took 21 s, together with 125 s for the hash set proof.
 
+With the two lane tasks, ``make formal`` passed its 10 tasks in 187 s on
+two cores (``taskset -c 4,5``, ``FORMAL_JOBS=2``) of the shared machine,
+against 106 s for the eight tasks before them in the CI runs above. The
+runner starts the lane tasks first, and ``parts_prove`` (155 s in that
+run) sets the total.
+
 The hash set proof has no bound, so it holds across the first fill (step 7
 from reset in the cover) and every later one. The collector's bounds reach
 their events. At two generators the first walk epoch that dispatches a
