@@ -2908,7 +2908,8 @@ a single room stretch reached step 56 in 783 s and was stopped. Several
 rounds from reset with a single hash set event and full room reached step
 44 in 318 s and was stopped. PDR on the model with every input free had
 proved two of its properties and decided none of the others when it was
-stopped after 11 minutes. One
+stopped after 11 minutes, and PDR on the model of ``parts_prove`` proved
+four and decided none of the others in 25 minutes. One
 round with the hash set taking every generator, the room full and the flip
 cap and deadline free passed 80 cycles in about six minutes. The lane's
 proofs use the hash set stand-in, whose rules the unbounded hash set proof
