@@ -6,6 +6,10 @@ bol_top_chk.sv
 bol_table_loader_chk.sv
 bol_code_tables_chk.sv
 bol_selector_chk.sv
+bol_selector_formal_chk.sv
+bol_score_engine_chk.sv
+bol_commit_chk.sv
+bol_tracker_chk.sv
 bol_collector_chk.sv
 bol_lane_chk.sv
 bol_cover_chk.sv

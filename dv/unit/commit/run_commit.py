@@ -24,8 +24,8 @@ def main():
     runner = get_runner("verilator")
     print(f"[commit] building in {build_dir}", flush=True)
     runner.build(
-        sources=[RTL / "bol_commit.v"],
-        includes=[RTL],
+        sources=[RTL / "bol_commit.v", ROOT / "dv" / "sva" / "bol_commit_chk.sv"],
+        includes=[RTL, ROOT / "dv" / "sva"],
         hdl_toplevel="bol_commit",
         build_args=EXTRA_FLAGS + ["--assert", "-Wno-fatal", "--x-assign", "unique", "--x-initial", "unique"],
         build_dir=build_dir,

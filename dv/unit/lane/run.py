@@ -32,6 +32,10 @@ CHECKERS = [
     "bol_code_tables_chk",
     "bol_collector_chk",
     "bol_selector_chk",
+    "bol_selector_formal_chk",
+    "bol_score_engine_chk",
+    "bol_commit_chk",
+    "bol_tracker_chk",
 ]
 
 # Lane with small tables and each engine count, tracker small and full size
@@ -63,7 +67,7 @@ def count_results(results_xml):
 
 def sources(toplevel):
     if toplevel == "bol_tracker":
-        return [RTL_DIR / "bol_tracker.v"]
+        return [RTL_DIR / "bol_tracker.v", SVA_DIR / "bol_tracker_chk.sv"]
     missing = [unit for unit in UNITS if not (RTL_DIR / f"{unit}.v").exists()]
     if missing:
         raise SystemExit(f"lane: missing RTL {', '.join(missing)}")

@@ -1,20 +1,21 @@
 # Scoring engine unit test
 
 RTL_DIR := $(abspath $(CURDIR)/../../../rtl)
+SVA_DIR := $(abspath $(CURDIR)/../../sva)
 BENCH_DIR := $(dir $(lastword $(MAKEFILE_LIST)))
 BUILD_DIR ?= $(abspath $(BENCH_DIR)../../../build/unit)
 MAX_GENS ?= 1024
 
 SIM ?= verilator
 TOPLEVEL_LANG = verilog
-VERILOG_SOURCES = $(RTL_DIR)/bol_score_engine.v
-VERILOG_INCLUDE_DIRS = $(RTL_DIR)
+VERILOG_SOURCES = $(RTL_DIR)/bol_score_engine.v $(SVA_DIR)/bol_score_engine_chk.sv
+VERILOG_INCLUDE_DIRS = $(RTL_DIR) $(SVA_DIR)
 COCOTB_TOPLEVEL = bol_score_engine
 COCOTB_TEST_MODULES = test_score_engine
 SIM_BUILD = $(BUILD_DIR)/score_engine_sim
 COCOTB_RESULTS_FILE = $(SIM_BUILD)/results.xml
-COMPILE_ARGS += -GMAX_GENS=$(MAX_GENS)
-CUSTOM_COMPILE_DEPS = $(RTL_DIR)/bol_defs.vh $(RTL_DIR)/bol_rank_table.vh
+COMPILE_ARGS += -GMAX_GENS=$(MAX_GENS) --assert
+CUSTOM_COMPILE_DEPS = $(RTL_DIR)/bol_defs.vh $(RTL_DIR)/bol_rank_table.vh $(SVA_DIR)/bol_rank_inverse.vh
 
 # Extra Verilator flags (coverage) from dv/run_tests.py, with the data kept
 # in the build folder rather than beside the bench

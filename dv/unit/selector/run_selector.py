@@ -47,7 +47,8 @@ def main():
         build_dir = build_root / name
         print(f"[selector] building MAX_GENS={gens} NUM_ENGINES={engines} in {build_dir}", flush=True)
         runner.build(
-            sources=[RTL / "bol_selector.v", ROOT / "dv" / "sva" / "bol_selector_chk.sv"],
+            sources=[RTL / "bol_selector.v", ROOT / "dv" / "sva" / "bol_selector_chk.sv",
+                     ROOT / "dv" / "sva" / "bol_selector_formal_chk.sv"],
             includes=[RTL],
             hdl_toplevel="bol_selector",
             parameters={"MAX_GENS": gens, "NUM_ENGINES": engines},

@@ -1,0 +1,131 @@
+// Tracker toggle checker
+
+module bol_tracker_chk #(
+    parameter integer MAX_QUBITS = 2048,
+    parameter integer MAX_GENS   = 1024
+) (
+    input logic clk,
+    input logic rst_n,
+    input logic frame_clear,
+    input logic round_load,
+    input logic tog_valid,
+    input logic [87:0] tog_qubits,
+    input logic [7:0] tog_qubit_mask,
+    input logic [159:0] tog_checks,
+    input logic [15:0] tog_check_mask,
+    input logic [MAX_GENS-1:0] live,
+    input logic [10:0] live_weight,
+    input logic busy,
+    input logic [MAX_QUBITS-1:0] frame,
+    input logic [MAX_GENS-1:0] frame_syndrome
+);
+
+  localparam int QubitW = 11;
+  localparam int CheckW = 10;
+
+  // Qubit and check sets of a toggle, an index listed twice cancelling
+  function automatic logic [MAX_QUBITS-1:0] qubit_set();
+    qubit_set = '0;
+    for (int slot = 0; slot < 8; slot++) begin
+      if (tog_qubit_mask[slot] && int'(tog_qubits[slot*QubitW+:QubitW]) < MAX_QUBITS) begin
+        qubit_set[tog_qubits[slot*QubitW+:QubitW]] = !qubit_set[tog_qubits[slot*QubitW+:QubitW]];
+      end
+    end
+  endfunction
+
+  function automatic logic [MAX_GENS-1:0] check_set();
+    check_set = '0;
+    for (int slot = 0; slot < 16; slot++) begin
+      if (tog_check_mask[slot] && int'(tog_checks[slot*CheckW+:CheckW]) < MAX_GENS) begin
+        check_set[tog_checks[slot*CheckW+:CheckW]] = !check_set[tog_checks[slot*CheckW+:CheckW]];
+      end
+    end
+  endfunction
+
+  // Toggle taken in the cycle after it is presented, then applied
+  // A round load, a frame clear or a reset drops a toggle that is presented
+  // in its cycle or that has not yet been applied.
+  logic taken;
+  logic [MAX_QUBITS-1:0] qubits_taken;
+  logic [MAX_GENS-1:0] checks_taken;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || frame_clear || round_load) begin
+      taken <= 1'b0;
+    end else begin
+      taken <= tog_valid;
+    end
+    if (tog_valid) begin
+      qubits_taken <= qubit_set();
+      checks_taken <= check_set();
+    end
+  end
+
+  a_frame_toggled :
+  assert property (@(posedge clk) disable iff (!rst_n) taken && !frame_clear && !round_load |=>
+      frame == ($past(
+      frame
+  ) ^ $past(
+      qubits_taken
+  )) && frame_syndrome == ($past(
+      frame_syndrome
+  ) ^ $past(
+      checks_taken
+  )) && live == ($past(
+      live
+  ) ^ $past(
+      checks_taken
+  )))
+  else $error("%m: frame or syndromes not toggled by exactly the toggle's qubits and checks");
+
+  // Weight follows live once a lone toggle's count is in
+  // The count lands three cycles after the toggle is taken. Only a toggle
+  // with no other toggle, load or clear in the two cycles before it and
+  // until its count is in is checked, since those change live or the weight
+  // on another schedule.
+  logic [4:0] taken_history;
+  logic [6:0] load_history;
+  logic [MAX_GENS-1:0] live_before;
+  logic [10:0] weight_before;
+
+  always_ff @(posedge clk) begin
+    taken_history <= {taken_history[3:0], taken};
+    load_history  <= {load_history[5:0], !rst_n || frame_clear || round_load};
+    if (taken) begin
+      live_before   <= live;
+      weight_before <= live_weight;
+    end
+  end
+
+  wire lone_toggle_counted = taken_history == 5'b00100 && load_history == '0;
+
+  a_weight_follows_live :
+  assert property (@(posedge clk) disable iff (!rst_n) lone_toggle_counted |->
+      live_weight - weight_before == 11'($countones(
+      live
+  )) - 11'($countones(
+      live_before
+  )))
+  else $error("%m: live weight changed by other than the toggle's change of live weight");
+
+endmodule
+
+bind bol_tracker bol_tracker_chk #(
+    .MAX_QUBITS(MAX_QUBITS),
+    .MAX_GENS  (MAX_GENS)
+) u_tracker_chk (
+    .clk(clk),
+    .rst_n(rst_n),
+    .frame_clear(frame_clear),
+    .round_load(round_load),
+    .tog_valid(tog_valid),
+    .tog_qubits(tog_qubits),
+    .tog_qubit_mask(tog_qubit_mask),
+    .tog_checks(tog_checks),
+    .tog_check_mask(tog_check_mask),
+    .live(live),
+    .live_weight(live_weight),
+    .busy(busy),
+    .frame(frame),
+    .frame_syndrome(frame_syndrome)
+);
