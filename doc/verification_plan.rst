@@ -1759,6 +1759,18 @@ Bound checkers
        ``a_total_count``, ``a_no_rank_zero``, ``a_rank_count``,
        ``a_found_valid``, ``a_found_rank``, ``a_found_mask``,
        ``a_found_best``, ``a_not_found_empty``
+   * - ``bol_selector_formal_chk``
+     - ``a_nothing_survives_clear``, ``a_found_when_held``,
+       ``a_names_best``, ``a_empty_when_none``
+   * - ``bol_score_engine_chk``
+     - ``a_result_latency``, ``a_result_has_input``,
+       ``a_result_names_input``, ``a_result_rank``, ``a_result_subset``,
+       ``a_result_gain_is_drop``
+   * - ``bol_commit_chk``
+     - ``a_reads_own_entries``, ``a_toggles_subset``,
+       ``a_changes_reported_once``
+   * - ``bol_tracker_chk``
+     - ``a_frame_toggled``, ``a_weight_follows_live``
    * - ``bol_fifo_chk``
      - ``no_push_when_full``, ``no_pop_when_empty``, ``free_matches_count``,
        ``full_matches_count``, ``empty_matches_count``, ``head_matches``
@@ -1844,10 +1856,26 @@ failing assertion is reported.
        (``window_same_reg`` loads itself)
      - collector, 64x4
      - 54,000 ns
+   * - ``a_result_subset``
+     - ``bol_score_engine.v``: ``best_of_four`` takes the higher position
+       on a tie (``rank0 >= rank1`` to ``rank0 > rank1``)
+     - lane, engines2
+     - 7,820 ns, subset 04 where 01 was due
+   * - ``a_changes_reported_once``
+     - ``bol_commit.v``: a check toggles when its mask meets the subset at
+       all (``^`` to ``|``)
+     - commit
+     - 36 ns
 
 The same faults were run against the checkers as they were when they
 evaluated in every cycle, and each reported its first failure at the same
 time.
+
+The last two faults were run against the present checkers only. On the
+engine and selector benches the bench's own scoreboard fails a test half a
+cycle before a checker samples the result, so the engine's fault was shown
+on the lane bench. The assertions of ``bol_selector_formal_chk`` and
+``bol_tracker_chk`` have not been shown to fire on a planted fault.
 
 Cover points
 ~~~~~~~~~~~~
@@ -2058,9 +2086,15 @@ properties are ``checker.property``.
    * - SPEC-INV-2
      - ``bol_lane_chk.a_commit_gain_positive``,
        ``bol_lane_chk.a_commit_lowers_weight`` in every top-level and lane
-       test, model ``test_ssf`` weight checks, and ``commit_gain_positive``
-       and ``commit_lowers_weight`` in ``make formal-full``
-     - The lane proof is stated to 77 cycles, which hold the second
+       test, model ``test_ssf`` weight checks, ``commit_gain_positive``
+       and ``commit_lowers_weight`` in ``make formal-full``, and the unit
+       rules that the lane proof's stand-ins keep: the engine's
+       ``result_rank``, ``result_subset`` and ``result_gain_is_drop``
+       (``make formal-full``), the selector's ``names_best`` and the
+       commit's ``checks_toggled`` and ``weight_follows_live``
+       (``make formal``), with their bound checkers
+     - The engine and commit proofs are unbounded, and the selector's is
+       bounded to 8 cycles (10 on two generators). The lane proof is stated to 77 cycles, which hold the second
        commit, and has not finished. Its runs hold the first commit only
        (see Formal proof).
    * - SPEC-INV-3
@@ -2459,6 +2493,58 @@ bounded one, and its depth is given below.
      - cover, 15 cycles
      - As ``prove_full``.
      - ``make formal-full``
+   * - ``bol_score_engine`` ``prove``
+     - The result names the subset, gain and rank that the specification's
+       order gives, six cycles after its input (``result_latency``,
+       ``result_names_input``, ``result_rank``, ``result_subset``,
+       ``result_gain_is_drop``)
+     - k-induction (depth 8), unbounded
+     - ``MAX_GENS`` 16, one engine, any adjacency entry of a weight-4
+       generator that the loader accepts and any live bits, new in every
+       cycle (see below)
+     - ``make formal-full``
+   * - ``bol_score_engine`` ``cover``
+     - A result that names a subset of more than one qubit, and a rank-0
+       result with live adjacent checks
+     - cover, 9 cycles
+     - As above.
+     - ``make formal-full``
+   * - ``bol_selector`` ``prove``
+     - The named candidate is the best entry written since the last clear,
+       and no entry outlives a clear or a rescore of its generator
+       (``done_after_start``, ``nothing_survives_clear``,
+       ``found_when_held``, ``names_best``, ``empty_when_none``)
+     - BMC, 8 cycles
+     - ``MAX_GENS`` 4, two engines, any results and selections that keep
+       the selector's interface rules (see below)
+     - ``make formal``
+   * - ``bol_selector`` ``cover``
+     - A higher rank beats a lower index, a tie goes to the lower index, and
+       a clear cuts a selection
+     - cover, 8 cycles
+     - As above.
+     - ``make formal``
+   * - ``bol_selector`` ``prove_small``
+     - As ``prove``
+     - BMC, 10 cycles
+     - ``MAX_GENS`` 2, one engine, otherwise as above.
+     - ``make formal-full``
+   * - ``bol_commit`` ``prove``
+     - A commit toggles exactly the frame bits of its subset and the checks
+       that its adjacency entry says they cover, reports those checks once,
+       and changes the live weight by the change of live weight
+       (``reads_own_entries``, ``frame_toggled``, ``checks_toggled``,
+       ``weight_follows_live``, ``changes_reported_once``,
+       ``changes_are_toggles``, ``idle_between_commits``)
+     - k-induction (depth 14), unbounded
+     - Commit and tracker, ``MAX_QUBITS`` 8, ``MAX_GENS`` 8, any entries
+       that the loader accepts, any subset inside the weight (see below)
+     - ``make formal``
+   * - ``bol_commit`` ``cover``
+     - A commit applied, and a commit of two correction beats
+     - cover, 14 cycles
+     - As above.
+     - ``make formal``
    * - ``bol_lane`` ``prove``
      - SPEC-INV-1 (``frame_syndrome_is_code``, ``live_matches_frame``,
        ``weight_counts_live``, ``toggle_hits_both``), SPEC-INV-2
@@ -2643,6 +2729,111 @@ buckets that each generator was probed with since the clear, checks the
 entries against them, and checks with ``a_fixed_home`` that a generator is
 never probed with other buckets, which the proof takes as given.
 
+Unit rules of the lane
+~~~~~~~~~~~~~~~~~~~~~~
+
+The lane proof reaches SPEC-INV-2 and SPEC-INV-3 by parts. Each unit's rule
+is proved on the real unit below, and the lane is proved with stand-ins
+that keep only these rules. Each rule is also a bound checker in every
+simulation, with the names given.
+
+**Scoring engine.** Six cycles after an input with ``in_valid``, the engine
+gives ``out_valid`` with the input's generator and tag, and only then. Its
+rank is 0 when no subset of the support has a positive gain. Otherwise it
+names the subset that the specification's order puts first (larger gain
+per flipped qubit, then larger gain, then fewer qubits, then lower mask),
+and its rank is the position of that subset's (gain, size) pair among the
+feasible pairs in the same order, counted from 1 for the worst. A feasible
+pair has a gain of 1 to 16, a size of 1 to 8 and a gain of at most eight
+per qubit, so there are 120 ranks. The gain is the drop in the weight of
+the generator's present adjacent checks when the subset is flipped, with
+the live bits as they were in the input cycle.
+
+The harness (``dv/formal/bol_score_engine_formal.sv``) gives the engine any
+adjacency entry of a weight-4 generator in every cycle: a count of 0 to
+16, distinct checks among the first 16, any masks on the four support
+slots, and no qubit in more than eight masks. These are the loader's rules,
+except that the loader also orders the checks, which the engine does not
+need. The live bits are free. The harness computes the drop of each of the
+15 subsets by flipping it, ranks the drops with a table that it builds
+itself from the order above, and keeps the first subset of the highest
+rank in mask order. Two lemmas tie this to the specification. The rank
+orders any two feasible pairs as the specification does and is equal only
+for equal pairs (``rank_follows_order``), and every positive drop is
+feasible under the loader's rules (``drops_feasible``). Three stage checks
+(``gathered``, ``counted``, ``ranked``) split the proof at the engine's
+first, third and fourth stages. The gain is read back from the rank
+through the checkers' inverse table, which is generated with the rank
+table but checked here against the harness's own drops. The bound checker
+``bol_score_engine_chk`` enumerates all 255 subsets of any weight and
+checks ``a_result_latency``, ``a_result_has_input``,
+``a_result_names_input``, ``a_result_rank``, ``a_result_subset`` and
+``a_result_gain_is_drop`` on every entry that the loader would accept.
+
+**Selector.** The entry of a generator is the last result written for it
+since the last clear or reset, if that result's rank is not 0. A result
+written in the cycle of a clear or a reset is dropped, so a rank-0 result,
+a clear and a reset each remove the entry. ``sel_done`` comes exactly four
+cycles after ``sel_start``. If a clear or reset comes in any of the four
+cycles from ``sel_start``, ``sel_found`` is low. Otherwise ``sel_found`` is
+high exactly when an entry is held, and the selection names the entry of
+highest rank, the lowest generator among equal ranks, with that entry's
+rank and mask. ``empty`` is high exactly when no entry is held, in every
+cycle that follows two cycles without a result. The rule holds while the
+inputs keep the selector's interface: results name distinct generators
+below ``MAX_GENS`` with a rank of at most 120, no result arrives in the
+four cycles from ``sel_start``, and a selection starts only once the
+previous one has reached its last stage. The harness
+(``dv/formal/bol_selector_formal.sv``) keeps the entries itself and
+computes the best one directly. The proof is bounded. In 8 cycles from
+reset it holds a first selection over entries written in the cycle after
+reset, with two results in that cycle, a tie, a rank-0 result and a clear
+in flight. The small build (two generators, one engine) reaches 10 cycles,
+which also holds a rescore of a generator ahead of a selection. An
+unbounded proof by k-induction, with invariants that tie every rank count
+and the total to the store, was stopped after 10 minutes with its base
+case at step 5 and its induction step undecided, and PDR had not finished
+after 11 minutes, so no unbounded task is kept. Bounded runs of the
+four-generator build slow down sharply at step 8, the first that holds a
+selection over results of two cycles: none of the SMT solvers or the AIG
+engine finished that step within 3 minutes.
+The bound checker ``bol_selector_formal_chk``
+checks ``a_nothing_survives_clear``, ``a_found_when_held``,
+``a_names_best`` and ``a_empty_when_none``, and ``bol_selector_chk``
+checks the latency (``a_done_follows_start``, ``a_done_has_start``).
+
+**Commit and tracker.** A commit started with generator ``g`` and subset
+``F`` reads the generator and adjacency entries of ``g`` and nothing else.
+When the commit and the tracker are next both idle, the frame has toggled
+exactly the qubits of the support slots in ``F``, and the live syndrome and
+the frame syndrome have toggled exactly the checks whose mask meets ``F``
+in an odd number of slots. The live weight has changed by exactly the
+change in the number of live bits, and the changed checks were reported
+once, as exactly those checks. The harness
+(``dv/formal/bol_commit_formal.sv``) connects the commit to the tracker as
+the lane does and answers each table read in the next cycle with any
+entries that the loader accepts: a weight of 1 to 8, a count of at most
+16, qubits and checks inside the build, ascending checks, masks inside the
+weight, and zero slots past the weight and count. The subset lies inside
+the weight, as every engine result does. A commit starts only while the
+commit and the tracker are idle, a round load or frame clear comes only
+between commits, and reset comes only in the first cycle. The bound
+checkers split the rule at the toggle port. ``bol_commit_chk`` checks that
+the toggle and the changed checks are those of the entries read
+(``a_reads_own_entries``, ``a_toggles_subset``,
+``a_changes_reported_once``), and ``bol_tracker_chk`` checks that a toggle
+changes the frame and both syndromes by exactly its qubits and checks
+(``a_frame_toggled``) and the weight by the change of live weight
+(``a_weight_follows_live``, for a toggle with no other toggle, load or
+clear near it). SPEC-INV-1 on the tracker has its own unbounded proof
+(``bol_tracker``).
+
+Together the rules give SPEC-INV-2 on the lane whenever no live bit that a
+generator's adjacent checks hold changes between its last scoring and its
+commit, which SPEC-INV-3 provides. The engine's gain is then the drop in
+live weight that the commit causes, and the selector never names a rank-0
+result, so the gain is positive.
+
 Results
 ~~~~~~~
 
@@ -2706,6 +2897,34 @@ reached.
      - 15 cycles
      - walk end at step 12, sweep end at step 14
      - 300 s
+   * - ``bol_score_engine`` ``prove``
+     - unbounded
+     - proved (k-induction, depth 8)
+     - 637 s
+   * - ``bol_score_engine`` ``cover``
+     - 9 cycles
+     - a subset of two or more qubits and a rank-0 result, both at step 8
+     - 31 s
+   * - ``bol_selector`` ``prove``
+     - 8 cycles
+     - no assertion fails
+     - 53 s
+   * - ``bol_selector`` ``cover``
+     - 8 cycles
+     - a clear in flight at step 6, a tie and a higher rank at step 7
+     - 24 s
+   * - ``bol_selector`` ``prove_small``
+     - 10 cycles
+     - no assertion fails
+     - 110 s
+   * - ``bol_commit`` ``prove``
+     - unbounded
+     - proved (k-induction, depth 14)
+     - 131 s
+   * - ``bol_commit`` ``cover``
+     - 14 cycles
+     - a commit applied and a two-beat commit, both at step 9
+     - 9 s
    * - ``bol_lane`` ``prove``
      - 77 cycles
      - not finished: no assertion fails in steps 0 to 29, when the run
@@ -2741,6 +2960,23 @@ CPU time, and passed. In that run the hash set cover took 239 s, four
 minutes of which went into mapping its model to gates, which the SMT solver
 does not need. The mapping was then dropped from the cover task, which alone
 took 21 s, together with 125 s for the hash set proof.
+
+The unit proofs of the engine, selector and commit were run with
+``scripts/run_formal.py`` on the same shared machine (load average about
+20 on eight cores), outside a whole ``make formal`` run, so the 428 s above
+do not include them. The four CI tasks took 217 s one after another. The
+engine proof took 637 s, and an earlier run of it under heavier load took
+1,108 s (738 s of CPU time). To check that the properties can fail, the
+commit proof was run as a bounded proof on a copy of the commit whose
+toggle marks a check when its mask meets the subset at all rather than an
+odd number of times, and ``changes_are_toggles`` failed at step 5. The
+selector proof was run on a copy whose clear no longer cancels a selection
+in its match stage, and ``nothing_survives_clear`` failed at step 7. For
+the engine, a copy of the harness that keeps the later of two equal
+subsets made ``result_subset`` fail at step 8. The engine's own tie fault
+(``best_of_four`` taking the higher position on a tie) was not run through
+the proof, whose bounded steps take about 20 minutes, but the bound checker
+caught it (below).
 
 The hash set proof has no bound, so it holds across the first fill (step 7
 from reset in the cover) and every later one. The collector's bounds reach
