@@ -207,7 +207,7 @@ FORMAL_TIMEOUT ?= 540
 FORMAL_FULL_TIMEOUT ?= 7200
 FORMAL_CI_TASKS = bol_tracker bol_readout_lane bol_hash_set_prove bol_hash_set_cover \
   bol_collector_prove bol_collector_cover bol_cor_output_prove bol_cor_output_cover \
-  bol_commit_prove bol_commit_cover
+  bol_commit_prove bol_commit_cover bol_selector_prove bol_selector_cover
 
 formal:
 	TMPDIR=/tmp $(PYTHON) scripts/run_formal.py --build-dir $(abspath $(BUILD))/formal --jobs $(FORMAL_JOBS) \

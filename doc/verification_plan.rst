@@ -2964,7 +2964,9 @@ took 21 s, together with 125 s for the hash set proof.
 The unit proofs of the engine, selector and commit were run with
 ``scripts/run_formal.py`` on the same shared machine (load average about
 20 on eight cores), outside a whole ``make formal`` run, so the 428 s above
-do not include them. The four CI tasks took 217 s one after another. The
+do not include them. The four CI tasks took 217 s one after another, and
+a later ``make formal`` with all 12 tasks on two cores (``taskset -c 0,1``,
+``FORMAL_JOBS=2``) passed in 160 s. The
 engine proof took 637 s, and an earlier run of it under heavier load took
 1,108 s (738 s of CPU time). To check that the properties can fail, the
 commit proof was run as a bounded proof on a copy of the commit whose

@@ -192,7 +192,8 @@ test module names the model of each of its tests.
 | Synthesized layout build, three decoded rounds with BP of the 13-qubit code surface3, compiled two-state model | bit for bit with the model | 3 rounds checked, 0 mismatches, in 2,780 cycles (2,555 of them the code load), 24 s of simulation | `make gate-sim` (`test_gate_rounds`, surface3) |
 | Synthesized layout build, three decoded rounds of surface3, four states | bit for bit with the model | 3 rounds checked, 0 mismatches, in 2,779 cycles, 3,688 s of simulation at 0.75 cycles per second on a shared machine; measured when `make gate-sim` ran this test in four states, not rerun on the current netlist | `make gate-sim-four-state` |
 | Line and branch coverage of the shipped RTL over the CI tests, unit benches and top level | 90% of lines and of branches, every cover point hit | 1,944 of 1,981 lines (98.1%) and 954 of 962 branches (99.2%), 7 exclusions with their reasons in `dv/cover/exclusions.tsv`; 36 of 36 cover points hit, `cp_bp_off_by_register` in the BP unit testbench only; the full-size models are not instrumented | `make coverage` (after `make test`) |
-| Formal proofs in CI (`make formal`, 8 tasks) | proved, depth stated, every cover reached | SPEC-INV-1 on the tracker, the readout toggle queue and the hash set (no generator twice, no bucket past four, forwarded rows) proved without a bound; collector exactly once bounded to 15 cycles at two generators, with its first dispatching epoch (step 12) and first sweep fallback (step 14) inside the bound; output order bounded to 12 cycles; every cover reached within its proof's depth; 106 s on two cores and 68 s on six in CI | `make formal` |
+| Formal proofs in CI (`make formal`, 12 tasks) | proved, depth stated, every cover reached | SPEC-INV-1 on the tracker, the readout toggle queue and the hash set (no generator twice, no bucket past four, forwarded rows) proved without a bound; collector exactly once bounded to 15 cycles at two generators, with its first dispatching epoch (step 12) and first sweep fallback (step 14) inside the bound; output order bounded to 12 cycles; a commit toggles exactly its subset's frame bits and covered checks, with the tracker, proved without a bound; the selector names the best entry since the last clear, bounded to 8 cycles; every cover reached within its proof's depth; 106 s on two cores and 68 s on six in CI with the first 8 tasks, 160 s on two cores with all 12 (shared machine) | `make formal` |
+| Scoring engine's best subset, rank and gain for any weight-4 adjacency entry (16 checks) | proved, depth stated | proved without a bound (k-induction, depth 8), 637 s; the selector on two generators bounded to 10 cycles, 110 s | `make formal-full` |
 | Lane invariants and progress, bounded proof (one six-qubit CSS code with weight-4 generators, one engine) | proved, depth stated | stated depth 77 cycles, not finished: no assertion fails to step 29 (all properties), 33 (one round) and 34 (SPEC-INV-3 alone) in runs that were stopped; the covers reach a deadline stop (step 6), a sweep fallback (12) and a first commit (33), and, in a guided round, a second commit (60) and the selection after it (76) | `make formal-full` |
 
 Synthesis figures are the synthesis tool's own estimate of the layout. `make synth` also lists every endpoint with negative
