@@ -6,7 +6,7 @@ from dataclasses import dataclass, field
 
 import cocotb
 from cocotb.simtime import get_sim_time
-from cocotb.triggers import Lock, RisingEdge
+from cocotb.triggers import Event, First, Lock, RisingEdge
 
 RESP_OKAY = 0
 RESP_SLVERR = 2
@@ -219,6 +219,10 @@ class BurstResult:
 
 
 class AxiWriteMaster:
+    # Bursts started by every instance in this simulation, which tells a
+    # kept code load whether the tables may have been written since
+    bursts_started = 0
+
     def __init__(self, dut, clock, prefix="s_axi", seed=2, reset="rst_n"):
         self.clock = clock
         self.reset = getattr(dut, reset)
@@ -294,6 +298,7 @@ class AxiWriteMaster:
         if ident is None:
             ident = self.next_ident
             self.next_ident = (self.next_ident + 1) & self.id_mask
+        AxiWriteMaster.bursts_started += 1
 
         # Address channel setup
         self.awid.value = ident
@@ -354,6 +359,109 @@ class AxiWriteMaster:
         if response_ident != ident:
             raise AssertionError(f"AXI4 write response ID {response_ident}, expected {ident}")
         return BurstResult(response, ident, address_cycle, self.clock.cycle())
+
+    async def write_bursts(self, bursts):
+        # INCR bursts of (address, words), one after another, each answered
+        # before the next address is offered
+        async with self.lock:
+            return await self._write_bursts(bursts)
+
+    async def _write_bursts(self, bursts):
+        # One await per cycle, and a signal is written only when its value
+        # changes, since handle writes take most of the Python time of a load
+        rng = self.rng
+        edge = self.clock.edge
+        reset = self.reset
+        clock = self.clock
+        awvalid, wvalid, bready = self.awvalid, self.wvalid, self.bready
+        awready, wready, bvalid = self.awready, self.wready, self.bvalid
+        wdata, wlast = self.wdata, self.wlast
+        address_probability = self.address_delay_probability
+        gap_probability = self.data_gap_probability
+        ready_probability = self.ready_probability
+        limit = self.delay_limit
+        always_ready = ready_probability >= 1.0
+        self.awsize.value = 3
+        self.awburst.value = BURST_INCR
+        self.wstrb.value = 0xFF
+        driven_bready = None
+        results = []
+        for address, words in bursts:
+            count = len(words)
+            if count == 0 or count > 256:
+                raise ValueError(f"burst of {count} beats")
+            ident = self.next_ident
+            self.next_ident = (ident + 1) & self.id_mask
+            AxiWriteMaster.bursts_started += 1
+            self.awid.value = ident
+            self.awaddr.value = address
+            self.awlen.value = count - 1
+            address_wait = random_delay(rng, address_probability, limit)
+            data_wait = random_delay(rng, gap_probability, limit)
+            address_done = False
+            address_cycle = None
+            driven_address = driven_data = False
+            shown = -1
+            beat = 0
+            waited = 0
+            while True:
+                waited += 1
+                if waited > self.timeout_cycles:
+                    raise TimeoutError(
+                        f"AXI4 burst at 0x{address:06x} not answered in {self.timeout_cycles} cycles"
+                        f" ({beat} of {count} beats taken)"
+                    )
+
+                # Drive this cycle
+                address_valid = not address_done and address_wait == 0
+                data_valid = beat < count and data_wait == 0
+                if address_valid != driven_address:
+                    awvalid.value = int(address_valid)
+                    driven_address = address_valid
+                if data_valid and shown != beat:
+                    wdata.value = words[beat] & 0xFFFFFFFFFFFFFFFF
+                    if shown < 0 or beat == count - 1:
+                        wlast.value = int(beat == count - 1)
+                    shown = beat
+                if data_valid != driven_data:
+                    wvalid.value = int(data_valid)
+                    driven_data = data_valid
+                response_ready = always_ready or rng.random() < ready_probability
+                if response_ready != driven_bready:
+                    bready.value = int(response_ready)
+                    driven_bready = response_ready
+                await edge
+
+                # Sample handshakes
+                if address_valid and control_value(awready, reset, clock):
+                    address_done = True
+                    address_cycle = clock.cycle()
+                if data_valid:
+                    if control_value(wready, reset, clock):
+                        beat += 1
+                        data_wait = random_delay(rng, gap_probability, limit)
+                elif beat < count:
+                    data_wait = max(0, data_wait - 1)
+                if response_ready and control_value(bvalid, reset, clock):
+                    response = data_value(self.bresp, clock)
+                    response_ident = data_value(self.bid, clock)
+                    break
+                address_wait = max(0, address_wait - 1)
+            if driven_address:
+                awvalid.value = 0
+            if driven_data:
+                wvalid.value = 0
+            if not address_done or beat != count:
+                raise AssertionError(
+                    f"AXI4 write response at 0x{address:06x} after {beat} of {count} beats"
+                    f" (address {'taken' if address_done else 'not taken'})"
+                )
+            if response_ident != ident:
+                raise AssertionError(f"AXI4 write response ID {response_ident}, expected {ident}")
+            results.append(BurstResult(response, ident, address_cycle, clock.cycle()))
+        wlast.value = 0
+        bready.value = 0
+        return results
 
     async def write_words(self, address, words, max_burst=16):
         # Split into random INCR bursts that never cross a 4 KB boundary
@@ -478,12 +586,42 @@ class StreamSink:
         self.tready = getattr(dut, f"{prefix}_tready")
         self.beats = []
         self.listeners = []
-        self.ready_probability = 1.0
-        self.ready_pattern = None
-        self.stall_until = -1
+        self.settings_changed = Event()
+        self._ready_probability = 1.0
+        self._ready_pattern = None
+        self._stall_until = -1
         self.ready_low_cycles = []
         self.task = None
         self.tready.value = 0
+
+    # Ready settings, which wake a sink that waits for tvalid
+
+    @property
+    def ready_probability(self):
+        return self._ready_probability
+
+    @ready_probability.setter
+    def ready_probability(self, value):
+        self._ready_probability = value
+        self.settings_changed.set()
+
+    @property
+    def ready_pattern(self):
+        return self._ready_pattern
+
+    @ready_pattern.setter
+    def ready_pattern(self, value):
+        self._ready_pattern = value
+        self.settings_changed.set()
+
+    @property
+    def stall_until(self):
+        return self._stall_until
+
+    @stall_until.setter
+    def stall_until(self, value):
+        self._stall_until = value
+        self.settings_changed.set()
 
     def start(self):
         if self.task is None:
@@ -523,17 +661,39 @@ class StreamSink:
             return True
         return self.rng.random() < self.ready_probability
 
+    def _valid_now(self):
+        # An unknown tvalid counts as high, so that the next edge samples it
+        try:
+            return bool(int(self.tvalid.value))
+        except ValueError:
+            return True
+
     async def _run(self):
+        # While tready is held high and tvalid was low at the last edge, sleep
+        # until tvalid rises or a ready setting changes, so that an idle port
+        # costs no Python time per cycle
         presented = None
+        driven = None
+        valid = self._valid_now()
+        edge = self.clock.edge
         while True:
             cycle = self.clock.cycle() + 1
             ready = self._choose_ready(cycle)
-            self.tready.value = int(ready)
-            await self.clock.edge
+            if ready != driven:
+                self.tready.value = int(ready)
+                driven = ready
+            steady = ready and self._ready_pattern is None and self._ready_probability >= 1.0
+            if steady and not valid and presented is None:
+                self.settings_changed.clear()
+                await First(RisingEdge(self.tvalid), self.settings_changed.wait())
+                valid = self._valid_now()
+                continue
+            await edge
 
             if not ready:
                 self.ready_low_cycles.append(cycle)
-            if not control_value(self.tvalid, self.reset, self.clock):
+            valid = bool(control_value(self.tvalid, self.reset, self.clock))
+            if not valid:
                 continue
             if presented is None:
                 presented = cycle

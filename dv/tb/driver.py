@@ -305,21 +305,39 @@ class HostDriver:
         self.rng.shuffle(entries)
         return entries
 
-    async def write_entry(self, address, words, max_burst):
-        # Bursts of one entry go back to back, so no other word lands between them
+    def entry_bursts(self, address, words, max_burst):
+        # Split an entry into bursts of random length, sent back to back so
+        # that no other word lands between them
+        bursts = []
         offset = 0
         while offset < len(words):
             length = min(self.rng.randint(1, max_burst), len(words) - offset)
-            result = await self.tables_port.write_burst(
-                address + 8 * offset, words[offset : offset + length]
-            )
-            if result.response != RESP_OKAY:
-                lane, table, entry, word = split_table_address(address + 8 * offset)
-                raise DriverError(
-                    f"table write lane {lane} table {table} entry {entry} word {word}"
-                    f" answered {result.response}"
-                )
+            bursts.append((address + 8 * offset, words[offset : offset + length]))
             offset += length
+        return bursts
+
+    async def write_entries(self, entries, max_burst=16, progress_every=0):
+        # Each entry is split as by write_entry, and every burst of a group of
+        # entries goes to the port in one call
+        group = 256
+        for first in range(0, len(entries), group):
+            bursts = []
+            for address, words in entries[first : first + group]:
+                bursts.extend(self.entry_bursts(address, words, max_burst))
+            results = await self.tables_port.write_bursts(bursts)
+            for (address, _), result in zip(bursts, results):
+                if result.response != RESP_OKAY:
+                    lane, table, entry, word = split_table_address(address)
+                    raise DriverError(
+                        f"table write lane {lane} table {table} entry {entry} word {word}"
+                        f" answered {result.response}"
+                    )
+            done = min(first + group, len(entries))
+            if progress_every and done // progress_every > first // progress_every:
+                self.log.info("table load: %d of %d entries", done, len(entries))
+
+    async def write_entry(self, address, words, max_burst):
+        await self.write_entries([(address, words)], max_burst)
 
     async def request_load(self, timeout_cycles=200000):
         await self.command("LOAD_REQUEST")
@@ -358,10 +376,7 @@ class HostDriver:
         await self.request_load()
         await self.write_geometry(num_qubits, x_generators, z_generators, bp_beats, num_logicals)
         entries = self.shuffled_entries(writes)
-        for index, (address, words) in enumerate(entries):
-            await self.write_entry(address, words, max_burst)
-            if (index + 1) % 2000 == 0:
-                self.log.info("table load: %d of %d entries", index + 1, len(entries))
+        await self.write_entries(entries, max_burst, progress_every=2000)
         status = await self.commit_load()
         violation = await self.read("VIOLATION")
         if violation != 0:

@@ -47,8 +47,7 @@ async def open_bench(dut, code_name):
 
 async def write_tables(tb, code):
     await tb.driver.write_geometry(code.n, code.mx, code.mz)
-    for address, words in tb.driver.shuffled_entries(code_table_writes(code)):
-        await tb.driver.write_entry(address, words, 16)
+    await tb.driver.write_entries(tb.driver.shuffled_entries(code_table_writes(code)), 16)
 
 
 async def wait_clear(tb, label):

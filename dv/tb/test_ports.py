@@ -87,8 +87,7 @@ async def try_commit(tb, timeout_cycles=5000):
 
 
 async def write_entries(tb, writes):
-    for address, words in writes:
-        await tb.driver.write_entry(address, words, 16)
+    await tb.driver.write_entries(list(writes), 16)
 
 
 def entry_of(writes, address):
