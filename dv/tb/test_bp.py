@@ -10,7 +10,7 @@ import numpy as np
 from cocotb.triggers import FallingEdge
 
 from driver import BP_BEATS_ADDRESS
-from env import Testbench, code_table_writes
+from env import Testbench, code_table_writes, table_load
 from model import bp, bp_schedule, codes, errors
 from scoreboard import STOP_BP_FAULT, STOP_CONVERGED, STOP_DEADLINE, STOP_FLIP_CAP, STOP_ZERO
 
@@ -126,9 +126,11 @@ def faulty_schedule(code, lane, max_qubits, rng):
 # Bench bring-up, loading and rounds
 
 
-async def open_bench(dut, max_qubits=None):
+async def open_bench(dut, max_qubits=None, keep=None):
+    # keep(tb) gives the load the test makes first, which an earlier test may
+    # have left in the block
     tb = Testbench(dut)
-    await tb.start()
+    await tb.start(keep=None if keep is None else lambda: keep(tb))
     if not tb.features["bp"]:
         raise AssertionError(f"this test needs a build with BP, FEATURES report {tb.features}")
     if max_qubits is not None:
@@ -144,28 +146,38 @@ def bp_writes(bp_tables):
     return writes
 
 
+def bp_load(code, bp_tables):
+    writes = code_table_writes(code) + bp_writes(bp_tables)
+    bp_beats = (bp_tables[0].beats, bp_tables[1].beats)
+    return table_load(code.n, code.mx, code.mz, writes, bp_beats), writes, bp_beats
+
+
 async def load_bp_code(tb, code, bp_tables, expect_valid=True, brisk=True):
     # Geometry and BP_BEATS first, then every table word in random order
     driver = tb.driver
     start = tb.clock.cycle()
-    port = tb.tables_port
-    saved = (port.address_delay_probability, port.data_gap_probability, port.ready_probability)
-    if brisk:
-        port.address_delay_probability = 0.1
-        port.data_gap_probability = 0.05
-        port.ready_probability = 0.9
-    try:
-        await driver.request_load()
-        await driver.write_geometry(code.n, code.mx, code.mz, (bp_tables[0].beats, bp_tables[1].beats))
-        entries = driver.shuffled_entries(code_table_writes(code) + bp_writes(bp_tables))
-        for address, words in entries:
-            await driver.write_entry(address, words, 16)
-        status = await driver.commit_load(expect_valid=expect_valid)
-    finally:
-        port.address_delay_probability, port.data_gap_probability, port.ready_probability = saved
-    tb.log.info("%s loaded with BP tables (L = %d and %d) in %d cycles, STATUS %s", code.name,
-                bp_tables[0].beats, bp_tables[1].beats, tb.clock.cycle() - start,
-                {name: value for name, value in status.items() if value})
+    load, writes, bp_beats = bp_load(code, bp_tables)
+    if expect_valid:
+        status = await tb.load_tables(load, writes, 16, brisk=brisk, bp_beats=bp_beats)
+    else:
+        port = tb.tables_port
+        saved = (port.address_delay_probability, port.data_gap_probability, port.ready_probability)
+        if brisk:
+            port.address_delay_probability = 0.1
+            port.data_gap_probability = 0.05
+            port.ready_probability = 0.9
+        try:
+            await driver.request_load()
+            await driver.write_geometry(code.n, code.mx, code.mz, bp_beats)
+            await driver.write_entries(driver.shuffled_entries(writes), 16)
+            status = await driver.commit_load(expect_valid=expect_valid)
+        finally:
+            port.address_delay_probability, port.data_gap_probability, port.ready_probability = saved
+    if status is None:
+        tb.log.info("%s kept with BP tables (L = %d and %d)", code.name, *bp_beats)
+    else:
+        tb.log.info("%s loaded with BP tables (L = %d and %d) in %d cycles, STATUS %s", code.name, *bp_beats,
+                    tb.clock.cycle() - start, {name: value for name, value in status.items() if value})
     if expect_valid:
         violation = await driver.read("VIOLATION")
         if violation:
@@ -174,14 +186,19 @@ async def load_bp_code(tb, code, bp_tables, expect_valid=True, brisk=True):
     return status
 
 
-async def open_code(dut, name, max_qubits=None, mirror=False):
-    tb = await open_bench(dut, max_qubits)
-    tb.code = codes.named_code(name)
-    tables = [compile_lane(tb.code, lane, tb.size["max_qubits"]) for lane in (0, 1)]
+def code_tables(tb, code, mirror=False):
+    tables = [compile_lane(code, lane, tb.size["max_qubits"]) for lane in (0, 1)]
     if mirror:
         tables = [mirror_rows(item) for item in tables]
-    tb.bp_tables = tables
-    await load_bp_code(tb, tb.code, tables)
+    return tables
+
+
+async def open_code(dut, name, max_qubits=None, mirror=False):
+    code = codes.named_code(name)
+    tb = await open_bench(dut, max_qubits, keep=lambda tb: bp_load(code, code_tables(tb, code, mirror))[0])
+    tb.code = code
+    tb.bp_tables = code_tables(tb, code, mirror)
+    await load_bp_code(tb, tb.code, tb.bp_tables)
     return tb
 
 

@@ -95,13 +95,14 @@ def probe_beats(tb):
 
 
 async def open_bench(dut, code_name="hgp8", shadow=None):
+    # Keep the code of the last test when it is the same
     tb = Testbench(dut)
-    await tb.start()
-    tb.attach_scoreboard(shadow=shadow)
     tb.code = codes.named_code(code_name)
+    await tb.start(keep=lambda: tb.plan_load(tb.code).load)
+    tb.attach_scoreboard(shadow=shadow)
     tb.log.info("loading %s: n=%d mX=%d mZ=%d", code_name, tb.code.n, tb.code.mx, tb.code.mz)
     models = [tb.model] + ([shadow] if shadow is not None else [])
-    await tb.load_code(tb.code, models=models)
+    await tb.load_code(tb.code, models=models, brisk=True)
     return tb
 
 
@@ -291,9 +292,7 @@ async def finish_load(tb, code, model):
     # Complete a load whose request was already written
     await tb.driver.wait_status("LOAD_MODE", 1, LOAD_TIMEOUT)
     await tb.driver.write_geometry(code.n, code.mx, code.mz)
-    writes = tb.driver.shuffled_entries(code_table_writes(code))
-    for address, words in writes:
-        await tb.driver.write_entry(address, words, 16)
+    await tb.driver.write_entries(tb.driver.shuffled_entries(code_table_writes(code)), 16)
     await tb.driver.commit_load()
     model.load_code(code)
     tb.log.info("loaded %s: n=%d mX=%d mZ=%d", code.name, code.n, code.mx, code.mz)
