@@ -9,7 +9,7 @@ from cocotb.triggers import Timer
 from bfm import RESP_OKAY, RESP_SLVERR
 from driver import (ERROR_BITS, RESET_VALUES, logical_mask_address, logical_mask_writes, logical_operators,
                     mask_words)
-from env import Testbench, bp_tables_of, code_table_writes
+from env import Testbench, bp_tables_of, code_table_writes, table_load
 from model import block, bp, codes, errors
 from scoreboard import (KIND_READOUT, KIND_STATUS, STOP_DEADLINE, STOP_FRAMING, STOP_NO_CODE, STOP_READOUT_LIMIT,
                         STOP_ZERO, beat_kind)
@@ -131,9 +131,11 @@ def parity_bits(result, lane, count):
 # Bench, loads and rounds
 
 
-async def open_bench(dut, build=None, max_qubits=None):
+async def open_bench(dut, build=None, max_qubits=None, keep=None):
+    # keep(tb) gives the load the test makes first, which an earlier test may
+    # have left in the block
     tb = Testbench(dut)
-    await tb.start()
+    await tb.start(keep=None if keep is None else lambda: keep(tb))
     if max_qubits is not None:
         tb.require_build(max_qubits=max_qubits)
     if build == "readout" and not (tb.features["readout"] and tb.features["bp"]):
@@ -146,13 +148,9 @@ def mask_load_writes(operators, skip_zero=False):
     return [write for lane in (0, 1) for write in logical_mask_writes(operators[lane], lane, skip_zero)]
 
 
-async def load_code(tb, code, operators, with_bp=True, num_logicals=None, extra=(), expect_valid=True,
-                    skip_zero=False, request=True):
-    # Geometry with NUM_LOGICALS, then every word in random order. A build
-    # with BP always gets BP_BEATS, zero without BP tables, so no earlier
-    # schedule length stays behind. Without request the block must already
-    # be in load mode.
-    driver = tb.driver
+def plan_load(tb, code, operators, with_bp=True, num_logicals=None, extra=(), skip_zero=False):
+    # A build with BP always gets BP_BEATS, zero without BP tables, so no
+    # earlier schedule length stays behind
     bp_tables = bp_tables_of(code, tb.size["max_qubits"]) if with_bp else None
     writes = code_table_writes(code) + (mask_load_writes(operators, skip_zero) if operators is not None else [])
     bp_beats = None
@@ -165,22 +163,38 @@ async def load_code(tb, code, operators, with_bp=True, num_logicals=None, extra=
     writes += list(extra)
     if num_logicals is None:
         num_logicals = 0 if operators is None else int(operators[0].shape[0])
-    port = tb.tables_port
-    saved = (port.address_delay_probability, port.data_gap_probability, port.ready_probability)
-    port.address_delay_probability, port.data_gap_probability, port.ready_probability = 0.1, 0.05, 0.9
+    load = table_load(code.n, code.mx, code.mz, writes, bp_beats, num_logicals)
+    return load, writes, bp_tables, bp_beats, num_logicals
+
+
+async def load_code(tb, code, operators, with_bp=True, num_logicals=None, extra=(), expect_valid=True,
+                    skip_zero=False, request=True):
+    # Geometry with NUM_LOGICALS, then every word in random order. Without
+    # request the block must already be in load mode.
+    driver = tb.driver
+    load, writes, bp_tables, bp_beats, num_logicals = plan_load(tb, code, operators, with_bp, num_logicals, extra,
+                                                                skip_zero)
     start = tb.clock.cycle()
-    try:
-        if request:
-            await driver.request_load()
-        await driver.write_geometry(code.n, code.mx, code.mz, bp_beats, num_logicals)
-        for address, words in driver.shuffled_entries(writes):
-            await driver.write_entry(address, words, 16)
-        status = await driver.commit_load(expect_valid=expect_valid)
-    finally:
-        port.address_delay_probability, port.data_gap_probability, port.ready_probability = saved
-    tb.log.info("%s loaded, %d logical operators, BP %s, in %d cycles, STATUS %s", code.name, num_logicals,
-                "none" if bp_beats is None else bp_beats, tb.clock.cycle() - start,
-                {name: value for name, value in status.items() if value})
+    if request and expect_valid:
+        status = await tb.load_tables(load, writes, 16, brisk=True, bp_beats=bp_beats, num_logicals=num_logicals)
+    else:
+        port = tb.tables_port
+        saved = (port.address_delay_probability, port.data_gap_probability, port.ready_probability)
+        port.address_delay_probability, port.data_gap_probability, port.ready_probability = 0.1, 0.05, 0.9
+        try:
+            if request:
+                await driver.request_load()
+            await driver.write_geometry(code.n, code.mx, code.mz, bp_beats, num_logicals)
+            await driver.write_entries(driver.shuffled_entries(writes), 16)
+            status = await driver.commit_load(expect_valid=expect_valid)
+        finally:
+            port.address_delay_probability, port.data_gap_probability, port.ready_probability = saved
+    if status is None:
+        tb.log.info("%s kept, %d logical operators, BP %s", code.name, num_logicals, bp_beats)
+    else:
+        tb.log.info("%s loaded, %d logical operators, BP %s, in %d cycles, STATUS %s", code.name, num_logicals,
+                    "none" if bp_beats is None else bp_beats, tb.clock.cycle() - start,
+                    {name: value for name, value in status.items() if value})
     if expect_valid:
         violation = await driver.read("VIOLATION")
         if violation:
@@ -192,9 +206,10 @@ async def load_code(tb, code, operators, with_bp=True, num_logicals=None, extra=
 
 
 async def open_code(dut, name, with_bp=True, build="readout", max_qubits=None):
-    tb = await open_bench(dut, build, max_qubits)
     code = codes.named_code(name)
-    await load_code(tb, code, logical_operators(code), with_bp=with_bp)
+    operators = logical_operators(code)
+    tb = await open_bench(dut, build, max_qubits, keep=lambda tb: plan_load(tb, code, operators, with_bp)[0])
+    await load_code(tb, code, operators, with_bp=with_bp)
     return tb
 
 
@@ -832,8 +847,7 @@ async def test_readout_on_lean_build(dut):
     response = (await tb.tables_port.write_burst(*mask)).response
     if response != RESP_SLVERR:
         problems.append(f"logical mask word on the lean build answered {response}")
-    for address, words in code_table_writes(code):
-        await tb.driver.write_entry(address, words, 16)
+    await tb.driver.write_entries(code_table_writes(code), 16)
     status = await tb.driver.commit_load(expect_valid=False)
     stored = await tb.driver.read("NUM_LOGICALS")
     tb.log.info("lean load with NUM_LOGICALS 300: STATUS %s, NUM_LOGICALS reads %d",
