@@ -276,13 +276,15 @@ async def test_case2_streaming(dut):
 
 @cocotb.test()
 async def test_case5_reload(dut):
+    # The large code may stay from use case 1, since the reload under test is
+    # the small code's
+    large = codes.named_code("hgp32")
     tb = Testbench(dut)
-    await tb.start()
+    await tb.start(keep=lambda: tb.plan_load(large).load)
     tb.require_build(max_qubits=2048, max_gens=1024)
     check_lean_build(tb)
 
     # Large code first, uncut by the deadline, until its frame holds bits
-    large = codes.named_code("hgp32")
     tb.attach_scoreboard()
     await tb.load_code(large, models=[tb.model], brisk=True)
     await tb.driver.set_parameters(deadline=CASE5_LONG_DEADLINE)
