@@ -43,6 +43,26 @@ frame whose measured syndrome equals the syndrome of the model's frame, is
 answered ZERO on both lanes only when the block's frame syndrome equals the
 model's. Several tests send one after a critical step.
 
+The tests of one module run in one simulation, one after another. A load of
+the 400-qubit code with its BP tables takes about 21,000 cycles, so a test
+that starts by loading exactly the tables of the simulation's last clean
+load keeps that load instead of resetting the block and loading it again.
+Reset does not clear the tables (Bollard-SSF interface, Reset), but it
+does clear CODE_VALID, so the testbench reaches the state that reset and a
+load would leave without a reset. It keeps a load only when no table burst
+was sent since, ``rst_n`` is high, every valid input is low, STATUS holds
+CODE_VALID and IDLE alone once the last test's rounds have drained,
+VIOLATION is zero and the five geometry registers hold the load's values.
+It then issues FRAME_CLEAR, writes the reset value of every per-round
+parameter and of IRQ_ENABLE, sends a zero syndrome, which must be answered
+ZERO on both lanes, issues COUNTER_CLEAR and clears every ERRORS bit. The
+status beats of the zero syndrome give the next round number, which the
+models of the test start from. A load is kept by the tests that open with
+``open_bench`` in ``test_corners`` and ``test_reset`` and ``open_code`` in
+``test_bp`` and ``test_readout``, and by use case 5 for its first code. The
+tests of reset, of the table port and of reloads still reset and load
+as before, and a test that runs alone always does.
+
 Four builds are tested. Each test module names the build of each of its
 tests, and a test that needs a build reads SIZE and FEATURES and fails on any
 other.
@@ -367,6 +387,42 @@ on the largest files of the full-size model and did not finish the input
 settle function of the lane bench in 4 minutes of CPU, which ``-O1`` compiled in
 11 s.
 
+The options were compared again on the ``test`` model with coverage, built
+with one make job, by running ``top_corners`` on each build at the same
+time as the others:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 30 30
+
+   * - Options
+     - Build CPU (s)
+     - ``top_corners`` CPU (s)
+   * - ``-O1``
+     - 229
+     - 107 and 87
+   * - ``-O2``
+     - 366
+     - 102
+   * - ``-Os``
+     - 287
+     - 121
+   * - ``-O1 --x-assign fast``
+     - 224
+     - 84
+   * - ``-O1 --threads 2``
+     - 185
+     - 247
+
+The two ``-O1`` figures come from the two groups of runs, ``-O2`` and
+``-Os`` from the first and ``--x-assign fast`` from the second. ``-O2``
+saves less on the simulations than it adds to the build, and ``-Os`` loses
+on both, so every top-level model stays at ``-O1``. ``--x-assign fast``
+gains less than the spread between runs and would give every X assignment
+of the RAM models one constant value, so the builds keep ``unique``. With
+``--threads 2`` the model threads spin while they wait, so a suite takes
+more than twice the CPU time.
+
 Measured CI time
 ~~~~~~~~~~~~~~~~
 
@@ -556,6 +612,106 @@ The ``-O1`` compile of the full-size model saved less on its build (734 to
 the earlier level. The top-level suites now take 3,239 s of the 7,982 s,
 and most of their time is loading codes through the host port, which is
 the next place to cut.
+
+Top-level suites after the load cuts
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+A profile of the top-level suites showed where their time goes. In
+``top_corners``, 154,732 of the 284,730 simulated cycles (54%) were code
+loads, in ``top`` 46%, and in ``top_bp`` and ``top_readout``, where every
+load of the 400-qubit code with BP tables takes about 21,000 cycles, 66% and
+77%. Most of the CPU time of a cycle is the simulator's. On the ``test``
+model with coverage an idle cycle took 0.24 ms of CPU, a cycle of a load
+0.33 ms with the earlier host driver and 0.28 ms with the present one, and
+the ``bp`` model takes about 1 ms per cycle. The build of the ``test``
+model took 219 s, against 126 s for ``top_corners``.
+
+The cuts are therefore in the number of load cycles, and then in the
+Python time of each one:
+
+- A test keeps the last load of its simulation when it loads the same
+  tables (see Testbench above). In 7 of the 19 tests of ``top_corners``, 5
+  of the 6 of ``test_reset`` in ``top``, 4 of the 11 of ``top_bp`` and 6 of
+  the 11 of ``top_readout`` the opening load is kept, and use case 5 keeps
+  the 1,600-qubit code of use case 1.
+- The host driver hands all the random bursts of up to 256 entries to the
+  table port in one call. The port model writes a signal only when its
+  value changes and awaits one clock edge per cycle, and the correction
+  sink sleeps until ``tvalid`` rises while it holds ``tready`` high.
+- The opening loads of ``test_corners`` and ``test_reset`` use the brisker
+  port timing of the other bulk loads (``brisk``).
+
+The port model draws the random burst lengths, gaps and response delays
+from the same generators in the same order as before, so a load with the
+same timing settings takes the same cycles. No test or check was removed.
+In each suite with coverage (``top``, ``top_corners``, ``top_bp`` and
+``top_readout``), every line, branch and cover point hit before the cuts is
+still hit, and up to 12 more points of the host register unit are hit. A
+test that keeps a load checks the kept state at the ports first, and its
+rounds are numbered on from the last test's, which the scoreboard checks.
+
+Each suite ran as ``make test`` runs it, through ``dv/tb/run.py`` with the
+arguments that ``dv/run_tests.py`` gives it, on a model built once for both
+runs, and ``top_sim`` through ``make tool-sim-top``. The machine had eight
+cores and was shared with other work, so CPU time (user and system) is
+compared, not wall time. ``top_corners``, ``top``, ``top_full_corners`` and
+``top_sim`` ran before and after side by side, and the others one after the
+other. The last column scales the CPU time of the two-core CI run above by
+the measured ratio.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 28 18 18 18 18
+
+   * - Suite
+     - Before (s)
+     - After (s)
+     - Two-core CI before (s)
+     - Two-core CI estimate (s)
+   * - ``top_readout``
+     - 441
+     - 286
+     - 795
+     - 516
+   * - ``top_bp``
+     - 441
+     - 317
+     - 777
+     - 558
+   * - ``top_full``
+     - 300
+     - 213
+     - 546
+     - 388
+   * - ``top_full_corners``
+     - 201
+     - 184
+     - 374
+     - 344
+   * - ``top``
+     - 168
+     - 153
+     - 281
+     - 257
+   * - ``top_corners``
+     - 143
+     - 106
+     - 220
+     - 164
+   * - ``top_sim``
+     - 128
+     - 119
+     - 196
+     - 183
+
+These seven suites go from 3,189 s to 2,410 s of CPU time on the two-core
+CI run, which brings all suites from 7,982 s to about 7,200 s. With the
+same overhead over half the CPU time as in that run, ``make test`` should
+take about 3,900 s on two cores instead of 4,296 s, and ``.ci/run`` about
+5,160 s (86 minutes). These are estimates, since neither ``make test`` nor
+``.ci/run`` was run again. ``top_case3``, whose one test runs in a
+simulation of its own, was not measured again, and the model builds are
+unchanged.
 
 Outside CI you run the configurations that ``make test`` leaves out:
 
