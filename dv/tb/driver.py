@@ -317,8 +317,7 @@ class HostDriver:
         return bursts
 
     async def write_entries(self, entries, max_burst=16, progress_every=0):
-        # Each entry is split as by write_entry, and every burst of a group of
-        # entries goes to the port in one call
+        # Hand the bursts of up to 256 entries to the port in one call
         group = 256
         for first in range(0, len(entries), group):
             bursts = []
