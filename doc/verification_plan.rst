@@ -379,13 +379,18 @@ current sources, so CI builds each top-level model for the baseline only
 once.
 
 The unit benches whose simulations are short next to their builds are
-compiled at ``-O0`` (``QUICK_BUILDS`` in ``dv/run_tests.py``). Every other
-model, the top-level ones included, is compiled at ``-O1``
-(``BOL_OPT_FAST`` sets another level for ``dv/tb/run.py``). The default
-``-Os`` of the simulator's make files took about twice as long as ``-O1``
-on the largest files of the full-size model and did not finish the input
-settle function of the lane bench in 4 minutes of CPU, which ``-O1`` compiled in
-11 s.
+compiled at ``-O0`` (``QUICK_BUILDS`` in ``dv/run_tests.py``). The lane
+bench is one of them: its suite (``dv/unit/lane/run.py engines2 tracker``
+with the coverage flags of ``make test``) took 272 s of CPU at ``-O0``, 313
+s at ``-O1`` and 562 s at ``-O2``, run side by side, with 20 s and 3 s of
+simulation at the first two levels. The BP bench is not: at ``-O0`` its
+simulation alone had taken 371 s when it was stopped, against 254 s for the
+whole suite at ``-O1``. Every other model, the top-level ones included, is
+compiled at ``-O1`` (``BOL_OPT_FAST`` sets another level for
+``dv/tb/run.py``). The default ``-Os`` of the simulator's make files took
+about twice as long as ``-O1`` on the largest files of the full-size model
+and did not finish the input settle function of the lane bench in 4 minutes
+of CPU, which ``-O1`` compiled in 11 s.
 
 The options were compared again on the ``test`` model with coverage, built
 with one make job, by running ``top_corners`` on each build at the same
@@ -705,10 +710,11 @@ the measured ratio.
      - 183
 
 These seven suites go from 3,189 s to 2,410 s of CPU time on the two-core
-CI run, which brings all suites from 7,982 s to about 7,200 s. With the
-same overhead over half the CPU time as in that run, ``make test`` should
-take about 3,900 s on two cores instead of 4,296 s, and ``.ci/run`` about
-5,160 s (86 minutes). These are estimates, since neither ``make test`` nor
+CI run, and the lane suite, now compiled at ``-O0`` (see CI and full set),
+from 427 s to about 371 s, which brings all suites from 7,982 s to about
+7,150 s. With the same overhead over half the CPU time as in that run,
+``make test`` should take about 3,880 s on two cores instead of 4,296 s,
+and ``.ci/run`` about 5,140 s (86 minutes). These are estimates, since neither ``make test`` nor
 ``.ci/run`` was run again. ``top_case3``, whose one test runs in a
 simulation of its own, was not measured again, and the model builds are
 unchanged.

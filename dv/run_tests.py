@@ -73,9 +73,9 @@ COVERAGE_MODELS = {"test", "bp"}
 
 # Unit benches whose simulations are short next to their builds, compiled
 # without optimization: the score engine took 90 s of CPU at -O0 against
-# 151 s at the default -Os.
+# 151 s at the default -Os, and the lane bench 272 s against 313 s at -O1.
 QUICK_BUILDS = {"score_engine", "selector", "collector", "loader", "bp_check", "readout", "ingest", "cor_output",
-                "host_regs", "commit"}
+                "host_regs", "commit", "lane"}
 
 # Every other model, the top-level ones included, is compiled at -O1. At the
 # default -Os the compiler spent more than 4 minutes on the input settle
