@@ -413,6 +413,10 @@ module bol_lane_formal #(
   // The tables are written straight into the storage of the table RAMs in
   // the first cycle, which spares the proof the load through the write
   // port. The frame may hold any earlier result, with its syndrome.
+  // The code tables register each write twice before it reaches a RAM, and
+  // the last stage writes in the reset cycle too. A load that has ended has
+  // no write left in that stage, so the stage is assumed idle in the first
+  // cycle. Left free, it overwrites a preloaded row on the reset edge.
   for (genvar gen = 0; gen < MAX_GENS; gen++) begin : g_preload_gen
     localparam integer Bank = (gen % 8) ^ ((gen / 8) % 8) ^ ((gen / 64) % 8) ^ ((gen / 512) % 2);
     localparam integer Row = gen / BOL_ADJ_BANKS;
@@ -436,6 +440,9 @@ module bol_lane_formal #(
       frame_in_geometry : assume ((frame_bits >> num_qubits) == '0);
       no_toggle_held : assume (!u_lane.u_tracker.tog_input_valid_reg);
       no_clear_held : assume (!tbl_clear_busy);
+      no_write_staged :
+      assume (!u_lane.u_code_tables.g2q_write_reg && !u_lane.u_code_tables.c2g_write_reg &&
+          u_lane.u_code_tables.q2c_write_reg == '0 && u_lane.u_code_tables.adj_write_reg == '0);
     end
   end
 
