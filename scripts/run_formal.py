@@ -97,12 +97,19 @@ def run_task(job, build_dir, timeout):
 
 
 def reached_steps(log_path):
-    """Return the step at which each cover of a cover task was first reached."""
+    """Return the step at which each cover of a cover task was first reached.
+
+    The summary lists only the first five traces, so the engine's own lines
+    are read too.
+    """
     steps = {}
     text = log_path.read_text(errors="replace") if log_path.exists() else ""
-    for match in re.finditer(r"reached cover statement (\S+) at \S+ step (\d+)", text):
-        name = match.group(1).rsplit(".", 1)[-1]
-        steps[name] = min(int(match.group(2)), steps.get(name, int(match.group(2))))
+    summary = re.finditer(r"reached cover statement (\S+) at \S+ step (\d+)", text)
+    engine = re.finditer(r"Reached cover statement in step (\d+) at \S+: (\S+)", text)
+    found = [(m.group(1), m.group(2)) for m in summary] + [(m.group(2), m.group(1)) for m in engine]
+    for full_name, step in found:
+        name = full_name.rsplit(".", 1)[-1]
+        steps[name] = min(int(step), steps.get(name, int(step)))
     return steps
 
 
