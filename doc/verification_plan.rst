@@ -2338,8 +2338,9 @@ properties are ``checker.property``.
        after the set fills)
      - The lane proof holds 80 cycles, which hold the rescore after the
        second commit, under the narrowed inputs of SPEC-INV-2, and the
-       first epoch with every input free. The collector proof is bounded to 15 cycles (two
-       generators in ``make formal``, four in ``make formal-full``). The
+       first epoch with every input free. The collector proof is bounded to 13 cycles with
+       two generators (``make formal``) and 15 with four (``make
+       formal-full``). The
        share of epochs after a
        commit that fall back to a sweep is reported by
        ``test_usecases::test_case1_latency`` and not checked.
@@ -2698,7 +2699,7 @@ bounded one, and its depth is given below.
        epoch and expected (``dispatch_once``, ``dispatch_expected``), and at
        the end of the epoch every expected generator dispatched, or every
        generator after a fill (``dispatch_all``)
-     - BMC, 15 cycles
+     - BMC, 13 cycles
      - ``MAX_GENS`` 2 (four probes), two engines, any check-to-generator
        table. The hash set is replaced by a stand-in
        (``dv/formal/bol_hash_set_abstract.sv``) with the same ports and
@@ -2709,7 +2710,7 @@ bounded one, and its depth is given below.
    * - ``bol_collector`` ``cover``
      - An epoch that dispatches a generator ends after its walk, and an
        epoch whose set filled ends after the sweep
-     - cover, 15 cycles
+     - cover, 13 cycles
      - As above.
      - ``make formal``
    * - ``bol_collector`` ``prove_full``
@@ -3218,13 +3219,13 @@ times are the model checker's own figures.
      - lookup answer and replay at step 3, set fill at step 7
      - 21 s (see below)
    * - ``bol_collector`` ``prove``
-     - 15 cycles
+     - 13 cycles
      - no assertion fails
-     - 190 s
+     - 35 s
    * - ``bol_collector`` ``cover``
-     - 15 cycles
-     - walk end at step 12, sweep end at step 14
-     - 63 s
+     - 13 cycles
+     - walk end at step 10, sweep end at step 12
+     - 10 s
    * - ``bol_collector`` ``prove_full``
      - 15 cycles
      - not finished: no assertion fails in steps 0 to 12, when the run
@@ -3232,7 +3233,8 @@ times are the model checker's own figures.
      - 18 minutes, stopped
    * - ``bol_collector`` ``cover_full``
      - 15 cycles
-     - walk end at step 12, sweep end at step 14
+     - walk end at step 12, sweep end at step 14, on the collector before
+       its grant pushed straight into the queue (not rerun since)
      - 300 s
    * - ``bol_score_engine`` ``prove``
      - unbounded

@@ -7,9 +7,9 @@ cover_full
 
 [options]
 prove: mode bmc
-prove: depth 15
+prove: depth 13
 cover: mode cover
-cover: depth 15
+cover: depth 13
 prove_full: mode bmc
 prove_full: depth 15
 cover_full: mode cover
