@@ -154,10 +154,11 @@ These are checked by bound assertions in every simulation. SPEC-INV-1 is
 proved without a bound on the tracker alone, for any code of up to 8 qubits
 and 4 checks (``make formal``). SPEC-INV-2 and SPEC-INV-3 are proved on the
 lane by parts, on one six-qubit CSS code with weight-4 generators. The
-scoring engine, the selector and the hash set each have a proof of their
-own rule on the real unit, and the lane is proved to a depth of 80 cycles,
-which holds the second commit and the selection after it, with those three
-units replaced by stand-ins that keep their rules. That proof takes one
+scoring engine, the selector, the commit with the tracker and the hash set
+each have a proof of their own rule on the real unit, and the lane is
+proved to a depth of 80 cycles, which holds the second commit and the
+selection after it, with the engine, the selector and the hash set
+replaced by stand-ins that keep their rules. That proof takes one
 round from reset, with at most one fill or held-back lane of the hash set
 (``make formal``) or one stretch of short output room
 (``make formal-full``). With every input free, the lane proof reaches 27

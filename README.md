@@ -166,9 +166,10 @@ test module names the model of each of its tests.
 
 | Figure | Target | Measured | Make target |
 |---|---|---|---|
-| Use case 1, lean build (1,600-qubit code, 0.5%, 300 rounds): rounds within 800 cycles | 99% | 297 of 300 (99.0%), 99th percentile 771 cycles | `make test` (`test_case1_latency`) |
-| Use case 1, lean build: rounds past 1,000 cycles, output equal to the model | none, bit for bit | none past 1,000 (maximum 812), 300 of 300 equal | `make test` |
-| Use case 1, lean build: epoch after a commit, commit start to commit start | about 30 cycles | mean 32.0 (X) and 33.6 (Z), maximum 48; none of 4,737 epochs after a commit fell back to a sweep; first epoch mean 220 (X) and 233 (Z), maximum 258 | `make test` (`test_case1_latency` log) |
+| Use case 1, lean build (1,600-qubit code, 0.5%, 300 rounds, tuning seed set): rounds within 800 cycles | 99% | 300 of 300 (100%), 99th percentile 739 cycles, mean 533.3 | `make test` (`test_case1_latency`) |
+| Use case 1, lean build, check seed set (error seed 83117, which took no part in any design choice) | 99% within 800, none past 1,000, bit for bit | 299 of 300 (99.7%) within 800, 99th percentile 723, maximum 820, mean 525.1, none past 1,000, 300 of 300 equal | `make test-case1-check` |
+| Use case 1, lean build: rounds past 1,000 cycles, output equal to the model | none, bit for bit | none past 1,000 (maximum 776), 300 of 300 equal | `make test` |
+| Use case 1, lean build: epoch after a commit, commit start to commit start | about 30 cycles | tuning set: mean 30.0 (X) and 31.6 (Z), maximum 46, none of 4,737 epochs after a commit fell back to a sweep, first epoch mean 218.4 (X) and 230.5 (Z), maximum 256; check set: mean 30.0 (X) and 31.8 (Z), maximum 47, none of 4,550 fell back, first epoch mean 220.6 (X) and 234.0 (Z), maximum 256 | `make test` and `make test-case1-check` (`test_case1_latency` log) |
 | Use case 1 with BP, full build: rounds within 800 cycles, past 1,000, output | 99%, none, bit for bit | 300 of 300 within 800 (99th percentile 334, maximum 456), none past 1,000, 300 of 300 equal | `make test-bp-full` (`test_case1_with_bp`) |
 | BP iteration, 1,600-qubit code, both lanes | 60 cycles | 60 cycles in both lanes (49 beats, 8 of drain, 3 of overhead), three rounds | `make test-bp-full` (`test_iteration_length_hgp32`) |
 | Use case 2 (400-qubit code, 533-cycle period, output stalls) | no overrun, frame equal | 200 rounds at 533 cycles, no overrun, frame equal to the model | `make test` (`test_case2_streaming`) |
@@ -398,7 +399,6 @@ each must fail with, so that `make test` counts them apart from new failures.
 | Item | Reason |
 |---|---|
 | The full build's timing of the whole netlist fails at the slow corner (`make synth`) | The synthesis estimate meets 1.876 ns by 4 ps (two runs of the same RTL, identical figures), but the stricter timing of the whole netlist with ideal clocks and wires by fan-out lists 6,811 endpoints with negative slack, worst -262 ps. Two attempts were made on this RTL. The hash-set probe was split into a read stage and a grant stage with forwarded writes, which took the estimate from -213 ps to -17 ps. The walk's next check was then picked by a tree instead of a carry chain, the walk's probe outcomes were taken from flops, and the queue push was registered, which gave the +4 ps estimate and cost about 16 cycles at the 99th percentile of use case 1. The paths left are the table loader's write register into the check-to-generator RAM address of each lane (-262 ps, 200 endpoints, a fan-out of the load path) and the hash set's forwarded bucket compare into its stage rows, its buckets and the walk's entry registers (worst -183 ps). The next step is a register on the loader's RAM address and a grant that takes its forwarded rows from a registered compare |
-| Use case 1 meets its target with no margin | On the lean build 297 of 300 rounds end within 800 cycles, exactly the 99% asked for. The registered queue push of the collector's second timing change added about one cycle to each epoch after a commit and 16 cycles at the 99th percentile, so another seed set could miss the target |
 | Whole-block layout not finished | `make pnr` lays out the whole layout build, but it has been run only to global placement on the 1,573,976-cell netlist (see Layout), so the block has no routed layout, no timing after the clock tree and no equivalence proof of a routed netlist. Laid out flat at that size, the detailed router and the equivalence check are each expected to need more than 12 GB (see Layout). The unit layouts of `make pnr-unit` count each unit's port delays from the clock at one of its own flops, which holds only if the block's clock tree reaches every unit within the hold margins, and no finished layout of the whole block checks that yet |
 | Gate-level rounds in two states only | The rounds tests of `make gate-sim` run on a compiled two-state model of the netlist, so an unknown value that reaches an output during a round cannot show there. Only the reset check runs in four states. The four-state simulator takes about 0.75 cycles per second on this netlist, so the 400-qubit rounds (24,405 cycles) would take about 9 hours in it and were not run. `make gate-sim-four-state` runs the 13-qubit rounds in four states in about an hour and was not run on the current netlist |
 | Lane proof of SPEC-INV-2 and SPEC-INV-3 narrowed | The lane proof by parts holds the second commit and the rescore after it (80 cycles) only for one round from reset, with at most one fill or held-back lane of the hash set or one stretch of short output room, never both. With every input free it reaches 27 cycles, which hold the first selection but no commit. Either choice left free in every cycle made each step cost about twice the one before. The proof rests on the rules of the scoring engine and selector, which their own proofs show on the real units, is on one fixed code, and uses the hash-set stand-in, whose rules the unbounded hash set proof shows the real set keeps. The four-generator collector proof of `make formal-full` has not been run to its end (no failure in steps 0 to 12) |
