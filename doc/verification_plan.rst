@@ -2717,6 +2717,11 @@ guarantees:
        the qubit count.
    * - ``no_toggle_held``, ``no_clear_held``
      - The lane is in reset in the first cycle.
+   * - ``no_write_staged``
+     - The preloaded tables stand for a code load that has ended, which
+       leaves no write in the tables' last write stage. That stage writes
+       its RAM in the reset cycle too, so a free value there would
+       overwrite a preloaded row.
 
 Lane proof by parts
 ~~~~~~~~~~~~~~~~~~~
@@ -2783,7 +2788,7 @@ the entries one cycle later, as the selector's own flag does. The hash set
 stand-in allows more than the real set does. Because every stand-in keeps
 its unit's latency, the lane keeps the timing of the real lane. The guided
 round of ``cover_commits``, on the real engine and selector, reaches the
-second commit and the selection after it at the same steps (60 and 76) as
+second commit and the selection after it at the same steps (56 and 70) as
 ``parts_cover`` on the stand-ins.
 
 Each part assumes only what another part or the rest of the block
@@ -2796,9 +2801,9 @@ assumes that each generator keeps one pair of candidate buckets, which the
 hash functions of the specification give. The lane proof assumes the
 interface rules in the table below and, in its deep tasks, the narrowed
 inputs described next. The hash set and tracker proofs have no bound. The
-lane proof runs to 80 cycles in ``parts_prove`` (147 s) and
-``parts_room_prove`` (739 s), and to 27 cycles in ``parts_free_prove``
-(95 s). The depths and run times of the engine, selector and commit proofs
+lane proof runs to 80 cycles in ``parts_prove`` (165 s) and
+``parts_room_prove`` (869 s), and to 27 cycles in ``parts_free_prove``
+(74 s). The depths and run times of the engine, selector and commit proofs
 are given with their tasks.
 
 The lane proof still cannot leave every input free to that depth. With
@@ -3103,26 +3108,26 @@ times are the model checker's own figures.
    * - ``bol_lane`` ``parts_prove``
      - 80 cycles
      - no assertion fails
-     - 147 s (120 s of solver time)
+     - 165 s (158 s of process time)
    * - ``bol_lane`` ``parts_room_prove``
      - 80 cycles
      - no assertion fails
-     - 739 s (707 s of solver time)
+     - 869 s (808 s of process time)
    * - ``bol_lane`` ``parts_cover``
      - 80 cycles
      - deadline stop at step 6, sweep fallback at step 12, first selection
-       at step 24, first commit at step 33, second commit at step 60,
-       selection after the second commit at step 76
-     - 565 s
+       at step 22, first commit at step 31, second commit at step 56,
+       selection after the second commit at step 70
+     - 415 s
    * - ``bol_lane`` ``parts_free_prove``
      - 27 cycles
      - no assertion fails
-     - 95 s (61 s of solver time)
+     - 74 s (68 s of process time)
    * - ``bol_lane`` ``cover_commits``
      - 77 cycles
-     - first commit at step 34, second commit at step 60, selection after
-       the second commit at step 76
-     - 337 s, of which 77 s building the model
+     - first commit at step 32, second commit at step 56, selection after
+       the second commit at step 70
+     - 265 s, of which 68 s building the model
 
 The whole of ``make formal`` took 428 s of wall-clock time and 344 s of
 CPU time, and passed. In that run the hash set cover took 239 s, four
@@ -3171,14 +3176,14 @@ engine. Beyond these bounds the collector
 is checked only in simulation, and no epoch is proved that needs a second
 probe vector for its sweep.
 
-In the lane, the first selection starts at step 24, the first commit
-completes at step 33, the second at step 60, and the selection after it,
+In the lane, the first selection starts at step 22, the first commit
+completes at step 31, the second at step 56, and the selection after it,
 which checks the rescore that the second commit caused, starts at step
-76. The lane's deep proofs run to 80 cycles (steps 0 to 79), which
+70. The lane's deep proofs run to 80 cycles (steps 0 to 79), which
 hold all of these, and ``make formal-full`` fails if ``parts_cover``
 reaches a point past the depth of ``parts_prove``. On the real engine and selector
-the guided round of ``cover_commits`` reaches the commits at steps 34 and
-60 and the selection after the second at step 76, inside the same depth.
+the guided round of ``cover_commits`` reaches the commits at steps 32 and
+56 and the selection after the second at step 70, inside the same depth.
 Its first commit comes one step later because its all-ones syndrome gives
 the first epoch more checks to walk. ``parts_free_prove`` holds the first
 selection and SPEC-INV-3 for the first epoch of a round, in any round of a

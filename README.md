@@ -197,7 +197,7 @@ test module names the model of each of its tests.
 | Line and branch coverage of the shipped RTL over the CI tests, unit benches and top level | 90% of lines and of branches, every cover point hit | 1,944 of 1,981 lines (98.1%) and 954 of 962 branches (99.2%), 7 exclusions with their reasons in `dv/cover/exclusions.tsv`; 36 of 36 cover points hit, `cp_bp_off_by_register` in the BP unit testbench only; the full-size models are not instrumented | `make coverage` (after `make test`) |
 | Formal proofs in CI (`make formal`, 14 tasks) | proved, depth stated, every cover reached | SPEC-INV-1 on the tracker, the readout toggle queue and the hash set (no generator twice, no bucket past four, forwarded rows) proved without a bound; collector exactly once bounded to 15 cycles at two generators, with its first dispatching epoch (step 12) and first sweep fallback (step 14) inside the bound; output order bounded to 12 cycles; a commit toggles exactly its subset's frame bits and covered checks, with the tracker, proved without a bound; the selector names the best entry since the last clear, bounded to 8 cycles; every cover reached within its proof's depth; the lane's invariants by parts (below) | `make formal` |
 | Scoring engine's best subset, rank and gain for any weight-4 adjacency entry (16 checks) | proved, depth stated | proved without a bound (k-induction, depth 8), 637 s; the selector on two generators bounded to 10 cycles, 110 s | `make formal-full` |
-| Lane invariants and progress by parts (one six-qubit CSS code with weight-4 generators, one engine; the scoring engine, selector and hash set replaced by stand-ins that keep the rules of their own proofs) | proved, depth stated | no assertion fails to 80 cycles in one round from reset with one fill or held-back lane of the hash set (147 s) or with one stretch of short output room (739 s), and to 27 cycles with every input free (95 s); the covers reach a deadline stop (step 6), a sweep fallback (12), the first selection (24), the first commit (33), the second commit (60) and the selection after it (76) in 565 s; with the real engine and selector a guided round reaches the commits at steps 34 and 60 and the selection after the second at 76 (337 s) | `make formal` (`parts_prove`, `parts_free_prove`), `make formal-full` |
+| Lane invariants and progress by parts (one six-qubit CSS code with weight-4 generators, one engine; the scoring engine, selector and hash set replaced by stand-ins that keep the rules of their own proofs) | proved, depth stated | no assertion fails to 80 cycles in one round from reset with one fill or held-back lane of the hash set (165 s) or with one stretch of short output room (869 s), and to 27 cycles with every input free (74 s); the covers reach a deadline stop (step 6), a sweep fallback (12), the first selection (22), the first commit (31), the second commit (56) and the selection after it (70) in 415 s; with the real engine and selector a guided round reaches the commits at steps 32 and 56 and the selection after the second at 70 (265 s) | `make formal` (`parts_prove`, `parts_free_prove`), `make formal-full` |
 
 Synthesis figures are the synthesis tool's own estimate of the layout. `make synth` also lists every endpoint with negative
 slack in a timing of the whole netlist with ideal clocks and wires by
