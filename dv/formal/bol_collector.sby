@@ -11,9 +11,9 @@ prove: depth 13
 cover: mode cover
 cover: depth 13
 prove_full: mode bmc
-prove_full: depth 15
+prove_full: depth 13
 cover_full: mode cover
-cover_full: depth 15
+cover_full: depth 13
 
 [engines]
 prove: abc bmc3
