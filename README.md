@@ -186,10 +186,10 @@ test module names the model of each of its tests.
 | Decode at the build limits, lean build (2,048 qubits, 1,024 generators per type, every generator of weight 8 with 16 adjacent checks) | bit for bit | 4 rounds at 0.5% and a probe, equal to the model, all CONVERGED or ZERO | `make test` (`test_decode_at_build_limits`) |
 | Zero syndrome, last syndrome beat to Z status beat | 40 cycles | 8 cycles | `make test` (`test_zero_syndrome_latency`) |
 | Full build (BP, readout, four engines), slow corner, 1.876 ns | no negative slack | two runs of the same RTL, identical: the timing of the whole netlist with ideal clocks and wires by fan-out lists no endpoint with negative slack, and the synthesis estimate meets the clock by 9 ps; 2,443,607 cells, 366,158 registers, 491,257 um2 | `make synth` |
-| Scoring engine alone (1,024 generators), slow corner | no negative slack | +122 ps (estimate), 40,770 cells | `make synth-units` |
-| Selector alone (1,024 generators, four engines), slow corner | no negative slack | +100 ps (estimate), 135,942 cells | `make synth-units` |
-| BP pre-decoder alone (2,048 qubits), slow corner | no negative slack | +21 ps (estimate), 487,876 cells | `make synth-units` |
-| Readout decoder alone (2,048 qubits, 256 operators), slow corner | no negative slack | +98 ps (estimate), 349,271 cells | `make synth-units` |
+| Scoring engine alone (1,024 generators), slow corner | no negative slack | +122 ps (estimate), 40,770 cells, no endpoint with negative slack in the whole-netlist timing | `make synth-units` |
+| Selector alone (1,024 generators, four engines), slow corner | no negative slack | +100 ps (estimate), 135,942 cells, no endpoint with negative slack in the whole-netlist timing | `make synth-units` |
+| BP pre-decoder alone (2,048 qubits), slow corner | no negative slack | +38 ps (estimate), 488,536 cells, no endpoint with negative slack in the whole-netlist timing | `make synth-units` |
+| Readout decoder alone (2,048 qubits, 256 operators), slow corner | no negative slack | +64 ps (estimate), 349,771 cells; the whole-netlist timing of this unit alone lists 35 endpoints with negative slack, worst -64.8 ps (see Known issues) | `make synth-units` |
 | Mutant table (42 one-line faults, deliberate test bugs on copies of the RTL) | every row killed, or proved equivalent, at most two waived | 38 killed, 3 proved equivalent (M21, M24, M39), 1 waived (M46), none survived or undecided; 962 s on two cores and 615 s on six | `make mutants-ci` |
 | Synthesized layout build (1,573,976 cells), reset from unknown state in the simulator with the kit's cell models, four states | every control output known after reset | the 11 valid, ready and `irq` outputs known at the end of 16 reset cycles and in each of the 8 cycles after it (only `irq` is unknown before the first edge) | `make gate-sim` (`test_reset_from_x`) |
 | Synthesized layout build, three decoded rounds with BP of the 400-qubit code hgp16, compiled two-state model of the netlist with the kit's cell models, every flop drawn at random before reset | bit for bit with the model | 3 rounds checked, 0 mismatches, in 24,405 cycles (20,924 of them the code load, as in RTL simulation), 257 s of simulation at 95 cycles per second, after a model build of 960 s with a peak of 12.5 GB; the whole target, synthesis included, took 53 minutes on a shared machine | `make gate-sim` (`test_gate_rounds`, hgp16) |
@@ -356,41 +356,41 @@ lane's flow ran for about 30 minutes and the decoder's for about 70.
 
 `make synth-cells` synthesizes the full build with its module borders kept,
 so that the cells can be counted by unit. Logic is still optimised across
-the borders. On the current RTL the run gives 2,437,087 cells, 0.1% fewer
+the borders. On the current RTL the run gives 2,435,833 cells, 0.3% fewer
 than the flat run of `make synth`, and its estimate meets the clock by
-60 ps, but its timing is not that of the flat build and is not used as a
+100 ps, but its timing is not that of the flat build and is not used as a
 figure of the design. RAM wrappers and FIFOs are counted in the unit that
 holds them, the parts of a split unit are counted together, and each row
 covers every instance in both lanes.
 
 | Unit | Module | Instances | Cells | Flip-flops | RAM macros | Share |
 |---|---|---|---|---|---|---|
-| BP check processors | `bol_bp_proc*` | 64 | 617,586 | 143,442 | 0 | 25.3% |
-| Scoring engines | `bol_score_engine` | 8 | 350,568 | 31,928 | 0 | 14.4% |
-| Readout datapath | `bol_readout_lane` | 2 | 344,464 | 18,708 | 128 | 14.1% |
-| Selector | `bol_selector` | 2 | 271,984 | 37,288 | 0 | 11.2% |
-| BP posterior store | `bol_bp_store` | 2 | 252,670 | 61,186 | 0 | 10.4% |
-| Frame and syndrome tracker | `bol_tracker` | 2 | 212,886 | 9,622 | 0 | 8.7% |
-| Collector hash set | `bol_hash_set` | 2 | 99,798 | 7,814 | 0 | 4.1% |
-| BP table commit check | `bol_bp_check` | 2 | 56,386 | 8,080 | 0 | 2.3% |
-| Collector walk and dispatch | `bol_collector*` | 2 | 40,920 | 5,904 | 0 | 1.7% |
-| Table loader | `bol_table_loader*` | 1 | 37,597 | 9,987 | 0 | 1.5% |
-| Lane glue | `bol_lane` | 2 | 37,470 | 98 | 0 | 1.5% |
-| BP control | `bol_bp` | 2 | 36,476 | 170 | 0 | 1.5% |
-| Syndrome ingest | `bol_syn_ingest` | 1 | 18,821 | 8,682 | 0 | 0.8% |
-| Correction output | `bol_cor_output` | 1 | 15,696 | 4,335 | 0 | 0.6% |
-| Top-level glue | `bol_top` | 1 | 13,694 | 1 | 0 | 0.6% |
-| Code tables | `bol_code_tables` | 2 | 9,008 | 6,700 | 192 | 0.4% |
-| BP schedule and placement tables | `bol_bp_tables` | 2 | 7,626 | 4,288 | 144 | 0.3% |
-| BP seed | `bol_bp_seed` | 2 | 4,754 | 724 | 0 | 0.2% |
-| Commit | `bol_commit` | 2 | 2,770 | 768 | 0 | 0.1% |
-| Readout control | `bol_readout` | 1 | 2,487 | 134 | 0 | 0.1% |
-| Host registers | `bol_host_regs*` | 1 | 2,152 | 469 | 0 | 0.1% |
-| Termination control | `bol_term_ctrl` | 2 | 1,274 | 292 | 0 | 0.1% |
-| Total | | | 2,437,087 | 360,620 | 464 | 100% |
+| BP check processors | `bol_bp_proc*` | 64 | 615,898 | 143,442 | 0 | 25.3% |
+| Scoring engines | `bol_score_engine` | 8 | 350,656 | 31,928 | 0 | 14.4% |
+| Readout datapath | `bol_readout_lane` | 2 | 345,386 | 19,506 | 128 | 14.2% |
+| Selector | `bol_selector` | 2 | 265,984 | 37,288 | 0 | 10.9% |
+| BP posterior store | `bol_bp_store` | 2 | 252,210 | 61,186 | 0 | 10.4% |
+| Frame and syndrome tracker | `bol_tracker` | 2 | 212,380 | 9,622 | 0 | 8.7% |
+| Collector hash set | `bol_hash_set` | 2 | 96,510 | 8,262 | 0 | 4.0% |
+| BP table commit check | `bol_bp_check` | 2 | 56,200 | 8,080 | 0 | 2.3% |
+| Collector walk and dispatch | `bol_collector*` | 2 | 43,246 | 6,688 | 0 | 1.8% |
+| Table loader | `bol_table_loader*` | 1 | 37,757 | 9,989 | 0 | 1.6% |
+| Lane glue | `bol_lane` | 2 | 37,162 | 98 | 0 | 1.5% |
+| BP control | `bol_bp` | 2 | 36,672 | 170 | 0 | 1.5% |
+| Syndrome ingest | `bol_syn_ingest` | 1 | 18,635 | 8,682 | 0 | 0.8% |
+| Correction output | `bol_cor_output` | 1 | 15,834 | 4,335 | 0 | 0.7% |
+| Code tables | `bol_code_tables` | 2 | 14,944 | 8,914 | 192 | 0.6% |
+| Top-level glue | `bol_top` | 1 | 13,665 | 1 | 0 | 0.6% |
+| BP schedule and placement tables | `bol_bp_tables` | 2 | 9,484 | 5,022 | 144 | 0.4% |
+| BP seed | `bol_bp_seed` | 2 | 4,780 | 724 | 0 | 0.2% |
+| Commit | `bol_commit` | 2 | 2,754 | 768 | 0 | 0.1% |
+| Readout control | `bol_readout` | 1 | 2,476 | 134 | 0 | 0.1% |
+| Host registers | `bol_host_regs*` | 1 | 2,146 | 469 | 0 | 0.1% |
+| Termination control | `bol_term_ctrl` | 2 | 1,054 | 292 | 0 | 0.0% |
+| Total | | | 2,435,833 | 365,600 | 464 | 100% |
 
 BP takes about 40% of the build. Most flip-flops of its check processors
-are their 128 message RAMs of 32 by 22 bits, which the RAM wrapper keeps in
+are their 128 message RAMs of 32 by 22 bits (8 by 22 in the layout build), which the RAM wrapper keeps in
 flops because they are under its 4,096-bit limit.
 
 ## Known issues
@@ -402,6 +402,7 @@ each must fail with, so that `make test` counts them apart from new failures.
 | Item | Reason |
 |---|---|
 | Whole-block layout not finished | `make pnr` lays out the whole layout build, but it has been run only to global placement on the 1,573,976-cell netlist (see Layout), so the block has no routed layout, no timing after the clock tree and no equivalence proof of a routed netlist. Laid out flat at that size, the detailed router and the equivalence check are each expected to need more than 12 GB (see Layout). The unit layouts of `make pnr-unit` count each unit's port delays from the clock at one of its own flops, which holds only if the block's clock tree reaches every unit within the hold margins, and no finished layout of the whole block checks that yet |
+| Readout decoder alone misses the whole-netlist timing (`make synth-units`) | Synthesized alone at full size, the readout decoder meets the clock in the synthesis estimate (+64 ps), but the stricter timing of its whole netlist lists 35 endpoints with negative slack, worst -64.8 ps, from the toggle queue's current entry through the drain pick and the queue pop back into `current_qubits_reg` of `bol_readout_lane`. The full build's flat run, which is the clock figure, lists no endpoint there, and earlier unit runs of the same logic listed none either, so the path sits at the edge of what synthesis closes. It has not yet been cut in the RTL |
 | Gate-level rounds in two states only | The rounds tests of `make gate-sim` run on a compiled two-state model of the netlist, so an unknown value that reaches an output during a round cannot show there. Only the reset check runs in four states. The four-state simulator takes about 0.75 cycles per second on this netlist, so the 400-qubit rounds (24,405 cycles) would take about 9 hours in it and were not run. `make gate-sim-four-state` runs the 13-qubit rounds in four states in about an hour and was not run on the current netlist |
 | Lane proof of SPEC-INV-2 and SPEC-INV-3 narrowed | The lane proof by parts holds the second commit and the rescore after it (80 cycles) only for one round from reset, with at most one fill or held-back lane of the hash set or one stretch of short output room, never both. With every input free it reaches 27 cycles, which hold the first selection but no commit. Either choice left free in every cycle made each step cost about twice the one before. The proof rests on the rules of the scoring engine and selector, which their own proofs show on the real units, is on one fixed code, and uses the hash-set stand-in, whose rules the unbounded hash set proof shows the real set keeps. The four-generator collector proof of `make formal-full` has not been run to its end (no failure in steps 0 to 12) |
 | Readout toggle queue proof rests on an assumption | The proof that the eight-entry queue never overflows assumes that at most six toggles reach it after the last cycle in which it showed room, which is read from the lane's handling of seeds and commits and is not proved on the lane. A bound assertion checks the queue in every test |
