@@ -2338,9 +2338,9 @@ properties are ``checker.property``.
        after the set fills)
      - The lane proof holds 80 cycles, which hold the rescore after the
        second commit, under the narrowed inputs of SPEC-INV-2, and the
-       first epoch with every input free. The collector proof is bounded to 13 cycles with
-       two generators (``make formal``) and 15 with four (``make
-       formal-full``). The
+       first epoch with every input free. The collector proof is bounded to 13 cycles, with
+       two generators in ``make formal`` and four in ``make formal-full``
+       (unfinished). The
        share of epochs after a
        commit that fall back to a sweep is reported by
        ``test_usecases::test_case1_latency`` and not checked.
@@ -2715,12 +2715,12 @@ bounded one, and its depth is given below.
      - ``make formal``
    * - ``bol_collector`` ``prove_full``
      - As ``prove``
-     - BMC, 15 cycles
+     - BMC, 13 cycles
      - ``MAX_GENS`` 4 (four probes), otherwise as above.
      - ``make formal-full``
    * - ``bol_collector`` ``cover_full``
      - As ``cover``
-     - cover, 15 cycles
+     - cover, 13 cycles
      - As ``prove_full``.
      - ``make formal-full``
    * - ``bol_score_engine`` ``prove``
@@ -3232,15 +3232,15 @@ times are the model checker's own figures.
      - walk end at step 10, sweep end at step 12
      - 10 s
    * - ``bol_collector`` ``prove_full``
-     - 15 cycles
-     - not finished: no assertion fails in steps 0 to 12, when the run
-       was stopped in step 13
-     - 18 minutes, stopped
+     - 13 cycles
+     - not finished: no assertion fails in steps 0 to 11, reached after
+       1,099 s of solver time; step 12 was still open 20 minutes later,
+       when the run was stopped
+     - 39 minutes, stopped
    * - ``bol_collector`` ``cover_full``
-     - 15 cycles
-     - walk end at step 12, sweep end at step 14, on the collector before
-       its grant pushed straight into the queue (not rerun since)
-     - 300 s
+     - 13 cycles
+     - walk end at step 10, sweep end at step 12
+     - 64 s
    * - ``bol_score_engine`` ``prove``
      - unbounded
      - proved (k-induction, depth 8)

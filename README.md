@@ -404,7 +404,7 @@ each must fail with, so that `make test` counts them apart from new failures.
 | Whole-block layout not finished | `make pnr` lays out the whole layout build, but it has been run only to global placement on the 1,573,976-cell netlist (see Layout), so the block has no routed layout, no timing after the clock tree and no equivalence proof of a routed netlist. Laid out flat at that size, the detailed router and the equivalence check are each expected to need more than 12 GB (see Layout). The unit layouts of `make pnr-unit` count each unit's port delays from the clock at one of its own flops, which holds only if the block's clock tree reaches every unit within the hold margins, and no finished layout of the whole block checks that yet |
 | Readout decoder alone misses the whole-netlist timing (`make synth-units`) | Synthesized alone at full size, the readout decoder meets the clock in the synthesis estimate (+64 ps), but the stricter timing of its whole netlist lists 35 endpoints with negative slack, worst -64.8 ps, from the toggle queue's current entry through the drain pick and the queue pop back into `current_qubits_reg` of `bol_readout_lane`. The full build's flat run, which is the clock figure, lists no endpoint there, and earlier unit runs of the same logic listed none either, so the path sits at the edge of what synthesis closes. It has not yet been cut in the RTL |
 | Gate-level rounds in two states only | The rounds tests of `make gate-sim` run on a compiled two-state model of the netlist, so an unknown value that reaches an output during a round cannot show there. Only the reset check runs in four states. The four-state simulator takes about 0.75 cycles per second on this netlist, so the 400-qubit rounds (24,405 cycles) would take about 9 hours in it and were not run. `make gate-sim-four-state` runs the 13-qubit rounds in four states in about an hour and was not run on the current netlist |
-| Lane proof of SPEC-INV-2 and SPEC-INV-3 narrowed | The lane proof by parts holds the second commit and the rescore after it (80 cycles) only for one round from reset, with at most one fill or held-back lane of the hash set or one stretch of short output room, never both. With every input free it reaches 27 cycles, which hold the first selection but no commit. Either choice left free in every cycle made each step cost about twice the one before. The proof rests on the rules of the scoring engine and selector, which their own proofs show on the real units, is on one fixed code, and uses the hash-set stand-in, whose rules the unbounded hash set proof shows the real set keeps. The four-generator collector proof of `make formal-full` has not been run to its end (no failure in steps 0 to 12) |
+| Lane proof of SPEC-INV-2 and SPEC-INV-3 narrowed | The lane proof by parts holds the second commit and the rescore after it (80 cycles) only for one round from reset, with at most one fill or held-back lane of the hash set or one stretch of short output room, never both. With every input free it reaches 27 cycles, which hold the first selection but no commit. Either choice left free in every cycle made each step cost about twice the one before. The proof rests on the rules of the scoring engine and selector, which their own proofs show on the real units, is on one fixed code, and uses the hash-set stand-in, whose rules the unbounded hash set proof shows the real set keeps. The four-generator collector proof of `make formal-full`, now bounded to 13 cycles like the two-generator one of `make formal`, does not finish: no failure in steps 0 to 11, and step 12 was still open after 20 minutes. Every other task of `make formal-full` passed on the current RTL, but this one keeps `make formal-full` from passing |
 | Readout toggle queue proof rests on an assumption | The proof that the eight-entry queue never overflows assumes that at most six toggles reach it after the last cycle in which it showed room, which is read from the lane's handling of seeds and commits and is not proved on the lane. A bound assertion checks the queue in every test |
 | Full-size tests mostly outside CI | Use case 1 with BP, the BP iteration length, use case 4 on all 2,000 patterns, use case 3 on the 1,600-qubit code and the 196-operator readout run by `make test-bp-full`, `make test-case4-full`, `make test-case3-full` and `make test-readout-196`, so CI builds no full-size BP model. CI runs use case 3 with two shots on the 400-qubit code. |
 | CI takes 93 minutes on two cores, over its 90 | `.ci/run` of the released tree passed on two cores (`taskset -c 0,1`) in 5,553 s, with `make test` taking 4,296 s of it, against the 90 minutes asked for. On eight cores it passed in 2,199 s (37 minutes), against an aim of 30. Two rounds of cuts took the two-core run from 116 minutes to this figure. The top-level suites, most of whose time is loading codes through the host port, are the largest part left (see the verification plan, Measured CI time) |
