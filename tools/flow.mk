@@ -171,10 +171,37 @@ PNR_THREADS ?= 3
 PNR_DIR = $(abspath $(BUILD))/pnr/$(PNR_UNIT)
 PNR_NETLIST = $(PNR_DIR)/synth/$(PNR_UNIT)_net.v
 PNR_RESULTS = $(PNR_DIR)/results/asap7/$(PNR_UNIT)/base
+
+# Lane hard block of make pnr
+# gatesyn writes a black box that has parameters under a name made from
+# them (SV-071), since the router refuses a box with a parameter list
+# (STA-0171). The lane is synthesized as bol_lane and its netlist's top
+# module takes that name (PNR_DESIGN), so the block and the top's boxes
+# match. PNR_LANE_UNIT is the lane's PNR_UNIT.
+PNR_LANE_UNIT ?= bol_lane
+PNR_LANE_NAME_FILE = $(abspath $(BUILD))/pnr/lane_block.txt
+PNR_LANE_BLOCK = $(shell cat $(PNR_LANE_NAME_FILE) 2>/dev/null)
+PNR_LANE_RESULTS = $(abspath $(BUILD))/pnr/$(PNR_LANE_UNIT)/results/asap7/$(PNR_LANE_UNIT)/base
+PNR_BOX_FLAGS_bol_top = --blackbox bol_lane --boxes-by-parameters
+PNR_BOX_FLAGS = $(PNR_BOX_FLAGS_$(PNR_UNIT))
+PNR_DESIGN = $(if $(filter $(PNR_LANE_UNIT),$(PNR_UNIT)),$(PNR_LANE_BLOCK),$(PNR_UNIT))
+
 PNR_FLOW = $(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile \
   DESIGN_CONFIG=$(abspath syn/layout/config.mk) WORK_HOME=$(PNR_DIR) \
   OPENROAD_EXE=$(shell command -v $(PNR_ROUTER)) NUM_CORES=$(PNR_THREADS) \
-  PNR_UNIT=$(PNR_UNIT) PNR_NETLIST=$(PNR_NETLIST)
+  PNR_UNIT=$(PNR_UNIT) PNR_DESIGN=$(PNR_DESIGN) PNR_NETLIST=$(PNR_NETLIST) \
+  PNR_LANE_BLOCK=$(PNR_LANE_BLOCK) PNR_LANE_RESULTS=$(PNR_LANE_RESULTS)
+
+# Name of the lane box, from an elaboration of the layout build
+.PHONY: tool-pnr-lane-name
+tool-pnr-lane-name:
+	@mkdir -p $(dir $(PNR_LANE_NAME_FILE))
+	@TMPDIR=/tmp $(SYNTH) elab --top bol_top $(PNR_BOX_FLAGS_bol_top) -F $(PNR_LIST) $(PNR_PARAMS_bol_top) \
+	  -o $(PNR_LANE_NAME_FILE:.txt=_elab.v) > $(PNR_LANE_NAME_FILE:.txt=_elab.log) 2>&1 \
+	  || { tail -20 $(PNR_LANE_NAME_FILE:.txt=_elab.log); exit 1; }
+	@names=$$(grep -o 'bol_lane__[0-9a-f]*' $(PNR_LANE_NAME_FILE:.txt=_elab.v) | sort -u); \
+	  test $$(echo "$$names" | wc -w) -eq 1 || { echo "pnr: expected one lane box, found '$$names'"; exit 1; }; \
+	  echo $$names > $(PNR_LANE_NAME_FILE); echo "pnr: lane block $$names"
 
 .PHONY: tool-pnr-synth tool-pnr-flow
 tool-pnr-synth:
@@ -182,9 +209,15 @@ tool-pnr-synth:
 	@rm -rf $(PNR_DIR)/synth && mkdir -p $(PNR_DIR)/synth
 	@echo "pnr: synthesis of $(PNR_UNIT) $(PNR_PARAMS)"
 	@TMPDIR=/tmp $(SYNTH) --top $(PNR_UNIT) $(SYNTH_LIB_FLAGS) --sdc syn/bol_top.sdc \
-	  --same-polarity --threads $(PNR_THREADS) --stages $(PNR_DIR)/synth/stages \
+	  --same-polarity --threads $(PNR_THREADS) --stages $(PNR_DIR)/synth/stages $(PNR_BOX_FLAGS) \
 	  -F $(PNR_LIST) $(PNR_PARAMS) -o $(PNR_NETLIST) > $(PNR_DIR)/synth/synth.log 2>&1 \
 	  || { tail -30 $(PNR_DIR)/synth/synth.log; exit 1; }
+	@if [ "$(PNR_DESIGN)" != "$(PNR_UNIT)" ]; then \
+	  test -n "$(PNR_DESIGN)" || { echo "pnr: no block name for $(PNR_UNIT)"; exit 1; }; \
+	  sed -i 's/^module $(PNR_UNIT)\b/module $(PNR_DESIGN)/' $(PNR_NETLIST); \
+	  grep -q '^module $(PNR_DESIGN)\b' $(PNR_NETLIST) || { echo "pnr: $(PNR_UNIT) not renamed"; exit 1; }; \
+	  echo "pnr: $(PNR_UNIT) netlist renamed $(PNR_DESIGN)"; \
+	fi
 	@$(PYTHON) tools/synth_summary.py $(PNR_DIR)/synth/synth.log \
 	  || ! grep -q FLOW-042 $(PNR_DIR)/synth/synth.log
 
@@ -293,9 +326,13 @@ tool-eq:
 	@rm -rf $(EQ_DIR) && mkdir -p $(EQ_DIR)/in
 	@echo "eq: reference of $(PNR_UNIT) $(PNR_PARAMS)"
 	@TMPDIR=/tmp $(SYNTH) ref --top $(PNR_UNIT) $(addprefix --lib ,$(EQ_LIBS)) \
-	  --findings $(EQ_DIR)/in/findings.txt -o $(EQ_DIR)/in/ref.v -F $(PNR_LIST) $(PNR_PARAMS) \
+	  --findings $(EQ_DIR)/in/findings.txt -o $(EQ_DIR)/in/ref.v $(PNR_BOX_FLAGS) -F $(PNR_LIST) $(PNR_PARAMS) \
 	  > $(EQ_DIR)/ref.log 2>&1 || { tail -20 $(EQ_DIR)/ref.log; exit 1; }
 	@cp $(PNR_RESULTS)/6_final.v $(EQ_DIR)/in/net.v
+	@if [ "$(PNR_DESIGN)" != "$(PNR_UNIT)" ]; then \
+	  sed -i 's/^module $(PNR_DESIGN)\b/module $(PNR_UNIT)/' $(EQ_DIR)/in/net.v; \
+	  echo "eq: routed $(PNR_DESIGN) compared as $(PNR_UNIT)"; \
+	fi
 	@cp -r $(PNR_DIR)/synth/stages $(EQ_DIR)/in/stages
 	@{ echo "input_paths:"; \
 	  echo "  - ['in/ref.v', 'in/ref.v.boxes']"; \
