@@ -52,6 +52,7 @@ PNR_PARAMS_bol_cor_output := -GHAS_READOUT=1
 PNR_PARAMS_bol_readout_lane := -GMAX_QUBITS=512 -GMAX_GENS=256 -GMAX_LOGICALS=64
 PNR_PARAMS_bol_readout := -GMAX_QUBITS=512 -GMAX_GENS=256 -GMAX_LOGICALS=64
 PNR_PARAMS_bol_top := $(PARAMS_layout)
+PNR_PARAMS_bol_lane := -GMAX_QUBITS=512 -GMAX_GENS=256 -GNUM_ENGINES=2 -GHAS_BP=1 -GHAS_READOUT=1
 PNR_PARAMS = $(PNR_PARAMS_$(PNR_UNIT))
 
 include tools/flow.mk
@@ -164,10 +165,17 @@ synth-units:
 	exit $$status
 
 # Layout of the whole layout build, then the check of its reports (outside
-# CI). A flow that stops is reported by the check as a missing report.
+# CI). One lane is laid out as a hard block, to its abstract and timing
+# models, and the top is laid out with two instances of it. A flow that
+# stops is reported by the check as a missing report.
+PNR_BLOCKS := bol_lane bol_top
+
 pnr:
+	@$(MAKE) --no-print-directory tool-pnr-lane-name
+	@$(MAKE) --no-print-directory tool-pnr-synth tool-pnr-flow PNR_UNIT=bol_lane PNR_GOAL=generate_abstract \
+	  || echo "pnr: bol_lane stopped"
 	@$(MAKE) --no-print-directory tool-pnr-synth tool-pnr-flow PNR_UNIT=bol_top || echo "pnr: bol_top stopped"
-	@$(MAKE) --no-print-directory pnr-check PNR_UNIT=bol_top
+	@$(MAKE) --no-print-directory pnr-check
 
 # PNR_UNIT on the command line narrows the unit runs, their check and their
 # equivalence to one unit
@@ -182,15 +190,17 @@ pnr-unit:
 
 # Layout figures of the whole block, or of the unit runs
 pnr-check:
-	$(PYTHON) syn/layout/pnr_report.py $(BUILD)/pnr/$(if $(filter command line,$(origin PNR_UNIT)),$(PNR_UNIT),bol_top)
+	$(PYTHON) syn/layout/pnr_report.py $(addprefix $(BUILD)/pnr/,$(if $(filter command line,$(origin PNR_UNIT)),$(PNR_UNIT),$(PNR_BLOCKS)))
 
 pnr-unit-check:
 	$(PYTHON) syn/layout/pnr_report.py $(addprefix $(BUILD)/pnr/,$(UNIT_RUNS))
 
-# Equivalence of the routed block, or of each routed unit, and its RTL
-# (outside CI)
+# Equivalence of the routed lane block and of the routed top, with the lanes
+# as black boxes, or of each routed unit, and their RTL (outside CI)
 eq:
-	@$(MAKE) --no-print-directory tool-eq PNR_UNIT=$(if $(filter command line,$(origin PNR_UNIT)),$(PNR_UNIT),bol_top)
+	@failed=0; for unit in $(if $(filter command line,$(origin PNR_UNIT)),$(PNR_UNIT),$(PNR_BLOCKS)); do \
+	  $(MAKE) --no-print-directory tool-eq PNR_UNIT=$$unit || failed=$$((failed + 1)); \
+	done; test $$failed -eq 0
 
 eq-unit:
 	@failed=0; for unit in $(UNIT_RUNS); do \

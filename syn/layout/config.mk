@@ -3,10 +3,12 @@
 LAYOUT_DIR := $(patsubst %/,%,$(dir $(abspath $(lastword $(MAKEFILE_LIST)))))
 
 # Design
-# PNR_UNIT names the module that is laid out (bol_top or one unit of the
-# layout build) and PNR_NETLIST its synthesized netlist.
+# PNR_UNIT names the module that is laid out (bol_top, the lane or one unit
+# of the layout build) and PNR_NETLIST its synthesized netlist. PNR_DESIGN is
+# the netlist's top module, which differs from PNR_UNIT only for the lane
+# block (PNR_LANE_BLOCK, named below).
 export PLATFORM = asap7
-export DESIGN_NAME = $(PNR_UNIT)
+export DESIGN_NAME = $(or $(PNR_DESIGN),$(PNR_UNIT))
 export DESIGN_NICKNAME = $(PNR_UNIT)
 export SYNTH_NETLIST_FILES = $(PNR_NETLIST)
 export VERILOG_FILES = $(PNR_NETLIST)
@@ -49,12 +51,33 @@ ifeq ($(PNR_UNIT),bol_bp)
 export HOLD_SLACK_MARGIN = 30
 endif
 
-# Whole block floorplan
-# The collector's hash-set buses are the densest wiring of the block and
-# needed a lower density than the other units when laid out alone, so the
-# whole block is placed below the units' settings too.
-ifeq ($(PNR_UNIT),bol_top)
-export CORE_UTILIZATION = 40
+# Lane hard block
+# make pnr lays out one lane as a hard block and then the top with two
+# instances of it. The top's synthesis names the lane box by its parameters,
+# and PNR_LANE_BLOCK passes that name to both runs. The top's M6 stripes cross
+# the block and drop onto its M5 stripes, so the block routes no higher than
+# M5, and it is placed more loosely than the units to make up for the two
+# layers it gives up.
+ifeq ($(DESIGN_NAME),$(PNR_LANE_BLOCK))
+export CORE_UTILIZATION = 35
+export PLACE_DENSITY = 0.45
+export MAX_ROUTING_LAYER = M5
+export PDN_TCL = $(LAYOUT_DIR)/lane_pdn.tcl
+endif
+
+# Top with the lane blocks
+# The lane block comes in through its abstract, its timing model at each
+# corner and its GDS, all written by the lane run into PNR_LANE_RESULTS.
+# The utilization counts the two blocks, which take about nine tenths of the
+# cell and macro area, so the top's own cells still sit loosely.
+ifeq ($(DESIGN_NAME),bol_top)
+LANE_VIEWS = $(PNR_LANE_RESULTS)/$(PNR_LANE_BLOCK)
+export ADDITIONAL_LEFS += $(LANE_VIEWS).lef
+export ADDITIONAL_GDS = $(PNR_LANE_RESULTS)/6_final.gds
+export WC_LIB_FILES += $(LANE_VIEWS)_WC.lib
+export BC_LIB_FILES += $(LANE_VIEWS)_BC.lib
+export PDN_TCL = $(PLATFORM_DIR)/openRoad/pdn/BLOCKS_grid_strategy.tcl
+export CORE_UTILIZATION = 50
 export PLACE_DENSITY = 0.50
 endif
 
@@ -62,7 +85,7 @@ endif
 # The whole block's ports are timed from its clock as the SDC gives them. A
 # unit's ports are counted from one of its own flops instead (port_timing.tcl),
 # since they face other units on the same clock tree.
-ifeq ($(PNR_UNIT),bol_top)
+ifeq ($(DESIGN_NAME),bol_top)
 export PRE_CTS_TCL = $(LAYOUT_DIR)/reset_timing.tcl
 else
 export PRE_CTS_TCL = $(LAYOUT_DIR)/port_timing.tcl
