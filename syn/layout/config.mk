@@ -65,6 +65,16 @@ export MAX_ROUTING_LAYER = M5
 export PDN_TCL = $(LAYOUT_DIR)/lane_pdn.tcl
 endif
 
+# Lane block hold margin
+# With no margin the routed lane missed hold at the slow corner by up to
+# 5.6 ps, from its table write ports into the BP tables' input registers,
+# after the last repair had left those paths positive, as the BP pre-decoder
+# did when laid out alone. Repair hold with a margin, so the routed wires do
+# not take them below zero.
+ifeq ($(DESIGN_NAME),$(PNR_LANE_BLOCK))
+export HOLD_SLACK_MARGIN = 20
+endif
+
 # Top with the lane blocks
 # The lane block comes in through its abstract, its timing model at each
 # corner and its GDS, all written by the lane run into PNR_LANE_RESULTS.
