@@ -78,8 +78,12 @@ endif
 # Top with the lane blocks
 # The lane block comes in through its abstract, its timing model at each
 # corner and its GDS, all written by the lane run into PNR_LANE_RESULTS.
-# The utilization counts the two blocks, which take about nine tenths of the
-# cell and macro area, so the top's own cells still sit loosely.
+# The macro placer stacked the two blocks at the die's left edge, where most
+# of their pins faced a narrow strip and the channel between them, and the
+# top's paths to them missed the clock by up to 4.7 ns after placement. The
+# blocks are therefore placed by script in the top corners of a wide die,
+# with a channel of about 210 um between them and a band of about 215 um
+# below them for the top's own cells.
 ifeq ($(DESIGN_NAME),bol_top)
 LANE_VIEWS = $(PNR_LANE_RESULTS)/$(PNR_LANE_BLOCK)
 export ADDITIONAL_LEFS += $(LANE_VIEWS).lef
@@ -87,7 +91,10 @@ export ADDITIONAL_GDS = $(PNR_LANE_RESULTS)/6_final.gds
 export WC_LIB_FILES += $(LANE_VIEWS)_WC.lib
 export BC_LIB_FILES += $(LANE_VIEWS)_BC.lib
 export PDN_TCL = $(PLATFORM_DIR)/openRoad/pdn/BLOCKS_grid_strategy.tcl
-export CORE_UTILIZATION = 50
+export CORE_UTILIZATION =
+export DIE_AREA = 0 0 1290 760
+export CORE_AREA = 2 2 1288 758
+export MACRO_PLACEMENT_TCL = $(LAYOUT_DIR)/top_macros.tcl
 export PLACE_DENSITY = 0.50
 endif
 
