@@ -125,9 +125,9 @@ make test-readout-196 # readout of the 196-operator code on the full BP build (n
 make model-figures    # the model's BP figures (not in CI)
 make mutants-prove    # equivalence proofs of the mutant rows that have one (not in CI)
 make formal-full      # every formal task, the lane proof and covers included (not in CI)
-make pnr              # layout of the whole layout build, then make pnr-check (not in CI)
-make pnr-check        # figures of the laid-out block, fails on a miss (not in CI)
-make eq               # equivalence of the routed block and its RTL (not in CI)
+make pnr              # layout of one lane as a hard block and of the top with two of them, then make pnr-check (not in CI)
+make pnr-check        # figures of the lane block and the top, fails on a miss (not in CI)
+make eq               # equivalence of the routed lane, and of the routed top with the lanes as black boxes, and their RTL (not in CI)
 make pnr-unit         # layout of the layout build unit by unit, then make pnr-unit-check (not in CI)
 make pnr-unit-check   # figures of the units already laid out, fails on a miss (not in CI)
 make eq-unit          # equivalence of each routed unit and its RTL (not in CI)
@@ -204,67 +204,220 @@ fan-out, which is stricter than the estimate, grouped by unit and register.
 
 ## Layout
 
-`make pnr` lays out the whole layout build, flat: it synthesizes `bol_top`
-with the Makefile's `PARAMS_layout`, then places and routes it with the
-router under the stock OpenROAD-flow-scripts from `syn/layout/config.mk` and
+`make pnr` lays out the layout build in two levels under the stock
+OpenROAD-flow-scripts, from one `syn/layout/config.mk` and
 `syn/bol_top.sdc`, at 1.876 ns with the slow (WC) and fast (BC) ASAP7
-corners. `make pnr-check` reads the result and `make eq` proves the routed
-netlist equal to the RTL. `tools/README.rst` names the tools.
+corners. First one lane (`bol_lane` with the layout build's parameters) is
+synthesized and laid out as a hard block, up to the flow's abstract: a LEF
+view and one timing model per corner. Then `bol_top` is synthesized with
+the Makefile's `PARAMS_layout` and its two lanes as black boxes, and laid
+out with two instances of the lane block, which it reads through
+`ADDITIONAL_LEFS`, the per-corner library lists and `ADDITIONAL_GDS`. The
+top's run therefore times every port between the lanes and the shared
+units on the top's own clock tree. `make pnr-check` reads both layouts, and
+`make eq` checks the routed lane against its RTL and the routed top, with
+the lanes as black boxes, against its RTL. `tools/README.rst` names the
+tools.
 
-The SDC times every data port from the block's clock, with a maximum delay
-of 500 ps and a minimum of 50 ps on each input and each output. Once the
-clock tree is built, a 50 ps minimum on an input is well short of the
-tree's insertion delay, so the hold repair pads each input path by the
-difference. The reset input fans out to every flop and is not buffered
-until placement, so the SDC leaves it untimed and
-`syn/layout/reset_timing.tcl` gives it the same two delays just before
+Synthesis writes a black box that has parameters under a name made from
+their values (`bol_lane__0a91623d72d2fd6d` for the layout build), because
+the router refuses a box instance that carries a parameter list. `make pnr`
+reads that name from an elaboration of the top and gives it to the lane's
+netlist, so the top's instances find the block's views.
+
+The SDC times every data port from the clock, with a maximum delay of
+500 ps and a minimum of 50 ps on each input and each output. The reset
+input fans out to every flop and is not buffered until placement, so the
+SDC leaves it untimed and a script gives it the same two delays just before
 clock tree synthesis, from which point every later repair and report times
-it.
+it. At the top this is `syn/layout/reset_timing.tcl`, which counts from the
+clock. The lane, like the units below, uses `syn/layout/port_timing.tcl`,
+which counts every port delay, reset included, from the clock's arrival at
+one of the lane's own flops, since the lane's ports face flops of the top
+on the same clock tree.
 
-The RAM macros (308 in the layout build) come from the PDK's fakeram set
+The lane's RAM macros (154 per lane) come from the PDK's fakeram set
 through `ADDITIONAL_LEFS` and `ADDITIONAL_LIBS`, and the flow's macro placer
-places them with a 2 um halo. The power grid is the platform's own. The
-whole block is placed at 40% utilization and 0.50 placement density, below
-the units' 50% and 0.60, because the collector's hash-set buses ran global
-routing out of tracks at 50% when it was laid out alone.
+places them with a 2 um halo. The top uses the platform's power grid for a
+design with blocks, whose M6 stripes cross each lane and drop onto the
+lane's M5 stripes. The lane's grid (`syn/layout/lane_pdn.tcl`) is the
+platform's block grid (M1 and M2 rails, an M4 and M5 ring, M5 stripes that
+are its supply pins) with the RAM macros' M4 rails tied to the M5 stripes,
+as the platform's default grid ties them. The lane therefore routes no
+higher than M5, and is placed at 35% utilization and 0.45 placement
+density to make up for the two layers it gives up. The top's die is
+1,290 by 760 um, and `syn/layout/top_macros.tcl` places the two lane blocks
+in its top corners, the X lane as drawn and the Z lane mirrored, so that
+the edges that carry the lane's pins face the channel of about 210 um
+between the blocks and the band of about 215 um below them, where the top's
+own cells are placed at 0.50 placement density. The script relies on the
+lane's pins lying on its right and bottom edges, as the lane's own pin
+placement puts them for the current netlist.
 `syn/layout/pnr_report.py` reads the flow's reports and fails a layout on
 any negative setup or hold slack at either corner, an unrouted net, a
 router DRC violation, or a missing or unparsed report.
 
-### Whole block
+### Lane block and top
 
-The whole block has not yet been laid out to the end. On the current RTL
-the layout build synthesizes to 1,573,976 cells (281,827 um2, 314,979
-registers, 308 RAM macros), and one trial ran the flow of `make pnr` up to
-global placement (`make tool-pnr-flow PNR_UNIT=bol_top
-PNR_GOAL=3_3_place_gp`, three threads, on a shared machine).
+The figures below were taken by running the steps of `make pnr` as their own
+make targets, one at a time on a shared machine with three threads: the
+lane box name, then the lane's synthesis and layout to its abstract, then
+the top's synthesis and layout. The lane's first layout had no hold margin
+and missed hold at the slow corner by 5.6 ps (total -11.3 ps), on its table
+write ports into the BP tables' input registers, after the last repair had
+left those paths positive. `syn/layout/config.mk` therefore gives the lane
+a hold repair margin of 20 ps (`HOLD_SLACK_MARGIN`), and the lane was laid
+out again from its placement onward (`PNR_RESUME=1`), which gives the row
+below, as `make pnr-check` printed it.
+
+| Block | Cells | Area (um2) | Setup WNS/TNS, WC | Hold WNS/TNS, WC | Setup WNS/TNS, BC | Hold WNS/TNS, BC | DRC, unrouted nets | Equivalence |
+|---|---|---|---|---|---|---|---|---|
+| `bol_lane` (MAX_QUBITS 512, MAX_GENS 256, NUM_ENGINES 2, HAS_BP 1, HAS_READOUT 1, 154 RAM macros), as `bol_lane__0a91623d72d2fd6d` | 632,477 | 112,522.4 | +200.8 / 0 ps | +22.8 / 0 ps | +562.4 / 0 ps | +3.4 / 0 ps | 0, 0 | not finished (see below) |
+| `bol_top` (`PARAMS_layout`, two lane blocks, second layout) | 493,673 | 638,950.7 | -1,282.8 / -143,792.1 ps | -26.7 / -2,393.3 ps | -163.6 / -189.7 ps | -18.4 / -1,793.8 ps | 0, 0 | not finished (see below) |
+
+Cells and area count every placed cell but taps and fillers, after repair
+and clock tree synthesis, and include the RAM macros (and, at the top, the
+two lane blocks as two cells).
+
+The lane synthesizes to 483,503 cells (97,468 um2, 83,348 registers, 154
+RAM macros) and is laid out on a die of 536 um square. Its clock tree
+reaches its flops and macros between 268 and 714 ps at the slow corner.
+The repairs put 97,020 hold buffers into it (90,968 after the clock tree,
+44 more there and 6,008 after global routing), which is most of the
+difference between its cells after synthesis and after layout. The lane's
+own layout took these steps:
 
 | Step | Wall time | Peak memory |
 |---|---|---|
-| Synthesis (three threads) | 4 min 49 s | 5.7 GB |
-| Netlist to database | 16 s | 2.3 GB |
-| Floorplan, with the repair before placement | 1 min 51 s | 6.4 GB |
-| Macro placement | 2 min 15 s | 5.0 GB |
-| Taps and power grid | 24 s | 2.4 GB |
-| Global placement without and with the pins | 18 min 22 s | 11.3 GB |
-| Floorplan to global placement, in all | 23 min 32 s | 11.3 GB |
+| Synthesis | 2 min 27 s | 2.4 GB |
+| Floorplan, macro placement, taps and power grid | 2 min 27 s | 2.2 GB |
+| Placement | 3 min 41 s | 4.0 GB |
+| Clock tree and its repair | 4 min 7 s | 5.3 GB |
+| Global routing and its repair | 2 min 23 s | 5.6 GB |
+| Detailed routing | 2 min 58 s | 7.5 GB |
+| Fill, final report and GDS merge | 2 min 51 s | 5.5 GB |
+| Abstract and timing models | 1 min 54 s | 4.8 GB |
+| Layout steps in all | 20 min 21 s | 7.5 GB |
 
-The die is 848 um square. After global placement the router's estimate put
-the fullest 1% of the routing at 0.97 of its target, and the timing estimate
-before any repair showed a worst setup slack of -444 ps (total -34.1 ns)
-with ideal clocks. The worst path runs from a BP placement-table macro of
-the Z lane, at the die's edge, to logic near the die's centre and back to
-the enable of the same table's other macro. It is the BP seed unit's choice
-of its next placement-table read, which depends on the entry just read in
-the same cycle.
+An equivalence check of the routed lane against its RTL (`make eq
+PNR_UNIT=bol_lane`, two threads) passed 9.7 GB after six minutes of search
+and was stopped, to keep the machine's memory for the other work on it. An
+earlier attempt on one thread had reached 5.9 GB after 13 minutes when it
+was stopped for the same reason. The lane therefore has no equivalence
+result. The check of each unit of the lane in `make eq-unit` passed (see
+Unit by unit), but that does not cover the lane's netlist.
+
+The top synthesizes to 367,485 cells (52,453 um2, 83,932 registers) with the
+two lanes as boxes. Its first layout let the flow's macro placer place the
+blocks on a die of 1,123 um square at 50% utilization. The placer put them
+one above the other, 81 and 116 um from the die's left edge, and the top's
+own cells went into the column about 470 um wide to their right and the
+strips around them. The lane's own pin placement had put its 2,543 signal
+pins on its right (1,292) and bottom (1,163) edges, with 81 on the top and 7
+on the left, so the X lane's bottom pins faced a strip 39 um high at the
+die's edge and the Z lane's faced a channel 8 um high between the two
+blocks. After detailed placement the timing estimate with ideal clocks
+showed a worst setup slack of -4,729 ps (total -20,943 ns, 38,652
+endpoints). The worst paths ran from the readout decoder's control state
+into the Z lane's readout datapath, through 73 cells, 52 of them slew
+buffers, and from the syndrome ingest into the Z lane block's round inputs,
+whose last wire had a slew of 3.9 ns after global placement. That run was
+stopped at the start of clock tree synthesis. These paths come from the
+floorplan. The readout decoder met the clock when laid out alone with both
+its lanes, and the lane met it as a block, so no RTL change is proposed for
+them. The first layout's steps took:
+
+| Step | Wall time | Peak memory |
+|---|---|---|
+| Synthesis (two threads, beside the lane's layout) | 1 min 41 s | 1.9 GB |
+| Floorplan, macro placement, taps and power grid | 3 min 19 s | 1.8 GB |
+| Placement | 24 min 24 s | 4.5 GB |
+
+These steps ran while the machine's load was about 24 on eight cores, and
+each used well under one core on average, so their wall times are long for
+their size.
+
+The second layout of the top used the die and the block placement that
+`syn/layout/config.mk` now gives (`make tool-pnr-flow PNR_UNIT=bol_top`,
+resumed after its floorplan with `PNR_RESUME=1`). After detailed placement
+its worst setup slack with ideal clocks was -599 ps (total -164.4 ns, 778
+endpoints), against -4,729 ps in the first layout. The worst path runs from
+the X lane's `idle` output through the top's round start (`round_take`, the
+AND of both lanes' and the readout decoder's `idle`) into the Z lane's
+`round_start` input. A lane's `idle` is its termination control's
+`lane_clean`, formed from its state and from the selector, hash set and
+sweep flags, and its `round_start` feeds its `round_accept` and the
+registers that latch the round. So one cycle holds logic of both lanes and
+of the top, while each lane was laid out to use all of the period but the
+500 ps port delay on its side. The proposed RTL fix is to drive `idle` from
+a register that is loaded with the next cycle's `lane_clean`, so that the
+output leaves the lane straight from a flop and a round starts in the same
+cycle as now.
+
+Clock tree synthesis built a tree of 3,101 buffers to 83,934 sinks, the two
+lane blocks' clock pins among them, with latencies from 798 to 1,504 ps, up
+to 43 levels and slews of up to 793 ps on two nets. The tree reaches each
+lane's clock pin about 720 ps before the top's flops (779 ps at the Z lane
+against 1,498 ps at a table loader flop), which allows for the lane's own
+tree (431 to 714 ps in its timing model). The top's port delays count from
+the clock port, so with the top's flops clocked about 1.5 ns after it the
+worst setup slack after the tree was -2,014 ps (total -406.5 ns, 1,629
+endpoints), on the host port's ready outputs. The repair after the tree put
+in 1,811 buffers and 50,485 hold buffers (for 7,040 endpoints with hold
+violations) and left a worst setup slack of -1,883 ps (total -2,676.6 ns,
+4,749 endpoints) and no hold violation. The worst path runs from the X lane
+block to `s_axi_awready`. So the top needs its port delays counted from the
+clock at its own flops, as the units' are, or a clock tree with less
+latency, before its timing means anything, and the round start path needs
+the RTL fix above.
+
+Global routing and its repair put in 38,978 more hold buffers and left
+-1,523 ps (total -77.8 ns, 753 endpoints). The detailed router then finished
+with no DRC violation and no unrouted net, and the final report gave the row
+in the table above. At the slow corner the worst setup path still runs from
+the X lane block to `s_axi_awready`, and the worst hold path runs from the X
+lane block into a `slot_check_reg` flop of the readout decoder's X lane
+datapath, which lost its slack only with the routed parasitics, as the
+lane's own table write paths did. The top's layout steps took:
+
+| Step | Wall time | Peak memory |
+|---|---|---|
+| Floorplan, block placement, taps and power grid | 1 min 44 s | 1.8 GB |
+| Placement | 6 min 19 s | 3.9 GB |
+| Clock tree and its repair | 5 min 50 s | 5.8 GB |
+| Global routing and its repair | 3 min 16 s | 7.7 GB |
+| Detailed routing | 2 min 50 s | 6.5 GB |
+| Fill and final report | 1 min 14 s | 5.8 GB |
+
+An equivalence check of the routed top against its RTL with the lanes as
+black boxes (`make eq PNR_UNIT=bol_top`, two threads) was started while the
+flow merged the GDS, and was stopped after about a minute, when the two
+together passed 9.7 GB. The top therefore has no equivalence result either.
+
+### Flat trial
+
+Before the two-level layout, the whole layout build was synthesized flat to
+1,573,976 cells (281,827 um2, 314,979 registers, 308 RAM macros) and run up
+to global placement on a die of 848 um square
+(`make tool-pnr-flow PNR_UNIT=bol_top PNR_GOAL=3_3_place_gp` on the flat
+netlist, three threads). Floorplan to global placement took 23 min 32 s,
+global placement alone 18 min 22 s, and the peak memory of a step was
+11.3 GB. The detailed router was expected to need 17 to 22 GB at that size,
+and an equivalence check of that netlist against the RTL passed 12 GB after
+three minutes of search and was stopped. The timing estimate after global
+placement, before any repair, showed a worst setup slack of -444 ps (total
+-34.1 ns) with ideal clocks, on the BP seed unit's choice of its next
+placement-table read, which depends on the entry just read in the same
+cycle. The Z lane's placement-table macros sat at the die's edge and the
+logic near its centre. In the routed lane block this path (from one
+placement-table macro's read data to the other macro's enable) meets the
+clock with 688 ps of slack at the slow corner, so it needs no change to the
+RTL at this size.
 
 In the unit runs of `make pnr-unit` the detailed router used the most memory
 of any step: 1.3 GB for the collector (55,871 cells after synthesis) and
 6.6 GB for the whole BP pre-decoder (394,737), against 0.7 GB and 3.1 GB in
-global placement. An equivalence check of the trial's synthesized netlist
-against the RTL, run the way `make eq` runs it on a routed netlist
-(`make tool-eq` with the synthesized netlist in place of the routed one),
-was stopped after three minutes of search, when it had passed 12 GB.
+global placement.
 
 ### Unit by unit
 
@@ -398,7 +551,7 @@ each must fail with, so that `make test` counts them apart from new failures.
 |---|---|
 | The full build's timing of the whole netlist fails at the slow corner (`make synth`) | The synthesis estimate meets 1.876 ns by 4 ps (two runs of the same RTL, identical figures), but the stricter timing of the whole netlist with ideal clocks and wires by fan-out lists 6,811 endpoints with negative slack, worst -262 ps. Two attempts were made on this RTL. The hash-set probe was split into a read stage and a grant stage with forwarded writes, which took the estimate from -213 ps to -17 ps. The walk's next check was then picked by a tree instead of a carry chain, the walk's probe outcomes were taken from flops, and the queue push was registered, which gave the +4 ps estimate and cost about 16 cycles at the 99th percentile of use case 1. The paths left are the table loader's write register into the check-to-generator RAM address of each lane (-262 ps, 200 endpoints, a fan-out of the load path) and the hash set's forwarded bucket compare into its stage rows, its buckets and the walk's entry registers (worst -183 ps). The next step is a register on the loader's RAM address and a grant that takes its forwarded rows from a registered compare |
 | Use case 1 meets its target with no margin | On the lean build 297 of 300 rounds end within 800 cycles, exactly the 99% asked for. The registered queue push of the collector's second timing change added about one cycle to each epoch after a commit and 16 cycles at the 99th percentile, so another seed set could miss the target |
-| Whole-block layout not finished | `make pnr` lays out the whole layout build, but it has been run only to global placement on the 1,573,976-cell netlist (see Layout), so the block has no routed layout, no timing after the clock tree and no equivalence proof of a routed netlist. Laid out flat at that size, the detailed router and the equivalence check are each expected to need more than 12 GB (see Layout). The unit layouts of `make pnr-unit` count each unit's port delays from the clock at one of its own flops, which holds only if the block's clock tree reaches every unit within the hold margins, and no finished layout of the whole block checks that yet |
+| Whole-block layout misses timing | `make pnr` lays out one lane as a hard block and then the top with two instances of it (see Layout). The lane block is routed with no DRC violation or unrouted net and meets setup and hold at both corners. The top is routed with no DRC violation or unrouted net, but misses setup by 1,282.8 ps and hold by 26.7 ps at the slow corner, and setup by 163.6 ps and hold by 18.4 ps at the fast one. Its port delays count from the clock port while its flops are clocked about 1.4 to 1.5 ns later, behind the lane blocks' own trees, and the lanes' `idle` outputs reach the other lane's `round_start` input through the top's round start in one cycle, which needs `idle` driven from a register (see Layout). Neither block has an equivalence result, because each check passed the memory allowed for it (9.7 GB) and was stopped. The unit layouts of `make pnr-unit` and the lane count their port delays from the clock at one of their own flops, and the routed top, which times the lanes' ports on its own tree, misses hold at the readout decoder's inputs from the X lane by up to 26.7 ps |
 | Gate-level rounds in two states only | The rounds tests of `make gate-sim` run on a compiled two-state model of the netlist, so an unknown value that reaches an output during a round cannot show there. Only the reset check runs in four states. The four-state simulator takes about 0.75 cycles per second on this netlist, so the 400-qubit rounds (24,405 cycles) would take about 9 hours in it and were not run. `make gate-sim-four-state` runs the 13-qubit rounds in four states in about an hour and was not run on the current netlist |
 | Lane proof of SPEC-INV-2 and SPEC-INV-3 not finished | The lane proof (`make formal-full`) is stated to 77 cycles, which hold the second commit and the rescore after it, but its runs stopped at steps 29 to 34, before the first commit completes (step 33 in the unguided cover); each step past the first selection took 1.5 to 2 times the solver time of the one before. SPEC-INV-2's weight check and SPEC-INV-3 past the first epoch rest on the bound assertions in simulation. The proof is on one fixed code, its commit covers are guided, and it uses the hash-set stand-in, whose rules the unbounded hash set proof shows the real set keeps. The three lane proof tasks reach the two-hour limit, so `make formal-full` fails. The four-generator collector proof of `make formal-full` has not been run to its end (no failure in steps 0 to 12) |
 | Readout toggle queue proof rests on an assumption | The proof that the eight-entry queue never overflows assumes that at most six toggles reach it after the last cycle in which it showed room, which is read from the lane's handling of seeds and commits and is not proved on the lane. A bound assertion checks the queue in every test |
