@@ -267,13 +267,14 @@ and missed hold at the slow corner by 5.6 ps (total -11.3 ps), on its table
 write ports into the BP tables' input registers, after the last repair had
 left those paths positive. `syn/layout/config.mk` therefore gives the lane
 a hold repair margin of 20 ps (`HOLD_SLACK_MARGIN`), and the lane was laid
-out again from its placement onward (`PNR_RESUME=1`), which gives the row
-below, as `make pnr-check` printed it.
+out again from its placement onward (`PNR_RESUME=1`), which gives the
+lane's row below. The top's row is that of its second layout (see below).
+`make pnr-check` printed both rows.
 
 | Block | Cells | Area (um2) | Setup WNS/TNS, WC | Hold WNS/TNS, WC | Setup WNS/TNS, BC | Hold WNS/TNS, BC | DRC, unrouted nets | Equivalence |
 |---|---|---|---|---|---|---|---|---|
 | `bol_lane` (MAX_QUBITS 512, MAX_GENS 256, NUM_ENGINES 2, HAS_BP 1, HAS_READOUT 1, 154 RAM macros), as `bol_lane__0a91623d72d2fd6d` | 632,477 | 112,522.4 | +200.8 / 0 ps | +22.8 / 0 ps | +562.4 / 0 ps | +3.4 / 0 ps | 0, 0 | not finished (see below) |
-| `bol_top` (`PARAMS_layout`, two lane blocks, second layout) | 493,673 | 638,950.7 | -1,282.8 / -143,792.1 ps | -26.7 / -2,393.3 ps | -163.6 / -189.7 ps | -18.4 / -1,793.8 ps | 0, 0 | not finished (see below) |
+| `bol_top` (`PARAMS_layout`, two lane blocks, second layout) | 493,673 | 638,950.7 | -1,282.8 / -143,792.1 ps | -26.7 / -2,393.3 ps | -163.6 / -189.7 ps | -18.4 / -1,793.8 ps | 0, 0 | equivalent, lanes as black boxes |
 
 Cells and area count every placed cell but taps and fillers, after repair
 and clock tree synthesis, and include the RAM macros (and, at the top, the
@@ -388,11 +389,12 @@ lane's own table write paths did. The top's layout steps took:
 | Global routing and its repair | 3 min 16 s | 7.7 GB |
 | Detailed routing | 2 min 50 s | 6.5 GB |
 | Fill and final report | 1 min 14 s | 5.8 GB |
+| GDS merge, with the lane's GDS | 3 min 33 s | 5.6 GB |
 
-An equivalence check of the routed top against its RTL with the lanes as
-black boxes (`make eq PNR_UNIT=bol_top`, two threads) was started while the
-flow merged the GDS, and was stopped after about a minute, when the two
-together passed 9.7 GB. The top therefore has no equivalence result either.
+`make eq PNR_UNIT=bol_top` (three threads, run alone) proved the routed top
+equal to its RTL, with the two lanes as black boxes compared at their pins,
+in 3 min 42 s with a peak of 6.0 GB in its largest process. A first attempt
+beside the flow's GDS merge was stopped when the two together passed 9.7 GB.
 
 ### Flat trial
 
@@ -551,7 +553,7 @@ each must fail with, so that `make test` counts them apart from new failures.
 |---|---|
 | The full build's timing of the whole netlist fails at the slow corner (`make synth`) | The synthesis estimate meets 1.876 ns by 4 ps (two runs of the same RTL, identical figures), but the stricter timing of the whole netlist with ideal clocks and wires by fan-out lists 6,811 endpoints with negative slack, worst -262 ps. Two attempts were made on this RTL. The hash-set probe was split into a read stage and a grant stage with forwarded writes, which took the estimate from -213 ps to -17 ps. The walk's next check was then picked by a tree instead of a carry chain, the walk's probe outcomes were taken from flops, and the queue push was registered, which gave the +4 ps estimate and cost about 16 cycles at the 99th percentile of use case 1. The paths left are the table loader's write register into the check-to-generator RAM address of each lane (-262 ps, 200 endpoints, a fan-out of the load path) and the hash set's forwarded bucket compare into its stage rows, its buckets and the walk's entry registers (worst -183 ps). The next step is a register on the loader's RAM address and a grant that takes its forwarded rows from a registered compare |
 | Use case 1 meets its target with no margin | On the lean build 297 of 300 rounds end within 800 cycles, exactly the 99% asked for. The registered queue push of the collector's second timing change added about one cycle to each epoch after a commit and 16 cycles at the 99th percentile, so another seed set could miss the target |
-| Whole-block layout misses timing | `make pnr` lays out one lane as a hard block and then the top with two instances of it (see Layout). The lane block is routed with no DRC violation or unrouted net and meets setup and hold at both corners. The top is routed with no DRC violation or unrouted net, but misses setup by 1,282.8 ps and hold by 26.7 ps at the slow corner, and setup by 163.6 ps and hold by 18.4 ps at the fast one. Its port delays count from the clock port while its flops are clocked about 1.4 to 1.5 ns later, behind the lane blocks' own trees, and the lanes' `idle` outputs reach the other lane's `round_start` input through the top's round start in one cycle, which needs `idle` driven from a register (see Layout). Neither block has an equivalence result, because each check passed the memory allowed for it (9.7 GB) and was stopped. The unit layouts of `make pnr-unit` and the lane count their port delays from the clock at one of their own flops, and the routed top, which times the lanes' ports on its own tree, misses hold at the readout decoder's inputs from the X lane by up to 26.7 ps |
+| Whole-block layout misses timing | `make pnr` lays out one lane as a hard block and then the top with two instances of it (see Layout). The lane block is routed with no DRC violation or unrouted net and meets setup and hold at both corners. The top is routed with no DRC violation or unrouted net, but misses setup by 1,282.8 ps and hold by 26.7 ps at the slow corner, and setup by 163.6 ps and hold by 18.4 ps at the fast one. Its port delays count from the clock port while its flops are clocked about 1.4 to 1.5 ns later, behind the lane blocks' own trees, and the lanes' `idle` outputs reach the other lane's `round_start` input through the top's round start in one cycle, which needs `idle` driven from a register (see Layout). `make eq` proved the routed top equal to its RTL with the lanes as black boxes, but the lane's own check passed the memory allowed for it (9.7 GB) and was stopped, so the lane has no equivalence result. The unit layouts of `make pnr-unit` and the lane count their port delays from the clock at one of their own flops, and the routed top, which times the lanes' ports on its own tree, misses hold at the readout decoder's inputs from the X lane by up to 26.7 ps |
 | Gate-level rounds in two states only | The rounds tests of `make gate-sim` run on a compiled two-state model of the netlist, so an unknown value that reaches an output during a round cannot show there. Only the reset check runs in four states. The four-state simulator takes about 0.75 cycles per second on this netlist, so the 400-qubit rounds (24,405 cycles) would take about 9 hours in it and were not run. `make gate-sim-four-state` runs the 13-qubit rounds in four states in about an hour and was not run on the current netlist |
 | Lane proof of SPEC-INV-2 and SPEC-INV-3 not finished | The lane proof (`make formal-full`) is stated to 77 cycles, which hold the second commit and the rescore after it, but its runs stopped at steps 29 to 34, before the first commit completes (step 33 in the unguided cover); each step past the first selection took 1.5 to 2 times the solver time of the one before. SPEC-INV-2's weight check and SPEC-INV-3 past the first epoch rest on the bound assertions in simulation. The proof is on one fixed code, its commit covers are guided, and it uses the hash-set stand-in, whose rules the unbounded hash set proof shows the real set keeps. The three lane proof tasks reach the two-hour limit, so `make formal-full` fails. The four-generator collector proof of `make formal-full` has not been run to its end (no failure in steps 0 to 12) |
 | Readout toggle queue proof rests on an assumption | The proof that the eight-entry queue never overflows assumes that at most six toggles reach it after the last cycle in which it showed room, which is read from the lane's handling of seeds and commits and is not proved on the lane. A bound assertion checks the queue in every test |
