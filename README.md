@@ -300,13 +300,14 @@ own layout took these steps:
 | Abstract and timing models | 1 min 54 s | 4.8 GB |
 | Layout steps in all | 20 min 21 s | 7.5 GB |
 
-An equivalence check of the routed lane against its RTL (`make eq
-PNR_UNIT=bol_lane`, two threads) passed 9.7 GB after six minutes of search
-and was stopped, to keep the machine's memory for the other work on it. An
-earlier attempt on one thread had reached 5.9 GB after 13 minutes when it
-was stopped for the same reason. The lane therefore has no equivalence
+`make eq PNR_UNIT=bol_lane` did not reach an answer within the 9.5 GB that
+it was allowed beside other work on the machine. Run alone, it passed 9.5 GB
+after six minutes of search on one thread and after six minutes on two, and
+on one thread beside the top's placement it had reached 5.9 GB after 13
+minutes. Each run was stopped there. The lane therefore has no equivalence
 result. The check of each unit of the lane in `make eq-unit` passed (see
-Unit by unit), but that does not cover the lane's netlist.
+Unit by unit), but that does not cover the lane's netlist, whose check needs
+a machine with more free memory.
 
 The top synthesizes to 367,485 cells (52,453 um2, 83,932 registers) with the
 two lanes as boxes. Its first layout let the flow's macro placer place the
@@ -553,7 +554,7 @@ each must fail with, so that `make test` counts them apart from new failures.
 |---|---|
 | The full build's timing of the whole netlist fails at the slow corner (`make synth`) | The synthesis estimate meets 1.876 ns by 4 ps (two runs of the same RTL, identical figures), but the stricter timing of the whole netlist with ideal clocks and wires by fan-out lists 6,811 endpoints with negative slack, worst -262 ps. Two attempts were made on this RTL. The hash-set probe was split into a read stage and a grant stage with forwarded writes, which took the estimate from -213 ps to -17 ps. The walk's next check was then picked by a tree instead of a carry chain, the walk's probe outcomes were taken from flops, and the queue push was registered, which gave the +4 ps estimate and cost about 16 cycles at the 99th percentile of use case 1. The paths left are the table loader's write register into the check-to-generator RAM address of each lane (-262 ps, 200 endpoints, a fan-out of the load path) and the hash set's forwarded bucket compare into its stage rows, its buckets and the walk's entry registers (worst -183 ps). The next step is a register on the loader's RAM address and a grant that takes its forwarded rows from a registered compare |
 | Use case 1 meets its target with no margin | On the lean build 297 of 300 rounds end within 800 cycles, exactly the 99% asked for. The registered queue push of the collector's second timing change added about one cycle to each epoch after a commit and 16 cycles at the 99th percentile, so another seed set could miss the target |
-| Whole-block layout misses timing | `make pnr` lays out one lane as a hard block and then the top with two instances of it (see Layout). The lane block is routed with no DRC violation or unrouted net and meets setup and hold at both corners. The top is routed with no DRC violation or unrouted net, but misses setup by 1,282.8 ps and hold by 26.7 ps at the slow corner, and setup by 163.6 ps and hold by 18.4 ps at the fast one. Its port delays count from the clock port while its flops are clocked about 1.4 to 1.5 ns later, behind the lane blocks' own trees, and the lanes' `idle` outputs reach the other lane's `round_start` input through the top's round start in one cycle, which needs `idle` driven from a register (see Layout). `make eq` proved the routed top equal to its RTL with the lanes as black boxes, but the lane's own check passed the memory allowed for it (9.7 GB) and was stopped, so the lane has no equivalence result. The unit layouts of `make pnr-unit` and the lane count their port delays from the clock at one of their own flops, and the routed top, which times the lanes' ports on its own tree, misses hold at the readout decoder's inputs from the X lane by up to 26.7 ps |
+| Whole-block layout misses timing | `make pnr` lays out one lane as a hard block and then the top with two instances of it (see Layout). The lane block is routed with no DRC violation or unrouted net and meets setup and hold at both corners. The top is routed with no DRC violation or unrouted net, but misses setup by 1,282.8 ps and hold by 26.7 ps at the slow corner, and setup by 163.6 ps and hold by 18.4 ps at the fast one. Its port delays count from the clock port while its flops are clocked about 1.4 to 1.5 ns later, behind the lane blocks' own trees, and the lanes' `idle` outputs reach the other lane's `round_start` input through the top's round start in one cycle, which needs `idle` driven from a register (see Layout). `make eq` proved the routed top equal to its RTL with the lanes as black boxes, but the lane's own check passed the 9.5 GB allowed for it in three attempts and was stopped, so the lane has no equivalence result. The unit layouts of `make pnr-unit` and the lane count their port delays from the clock at one of their own flops, and the routed top, which times the lanes' ports on its own tree, misses hold at the readout decoder's inputs from the X lane by up to 26.7 ps |
 | Gate-level rounds in two states only | The rounds tests of `make gate-sim` run on a compiled two-state model of the netlist, so an unknown value that reaches an output during a round cannot show there. Only the reset check runs in four states. The four-state simulator takes about 0.75 cycles per second on this netlist, so the 400-qubit rounds (24,405 cycles) would take about 9 hours in it and were not run. `make gate-sim-four-state` runs the 13-qubit rounds in four states in about an hour and was not run on the current netlist |
 | Lane proof of SPEC-INV-2 and SPEC-INV-3 not finished | The lane proof (`make formal-full`) is stated to 77 cycles, which hold the second commit and the rescore after it, but its runs stopped at steps 29 to 34, before the first commit completes (step 33 in the unguided cover); each step past the first selection took 1.5 to 2 times the solver time of the one before. SPEC-INV-2's weight check and SPEC-INV-3 past the first epoch rest on the bound assertions in simulation. The proof is on one fixed code, its commit covers are guided, and it uses the hash-set stand-in, whose rules the unbounded hash set proof shows the real set keeps. The three lane proof tasks reach the two-hour limit, so `make formal-full` fails. The four-generator collector proof of `make formal-full` has not been run to its end (no failure in steps 0 to 12) |
 | Readout toggle queue proof rests on an assumption | The proof that the eight-entry queue never overflows assumes that at most six toggles reach it after the last cycle in which it showed room, which is read from the lane's handling of seeds and commits and is not proved on the lane. A bound assertion checks the queue in every test |
