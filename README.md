@@ -364,7 +364,7 @@ against 1,498 ps at a table loader flop), which allows for the lane's own
 tree (431 to 714 ps in its timing model). The top's port delays count from
 the clock port, so with the top's flops clocked about 1.5 ns after it the
 worst setup slack after the tree was -2,014 ps (total -406.5 ns, 1,629
-endpoints), on the host port's ready outputs. The repair after the tree put
+endpoints), worst on the host port's `s_axi_awready` output. The repair after the tree put
 in 1,811 buffers and 50,485 hold buffers (for 7,040 endpoints with hold
 violations) and left a worst setup slack of -1,883 ps (total -2,676.6 ns,
 4,749 endpoints) and no hold violation. The worst path runs from the X lane
