@@ -411,7 +411,8 @@ beside the flow's GDS merge was stopped when the two together passed 9.7 GB.
 
 ### Flat trial
 
-Before the two-level layout, the whole layout build was synthesized flat to
+Before the two-level layout, the whole layout build of release 1.0, whose
+BP check processors still held 64 check states, was synthesized flat to
 1,573,976 cells (281,827 um2, 314,979 registers, 308 RAM macros) and run up
 to global placement on a die of 848 um square
 (`make tool-pnr-flow PNR_UNIT=bol_top PNR_GOAL=3_3_place_gp` on the flat
