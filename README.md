@@ -193,7 +193,7 @@ test module names the model of each of its tests.
 | Decode at the build limits, lean build (2,048 qubits, 1,024 generators per type, every generator of weight 8 with 16 adjacent checks) | bit for bit | 4 rounds at 0.5% and a probe, equal to the model, all CONVERGED or ZERO | `make test` (`test_decode_at_build_limits`) |
 | Zero syndrome, last syndrome beat to Z status beat | 40 cycles | 8 cycles | `make test` (`test_zero_syndrome_latency`) |
 | Full build (BP, readout, four engines), slow corner, 1.876 ns | no negative slack | two runs of the same RTL, identical: the timing of the whole netlist with ideal clocks and wires by fan-out lists no endpoint with negative slack, and the synthesis estimate meets the clock by 9 ps; 2,443,607 cells, 366,158 registers, 491,257 um2 | `make synth` |
-| Layout build (512 qubits, 256 generators, two engines, BP and readout), cells after synthesis | none stated | one lane 483,503 cells and the top with the two lanes as black boxes 367,485, so 1,334,491 in all, against 1,573,976 for release 1.0, whose BP check processors held 64 check states; BP pre-decoder of one lane alone 272,538 cells against 394,737 | `make pnr` (its synthesis steps), `make tool-synth-unit` for the BP pre-decoder |
+| Layout build (512 qubits, 256 generators, two engines, BP and readout), cells after synthesis | none stated | one lane 483,503 cells and the top with the two lanes as black boxes 367,485, so 1,334,491 in all, against 1,573,976 for release 1.0, whose BP check processors held 64 check states | `make pnr` (its synthesis steps) |
 | Scoring engine alone (1,024 generators), slow corner | no negative slack | +122 ps (estimate), 40,770 cells, no endpoint with negative slack in the whole-netlist timing | `make synth-units` |
 | Selector alone (1,024 generators, four engines), slow corner | no negative slack | +100 ps (estimate), 135,942 cells, no endpoint with negative slack in the whole-netlist timing | `make synth-units` |
 | BP pre-decoder alone (2,048 qubits), slow corner | no negative slack | +38 ps (estimate), 488,536 cells, no endpoint with negative slack in the whole-netlist timing | `make synth-units` |
