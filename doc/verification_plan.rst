@@ -432,61 +432,68 @@ more than twice the CPU time.
 Measured CI time
 ~~~~~~~~~~~~~~~~
 
-``.ci/run`` was run on the released tree in clean clones with an empty
-HOME and a cold ccache, on an eight-core machine: on two cores
-(``taskset -c 0,1``), and, while that run was going, on the other six
-(``taskset -c 2-7``), then on all eight with nothing else running. The
-trees differ only in the README, the verification plan and the layout
-settings, which CI does not read.
+``.ci/run`` was run on the current tree in clean clones with an empty HOME
+and a cold ccache, on an eight-core machine: once on two cores
+(``taskset -c 0,1``) while other runs of the team were kept on the other
+six, and once on all eight with nothing else running. The two-core clone
+was taken at an earlier commit of the same RTL and tests (e048e2b). It
+differs from the current tree in the mutant table's line numbers, the
+recorded proofs of M21, M24 and M39, the four-generator collector proof of
+``make formal-full`` and the layout scripts, and its ``.ci/run`` lacked the
+wait for a package manager lock.
 
 .. list-table::
    :header-rows: 1
-   :widths: 34 22 22 22
+   :widths: 40 30 30
 
    * - Target
      - Two cores (s)
-     - Six cores (s)
      - Eight cores (s)
    * - ``make lint``
-     - 172
-     - 98
-     - 94
+     - 108
+     - 86
    * - ``make test``
-     - 4,296
-     - 1,604
-     - 1,394
+     - 1,980
+     - 656
    * - ``make elab``
-     - 12
-     - 14
-     - 13
+     - 8
+     - 7
    * - ``make coverage``
      - 2
-     - 3
-     - 3
+     - 2
    * - ``make formal``
-     - 106
-     - 68
-     - 65
+     - 312
+     - 152
    * - ``make mutants-ci``
-     - 962
-     - 615
-     - 625
+     - 665
+     - 348
    * - ``.ci/run`` in all
-     - 5,553 (93 minutes)
-     - 2,406 (40 minutes)
-     - 2,199 (37 minutes)
+     - 3,082 (51 minutes)
+     - 1,253 (21 minutes)
 
-All three runs passed. ``make test`` passed 518 tests with none failed,
-``make coverage`` counted 1,944 of 1,981 lines (98.1%), 954 of 962 branches
-(99.2%) and 36 of 36 cover points, ``make formal`` passed its 8 tasks, and
-``make mutants-ci`` killed 38 rows, found 3 proved equivalent and 1 waived.
-The two-core run is over the 90 minutes that CI must keep to on two cores
-(see the README, Known issues). The two-core run of the tree before the
-cuts below took 6,943 s (116 minutes): ``make lint`` 147 s, ``make test``
-5,112 s, ``make elab`` 17 s, ``make coverage`` 4 s, ``make formal`` 203 s
-and ``make mutants-ci`` 1,454 s.
+In the two-core run ``make test`` passed 535 tests with none failed
+(3,837 s of CPU over its suites), ``make coverage`` counted 2,027 of 2,069
+lines (98.0%), 1,004 of 1,014 branches (99.0%) and 36 of 36 cover points,
+and ``make formal`` passed its 14 tasks. ``make mutants-ci`` killed 38
+rows, found 1 waived and failed M21, M24 and M39, whose recorded proofs
+were of the RTL before the BP check store was sized to the build (their
+fingerprints cover ``bol_defs.vh``). ``make mutants-prove`` then proved the
+three rows again (M21 in 3,064 s, M24 in 2,485 s and M39 in 2,629 s), and
+the three rows passed in ``make mutants-ci``'s mode on the current tree.
+The eight-core run, of commit d4c2a74, passed every target: ``make test``
+passed 535 tests with none failed (3,965 s of CPU), coverage and formal gave
+the same figures, and ``make mutants-ci`` killed 38 rows, found 3 proved
+equivalent (M21, M24 and M39) and 1 waived (M46).
 
-The cuts were these. The collector bench at 1,024 generators left CI, and
+Before the cuts described in "Top-level suites after the load cuts", the
+released tree took 5,553 s on two cores (``make test`` 4,296 s) and
+2,199 s on eight. A run on six cores of the same commit as the two-core
+run passed ``make test`` in 734 s and ``make formal`` in 145 s, and then
+stopped in ``make mutants-ci`` when the machine's disk filled with the
+layout runs of the team.
+
+The earlier cuts, which took the two-core run of the tree before them from
+116 to 93 minutes, were these. The collector bench at 1,024 generators left CI, and
 at 300 generators only its set-filling tests stayed. The top-level models
 and the lane and BP benches are compiled at ``-O1``. ``test_random_codes``
 of the BP bench runs each of its nine codes three times instead of five,
@@ -496,8 +503,8 @@ runs its three builds side by side, ``make mutants-ci`` runs the baseline of
 a top-level test on the model of ``make test`` and starts its longest rows
 first, and M35 is killed by a shorter test.
 
-The CPU time of each suite of ``make test`` in the two runs, with the
-earlier two-core run for comparison:
+The CPU time of each suite of ``make test`` in the two-core and six-core
+runs of the released tree, with the run before those cuts for comparison:
 
 .. list-table::
    :header-rows: 1

@@ -126,6 +126,7 @@ make synth            # full build synthesized at the slow corner (not in CI)
 make synth-cells      # full build with its module borders kept, for the cells by unit (not in CI)
 make synth-units      # scoring engine, selector, BP and readout alone (not in CI)
 make test-bp-full     # use case 1 with BP and the BP iteration length at full size (not in CI)
+make test-case1-check # use case 1 on its check seed set (not in CI)
 make test-case4-full  # use case 4 on all 2,000 patterns (not in CI)
 make test-case3-full  # use case 3 with 50 shots on the 1,600-qubit code (not in CI)
 make test-readout-196 # readout of the 196-operator code on the full BP build (not in CI)
@@ -198,11 +199,12 @@ test module names the model of each of its tests.
 | Selector alone (1,024 generators, four engines), slow corner | no negative slack | +100 ps (estimate), 135,942 cells, no endpoint with negative slack in the whole-netlist timing | `make synth-units` |
 | BP pre-decoder alone (2,048 qubits), slow corner | no negative slack | +38 ps (estimate), 488,536 cells, no endpoint with negative slack in the whole-netlist timing | `make synth-units` |
 | Readout decoder alone (2,048 qubits, 256 operators), slow corner | no negative slack | +64 ps (estimate), 349,771 cells; the whole-netlist timing of this unit alone lists 35 endpoints with negative slack, worst -64.8 ps (see Known issues) | `make synth-units` |
-| Mutant table (42 one-line faults, deliberate test bugs on copies of the RTL) | every row killed, or proved equivalent, at most two waived | 38 killed, 3 proved equivalent (M21, M24, M39), 1 waived (M46), none survived or undecided; 962 s on two cores and 615 s on six | `make mutants-ci` |
+| Mutant table (42 one-line faults, deliberate test bugs on copies of the RTL) | every row killed, or proved equivalent, at most two waived | 38 killed, 3 proved equivalent (M21, M24, M39, proofs rerun on the current RTL), 1 waived (M46), none survived or undecided; 348 s on eight cores | `make mutants-ci` |
 | Synthesized layout build (1,573,976 cells), reset from unknown state in the simulator with the kit's cell models, four states | every control output known after reset | the 11 valid, ready and `irq` outputs known at the end of 16 reset cycles and in each of the 8 cycles after it (only `irq` is unknown before the first edge) | `make gate-sim` (`test_reset_from_x`), on the RTL of release 1.0 |
 | Synthesized layout build, three decoded rounds with BP of the 400-qubit code hgp16, compiled two-state model of the netlist with the kit's cell models, every flop drawn at random before reset | bit for bit with the model | 3 rounds checked, 0 mismatches, in 24,405 cycles (20,924 of them the code load, as in RTL simulation), 257 s of simulation at 95 cycles per second, after a model build of 960 s with a peak of 12.5 GB; the whole target, synthesis included, took 53 minutes on a shared machine | `make gate-sim` (`test_gate_rounds`, hgp16), on the RTL of release 1.0 |
 | Synthesized layout build, three decoded rounds with BP of the 13-qubit code surface3, compiled two-state model | bit for bit with the model | 3 rounds checked, 0 mismatches, in 2,780 cycles (2,555 of them the code load), 24 s of simulation | `make gate-sim` (`test_gate_rounds`, surface3), on the RTL of release 1.0 |
 | Synthesized layout build, three decoded rounds of surface3, four states | bit for bit with the model | 3 rounds checked, 0 mismatches, in 2,779 cycles, 3,688 s of simulation at 0.75 cycles per second on a shared machine; measured when `make gate-sim` ran this test in four states, not rerun on the current netlist | `make gate-sim-four-state`, on the RTL of release 1.0 |
+| CI time, `.ci/run` in a clean clone with an empty HOME | 90 minutes on two cores, about 30 on eight | 3,082 s (51 minutes) on two cores (`taskset -c 0,1`), 1,253 s (21 minutes) on eight; targets in the verification plan, Measured CI time | `.ci/run` |
 | Line and branch coverage of the shipped RTL over the CI tests, unit benches and top level | 90% of lines and of branches, every cover point hit | 2,027 of 2,069 lines (98.0%) and 1,004 of 1,014 branches (99.0%), with the exclusions and their reasons in `dv/cover/exclusions.tsv`; 36 of 36 cover points hit, `cp_bp_off_by_register` in the BP unit testbench only; the full-size models are not instrumented | `make coverage` (after `make test`) |
 | Formal proofs in CI (`make formal`, 14 tasks) | proved, depth stated, every cover reached | SPEC-INV-1 on the tracker, the readout toggle queue and the hash set (no generator twice, no bucket past four, forwarded rows) proved without a bound; collector exactly once bounded to 13 cycles at two generators, with its first dispatching epoch (step 10) and first sweep fallback (step 12) inside the bound; output order bounded to 12 cycles; a commit toggles exactly its subset's frame bits and covered checks, with the tracker, proved without a bound; the selector names the best entry since the last clear, bounded to 8 cycles; every cover reached within its proof's depth; the lane's invariants by parts (below) | `make formal` |
 | Scoring engine's best subset, rank and gain for any weight-4 adjacency entry (16 checks) | proved, depth stated | proved without a bound (k-induction, depth 8), 637 s; the selector on two generators bounded to 10 cycles, 110 s | `make formal-full` |
@@ -572,7 +574,6 @@ each must fail with, so that `make test` counts them apart from new failures.
 | Lane proof of SPEC-INV-2 and SPEC-INV-3 narrowed | The lane proof by parts holds the second commit and the rescore after it (80 cycles) only for one round from reset, with at most one fill or held-back lane of the hash set or one stretch of short output room, never both. With every input free it reaches 27 cycles, which hold the first selection but no commit. Either choice left free in every cycle made each step cost about twice the one before. The proof rests on the rules of the scoring engine and selector, which their own proofs show on the real units, is on one fixed code, and uses the hash-set stand-in, whose rules the unbounded hash set proof shows the real set keeps. The four-generator collector proof of `make formal-full`, now bounded to 13 cycles like the two-generator one of `make formal`, does not finish: no failure in steps 0 to 11, and step 12 was still open after 20 minutes. Every other task of `make formal-full` passed on the current RTL, but this one keeps `make formal-full` from passing |
 | Readout toggle queue proof rests on an assumption | The proof that the eight-entry queue never overflows assumes that at most six toggles reach it after the last cycle in which it showed room, which is read from the lane's handling of seeds and commits and is not proved on the lane. A bound assertion checks the queue in every test |
 | Full-size tests mostly outside CI | Use case 1 with BP, the BP iteration length, use case 4 on all 2,000 patterns, use case 3 on the 1,600-qubit code and the 196-operator readout run by `make test-bp-full`, `make test-case4-full`, `make test-case3-full` and `make test-readout-196`, so CI builds no full-size BP model. CI runs use case 3 with two shots on the 400-qubit code. |
-| CI takes 93 minutes on two cores, over its 90 | `.ci/run` of the released tree passed on two cores (`taskset -c 0,1`) in 5,553 s, with `make test` taking 4,296 s of it, against the 90 minutes asked for. On eight cores it passed in 2,199 s (37 minutes), against an aim of 30. Two rounds of cuts took the two-core run from 116 minutes to this figure. The top-level suites, most of whose time is loading codes through the host port, are the largest part left (see the verification plan, Measured CI time) |
 | Mutant M46 waived | The fault changes only the reset value of the readout walk row, which the idle state overwrites before any walk; it is equivalent by reasoning. An eqy proof was tried and did not finish, because induction does not settle the readout state machine once the row is left unmatched. A second eqy attempt at the readout bench's small build left the partitions that hold the state machine undecided, and its PDR engine reported counterexamples that were not traced |
 | `bol_top.v` and `bol_lane.v` past 600 lines | They stay whole, because about 50 and 90 of their lines are logic and the rest are ports, declarations and instances |
 | Size | BP takes about 489,000 cells per lane and the readout decoder about 347,000 in all, mostly the 64-slot check decode of the walk into 1,024 checks per lane, so the full build is about 2.43 million cells against the plan's 0.9 million (see Cells by unit) |
