@@ -570,6 +570,7 @@ each must fail with, so that `make test` counts them apart from new failures.
 |---|---|
 | Whole-block layout misses timing | `make pnr` lays out one lane as a hard block and then the top with two instances of it (see Layout). The lane block is routed with no DRC violation or unrouted net and meets setup and hold at both corners. The top is routed with no DRC violation or unrouted net, but misses setup by 1,282.8 ps and hold by 26.7 ps at the slow corner, and setup by 163.6 ps and hold by 18.4 ps at the fast one. Its port delays count from the clock port while its flops are clocked about 1.4 to 1.5 ns later, behind the lane blocks' own trees, and the lanes' `idle` outputs reach the other lane's `round_start` input through the top's round start in one cycle, which needs `idle` driven from a register (see Layout). `make eq` proved the routed top equal to its RTL with the lanes as black boxes, but the lane's own check passed the 9.5 GB allowed for it in three attempts and was stopped, so the lane has no equivalence result. The unit layouts of `make pnr-unit` and the lane count their port delays from the clock at one of their own flops, and the routed top, which times the lanes' ports on its own tree, misses hold at the readout decoder's inputs from the X lane by up to 26.7 ps |
 | Readout decoder alone misses the whole-netlist timing (`make synth-units`) | Synthesized alone at full size, the readout decoder meets the clock in the synthesis estimate (+64 ps), but the stricter timing of its whole netlist lists 35 endpoints with negative slack, worst -64.8 ps, from the toggle queue's current entry through the drain pick and the queue pop back into `current_qubits_reg` of `bol_readout_lane`. The full build's flat run, which is the clock figure, lists no endpoint there, and earlier unit runs of the same logic listed none either, so the path sits at the edge of what synthesis closes. It has not yet been cut in the RTL |
+| Some figures are still those of release 1.0 | The unit layouts of `make pnr-unit`, the gate-level runs of `make gate-sim` and `make gate-sim-four-state`, `make test-case3-full`, `make test-readout-196` and `make model-figures` were not run on the current RTL, whose code tables, collector, BP units, readout lane and table loader have changed since. Their rows say so |
 | Gate-level rounds in two states only | The rounds tests of `make gate-sim` run on a compiled two-state model of the netlist, so an unknown value that reaches an output during a round cannot show there. Only the reset check runs in four states. The four-state simulator takes about 0.75 cycles per second on this netlist, so the 400-qubit rounds (24,405 cycles) would take about 9 hours in it and were not run. `make gate-sim-four-state` runs the 13-qubit rounds in four states in about an hour and was not run on the current netlist |
 | Lane proof of SPEC-INV-2 and SPEC-INV-3 narrowed | The lane proof by parts holds the second commit and the rescore after it (80 cycles) only for one round from reset, with at most one fill or held-back lane of the hash set or one stretch of short output room, never both. With every input free it reaches 27 cycles, which hold the first selection but no commit. Either choice left free in every cycle made each step cost about twice the one before. The proof rests on the rules of the scoring engine and selector, which their own proofs show on the real units, is on one fixed code, and uses the hash-set stand-in, whose rules the unbounded hash set proof shows the real set keeps. The four-generator collector proof of `make formal-full`, now bounded to 13 cycles like the two-generator one of `make formal`, does not finish: no failure in steps 0 to 11, and step 12 was still open after 20 minutes. Every other task of `make formal-full` passed on the current RTL, but this one keeps `make formal-full` from passing |
 | Readout toggle queue proof rests on an assumption | The proof that the eight-entry queue never overflows assumes that at most six toggles reach it after the last cycle in which it showed room, which is read from the lane's handling of seeds and commits and is not proved on the lane. A bound assertion checks the queue in every test |
