@@ -1952,6 +1952,9 @@ Bound checkers
        ``a_commit_gain_positive``, ``a_commit_lowers_weight``,
        ``a_scored_once``, ``a_start_when_idle``, ``a_start_clean``,
        ``a_push_with_room``
+   * - ``bol_term_ctrl_chk``
+     - ``a_idle_is_clean`` (the lane's registered idle flag equals its
+       clean state in every cycle; also in the lane proof by parts)
    * - ``bol_top_chk``
      - ``axil_aw_held``, ``axil_w_held``, ``axil_b_held``, ``axil_ar_held``,
        ``axil_r_held``, ``axil_quiet_in_reset``, ``axil_known``,

@@ -14,6 +14,7 @@ module bol_bp (
     tbl_clear_busy,
     chk_start,
     chk_busy,
+    chk_busy_next,
     chk_done,
     chk_violation_valid,
     chk_violation_kind,
@@ -104,6 +105,7 @@ module bol_bp (
   output wire tbl_clear_busy;
   input wire chk_start;
   output wire chk_busy;
+  output wire chk_busy_next;
   output wire chk_done;
   output wire chk_violation_valid;
   output wire [3:0] chk_violation_kind;
@@ -354,6 +356,7 @@ module bol_bp (
       .place_rd_slot   (check_place_rd_slot),
       .place_rd_data   (place_rd_data),
       .busy            (chk_busy),
+      .busy_next       (chk_busy_next),
       .done            (chk_done),
       .violation_valid (chk_violation_valid),
       .violation_kind  (chk_violation_kind),

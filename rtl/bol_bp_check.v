@@ -13,6 +13,7 @@ module bol_bp_check (
     place_rd_slot,
     place_rd_data,
     busy,
+    busy_next,
     done,
     violation_valid,
     violation_kind,
@@ -43,6 +44,7 @@ module bol_bp_check (
   output wire place_rd_en;
   output wire [BOL_QUBIT_W-1:0] place_rd_slot;
   output wire busy;
+  output wire busy_next;
   output wire done;
   output wire violation_valid;
   output wire [3:0] violation_kind;
@@ -568,6 +570,10 @@ module bol_bp_check (
   end
 
   assign busy = walking;
+  // The walk goes on in the next cycle after a start and from every state
+  // but its report, which returns to idle
+  assign busy_next = start || state_reg == WALK_PLACE || state_reg == WALK_MISSING ||
+      state_reg == WALK_SCHED;
   assign done = done_reg;
   assign violation_valid = found_reg;
   assign violation_kind = kind_reg;

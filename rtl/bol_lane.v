@@ -226,6 +226,7 @@ module bol_lane (
   /* verilator lint_on UNUSEDSIGNAL */
   wire round_bp_on;
   wire bp_busy;
+  wire bp_busy_next;
   wire bp_done;
   wire bp_fault;
   wire bp_seed_cut;
@@ -474,6 +475,7 @@ module bol_lane (
       .elapsed         (elapsed),
       .expired         (expired),
       .bp_busy         (bp_busy),
+      .bp_busy_next    (bp_busy_next),
       .bp_start        (bp_start),
       .bp_done         (bp_done),
       .bp_fault        (bp_fault),
@@ -524,6 +526,7 @@ module bol_lane (
       reg active_reg;
       wire bp_clear_busy;
       wire check_busy;
+      wire check_busy_next;
 
       // Hold the round's BP fields until BP starts
       always @(posedge clk) begin
@@ -564,6 +567,7 @@ module bol_lane (
           .tbl_clear_busy      (bp_clear_busy),
           .chk_start           (chk_start),
           .chk_busy            (check_busy),
+          .chk_busy_next       (check_busy_next),
           .chk_done            (chk_done),
           .chk_violation_valid (chk_violation_valid),
           .chk_violation_kind  (chk_violation_kind),
@@ -600,6 +604,9 @@ module bol_lane (
           round_params[BOL_PRM_BP_ITERS_LSB+:BOL_BP_ITERS_W] != {BOL_BP_ITERS_W{1'b0}} &&
           bp_beats != {BOL_BP_BEATS_W{1'b0}};
       assign bp_busy = active_reg | check_busy;
+      // The same flag in the next cycle, for the lane's idle register: the
+      // table check starts between rounds, at a code load's commit
+      assign bp_busy_next = bp_start | (active_reg & ~bp_done) | check_busy_next;
       assign tbl_clear_busy = tables_clear_busy | bp_clear_busy;
     end else begin : g_no_bp
       // Answer the commit check at once with no violation
@@ -612,6 +619,7 @@ module bol_lane (
       assign q2c_rd_index = {BOL_QUBIT_W{1'b0}};
       assign round_bp_on = 1'b0;
       assign bp_busy = 1'b0;
+      assign bp_busy_next = 1'b0;
       assign bp_done = 1'b0;
       assign bp_fault = 1'b0;
       assign bp_seed_cut = 1'b0;

@@ -47,6 +47,7 @@ module bol_term_ctrl (
     elapsed,
     expired,
     bp_busy,
+    bp_busy_next,
     bp_start,
     bp_done,
     bp_fault,
@@ -107,6 +108,7 @@ module bol_term_ctrl (
   output wire [BOL_CYCLES_W-1:0] elapsed;
   output wire expired;
   input wire bp_busy;
+  input wire bp_busy_next;
   output wire bp_start;
   input wire bp_done;
   input wire bp_fault;
@@ -465,6 +467,27 @@ module bol_term_ctrl (
     end
   end
 
+  // Idle flag for the top, from a register
+  // The top starts a round when both lanes and the readout decoder are
+  // idle, and the round start reaches every register that latches the
+  // round, so the flag leaves the lane straight from a register. A clean
+  // lane stays clean until it accepts a round, and the round units' busy
+  // flags fall before the round's status, so the flag is loaded with the
+  // next cycle's state, result count and BP flag, whose table check starts
+  // and ends between rounds, and this cycle's other unit flags. The lane's
+  // checker asserts that it equals lane_clean in every cycle.
+  reg idle_reg;
+  wire units_clean = sel_empty && set_empty && !sweep_busy && !track_busy && !commit_busy &&
+      !bp_busy_next;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      idle_reg <= 1'b1;
+    end else begin
+      idle_reg <= state_next == STATE_IDLE && results_next == {RESULTS_W{1'b0}} && units_clean;
+    end
+  end
+
   // Selection held for the commit
   always @(posedge clk) begin
     if (state_reg == STATE_CHOOSE && sel_done) begin
@@ -489,7 +512,7 @@ module bol_term_ctrl (
 
   wire status_fire = state_reg == STATE_STATUS && cor_room != {BOL_COR_ROOM_W{1'b0}};
 
-  assign idle = lane_clean;
+  assign idle = idle_reg;
   assign track_load = round_accept && round_decode;
   assign epoch_start = epoch_begin;
   assign epoch_first = state_reg == STATE_EPOCH;

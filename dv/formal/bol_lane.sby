@@ -37,10 +37,10 @@ parts_free_prove: abc bmc3
 cover_commits: smtbmc yices
 
 [script]
-set_event: read_slang -G ONE_ROUND=1 -G ONE_SET_EVENT=1 -G FULL_ROOM=1 --top bol_lane_formal bol_ram_sp.v bol_code_tables.v bol_tracker.v bol_score_engine_abstract.sv bol_selector_abstract.sv bol_hash_set_abstract.sv bol_collector_walk.v bol_collector_dispatch.v bol_collector.v bol_commit.v bol_term_ctrl.v bol_lane.v bol_lane_formal.sv
-room_stretch: read_slang -G ONE_ROUND=1 -G SET_TAKES_ALL=1 -G ONE_ROOM_STRETCH=1 --top bol_lane_formal bol_ram_sp.v bol_code_tables.v bol_tracker.v bol_score_engine_abstract.sv bol_selector_abstract.sv bol_hash_set_abstract.sv bol_collector_walk.v bol_collector_dispatch.v bol_collector.v bol_commit.v bol_term_ctrl.v bol_lane.v bol_lane_formal.sv
-free_round: read_slang --top bol_lane_formal bol_ram_sp.v bol_code_tables.v bol_tracker.v bol_score_engine_abstract.sv bol_selector_abstract.sv bol_hash_set_abstract.sv bol_collector_walk.v bol_collector_dispatch.v bol_collector.v bol_commit.v bol_term_ctrl.v bol_lane.v bol_lane_formal.sv
-guided: read_slang -G GUIDE_COMMITS=1 --top bol_lane_formal bol_ram_sp.v bol_code_tables.v bol_tracker.v bol_score_engine.v bol_selector.v bol_hash_set_abstract.sv bol_collector_walk.v bol_collector_dispatch.v bol_collector.v bol_commit.v bol_term_ctrl.v bol_lane.v bol_lane_formal.sv
+set_event: read_slang -G ONE_ROUND=1 -G ONE_SET_EVENT=1 -G FULL_ROOM=1 --top bol_lane_formal bol_ram_sp.v bol_code_tables.v bol_tracker.v bol_score_engine_abstract.sv bol_selector_abstract.sv bol_hash_set_abstract.sv bol_collector_walk.v bol_collector_dispatch.v bol_collector.v bol_commit.v bol_term_ctrl.v bol_term_ctrl_chk.sv bol_lane.v bol_lane_formal.sv
+room_stretch: read_slang -G ONE_ROUND=1 -G SET_TAKES_ALL=1 -G ONE_ROOM_STRETCH=1 --top bol_lane_formal bol_ram_sp.v bol_code_tables.v bol_tracker.v bol_score_engine_abstract.sv bol_selector_abstract.sv bol_hash_set_abstract.sv bol_collector_walk.v bol_collector_dispatch.v bol_collector.v bol_commit.v bol_term_ctrl.v bol_term_ctrl_chk.sv bol_lane.v bol_lane_formal.sv
+free_round: read_slang --top bol_lane_formal bol_ram_sp.v bol_code_tables.v bol_tracker.v bol_score_engine_abstract.sv bol_selector_abstract.sv bol_hash_set_abstract.sv bol_collector_walk.v bol_collector_dispatch.v bol_collector.v bol_commit.v bol_term_ctrl.v bol_term_ctrl_chk.sv bol_lane.v bol_lane_formal.sv
+guided: read_slang -G GUIDE_COMMITS=1 --top bol_lane_formal bol_ram_sp.v bol_code_tables.v bol_tracker.v bol_score_engine.v bol_selector.v bol_hash_set_abstract.sv bol_collector_walk.v bol_collector_dispatch.v bol_collector.v bol_commit.v bol_term_ctrl.v bol_term_ctrl_chk.sv bol_lane.v bol_lane_formal.sv
 hierarchy -top bol_lane_formal
 proc
 flatten
@@ -78,6 +78,7 @@ rtl/bol_collector_dispatch.v
 rtl/bol_collector.v
 rtl/bol_commit.v
 rtl/bol_term_ctrl.v
+dv/sva/bol_term_ctrl_chk.sv
 rtl/bol_lane.v
 dv/formal/bol_score_engine_abstract.sv
 dv/formal/bol_selector_abstract.sv
