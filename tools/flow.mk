@@ -251,7 +251,10 @@ tool-pnr-flow:
 # about one cycle per second and the 400-qubit code needs about 24,400.
 ASAP7_CELL_MODEL_DIR ?= $(FLOW_HOME)/platforms/asap7/verilog/stdcell
 ASAP7_CELL_MODELS = $(wildcard $(ASAP7_CELL_MODEL_DIR)/asap7sc7p5t_*_RVT_*.v) $(ASAP7_CELL_MODEL_DIR)/empty.v
-GATE_NETLIST ?= $(abspath $(BUILD))/pnr/bol_top/synth/bol_top_net.v
+# The top's netlist holds the two lanes as boxes, and the lane's netlist
+# defines the box under the name that make pnr gives it.
+GATE_NETLIST ?= $(abspath $(BUILD))/pnr/bol_top/synth/bol_top_net.v \
+  $(abspath $(BUILD))/pnr/$(PNR_LANE_UNIT)/synth/$(PNR_LANE_UNIT)_net.v
 GATE_DIR ?= $(BUILD)/gate-sim
 GATE_BUILD ?= bp
 GATE_TEST ?= test_gate_rounds::test_rounds_match_model
@@ -276,7 +279,7 @@ tool-gate-sim: tool-gate-inputs
 	  echo "gate-sim: $$failed of 2 parts failed"; test $$failed -eq 0
 
 tool-gate-inputs:
-	@test -s $(GATE_NETLIST) || { echo "gate-sim: no netlist $(GATE_NETLIST)"; exit 1; }
+	@for f in $(GATE_NETLIST); do test -s $$f || { echo "gate-sim: no netlist $$f"; exit 1; }; done
 	@for f in $(ASAP7_CELL_MODELS); do test -f $$f || { echo "gate-sim: missing cell models $$f"; exit 1; }; done
 
 # Reset from unknown state, four-state
