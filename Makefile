@@ -209,7 +209,10 @@ eq-unit:
 	echo "eq: $$failed of $(words $(UNIT_RUNS)) units failed"; test $$failed -eq 0
 
 # Gate-level simulation of the synthesized layout build (outside CI)
+# The lane and the top are synthesized as make pnr synthesizes them.
 gate-sim:
+	$(MAKE) --no-print-directory tool-pnr-lane-name
+	$(MAKE) --no-print-directory tool-pnr-synth PNR_UNIT=bol_lane
 	$(MAKE) --no-print-directory tool-pnr-synth PNR_UNIT=bol_top
 	$(MAKE) --no-print-directory tool-gate-sim
 
