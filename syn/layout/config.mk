@@ -65,6 +65,16 @@ export MAX_ROUTING_LAYER = M5
 export PDN_TCL = $(LAYOUT_DIR)/lane_pdn.tcl
 endif
 
+# Lane block macro halo
+# With the 2 um halo of the units, a later lane netlist had two of its
+# column-to-generator RAM macros placed side by side at the die's top edge,
+# and global routing stopped there with 1,815 nets to take across an edge
+# of 1,377 tracks. A wider halo keeps the macros further apart and further
+# from the edge.
+ifeq ($(DESIGN_NAME),$(PNR_LANE_BLOCK))
+export MACRO_PLACE_HALO = 5 5
+endif
+
 # Lane block hold margin
 # With no margin the routed lane missed hold at the slow corner by up to
 # 5.6 ps, from its table write ports into the BP tables' input registers,
@@ -98,13 +108,21 @@ export MACRO_PLACEMENT_TCL = $(LAYOUT_DIR)/top_macros.tcl
 export PLACE_DENSITY = 0.50
 endif
 
-# Port timing and the corner report
-# The whole block's ports are timed from its clock as the SDC gives them. A
-# unit's ports are counted from one of its own flops instead (port_timing.tcl),
-# since they face other units on the same clock tree.
+# Top hold margin
+# The top's first routed layout missed hold by up to 26.7 ps at the slow
+# corner, from the X lane block into the readout decoder's registers, after
+# the last repair had left those paths positive, as the lane's own table
+# write paths did. Repair hold with the lane's margin.
 ifeq ($(DESIGN_NAME),bol_top)
-export PRE_CTS_TCL = $(LAYOUT_DIR)/reset_timing.tcl
-else
-export PRE_CTS_TCL = $(LAYOUT_DIR)/port_timing.tcl
+export HOLD_SLACK_MARGIN = 20
 endif
+
+# Port timing and the corner report
+# Every port delay, reset included, is counted from the clock's arrival at
+# one of the laid-out module's own flops (port_timing.tcl). A unit's or the
+# lane's ports face registers of the rest of the block on the same clock
+# tree, and the whole block's ports face registers of the chip around it,
+# whose clock tree is balanced to this block's insertion delay, as its
+# timing model gives it.
+export PRE_CTS_TCL = $(LAYOUT_DIR)/port_timing.tcl
 export POST_FINAL_REPORT_TCL = $(LAYOUT_DIR)/corner_report.tcl

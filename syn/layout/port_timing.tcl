@@ -1,11 +1,14 @@
 # Port timing before clock tree synthesis
 
 # Pick the reference register
-# Every port of a unit is driven or sampled by a register of a neighbouring
-# unit on the same clock tree, so an edge reaches the port about as late as
-# it reaches this unit's own registers. Counting the port delays from the
-# ideal clock instead would ask for the whole insertion delay in hold
-# buffers on every input.
+# Every port of a unit or of the lane is driven or sampled by a register of
+# the rest of the block on the same clock tree, and every port of the whole
+# block by a register of the chip around it, whose tree is balanced to this
+# block's insertion delay. So an edge reaches the port's other register
+# about as late as it reaches this module's own registers. Counting the port
+# delays from the ideal clock instead would ask for the whole insertion
+# delay in hold buffers on every input, and leave none of the period to a
+# registered output.
 set flop_clock_pins [get_pins -quiet -of_objects [get_cells -quiet -filter "ref_name =~ DFF*"] -filter "name == CLK"]
 if { [llength $flop_clock_pins] == 0 } {
   error "port timing: no flip-flop clock pin to count the port delays from"
