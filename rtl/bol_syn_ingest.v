@@ -175,6 +175,8 @@ module bol_syn_ingest (
   /* verilator lint_off UNUSEDSIGNAL */
   wire [WORD_W-1:0] x_beat_data;
   wire [WORD_W-1:0] z_beat_data;
+  wire [WORD_W-1:0] x_frame_data;
+  wire [WORD_W-1:0] z_frame_data;
   /* verilator lint_on UNUSEDSIGNAL */
   wire frame_no_code;
   wire frame_readout;
@@ -276,6 +278,16 @@ module bol_syn_ingest (
       (readout_layout ? data_one_reg : z_one_reg);
   assign x_beat_data = s_axis_syn_tdata & (x_last_hit ? x_part_tail_mask : {WORD_W{1'b1}});
   assign z_beat_data = s_axis_syn_tdata & (z_last_hit ? z_part_tail_mask : {WORD_W{1'b1}});
+
+  // The same data inside a frame, from the registered layout alone
+  // A first beat is always word 0 of its part, so the words after it are
+  // written only inside a frame and take these. That keeps
+  // s_axis_syn_tuser, from which a first beat takes its layout, off their
+  // data inputs, and leaves it on word 0's alone.
+  assign x_frame_data = s_axis_syn_tdata & ((x_word == frame_x_last_word) ?
+      (frame_layout ? data_tail_mask_reg : x_tail_mask_reg) : {WORD_W{1'b1}});
+  assign z_frame_data = s_axis_syn_tdata & ((z_word == frame_z_last_word) ?
+      (frame_layout ? data_tail_mask_reg : z_tail_mask_reg) : {WORD_W{1'b1}});
 
   // Classify the frame
   assign frame_no_code = in_frame_reg ? frame_no_code_reg : ~code_valid;
@@ -421,18 +433,30 @@ module bol_syn_ingest (
             DATA_W - word_index * WORD_W : WORD_W;
         wire x_hit;
         wire z_hit;
-        assign x_hit = in_x_part & (x_word == word_index);
-        assign z_hit = in_z_part & (z_word == word_index);
+        wire [WORD_BITS-1:0] x_data;
+        wire [WORD_BITS-1:0] z_data;
+
+        if (word_index == 0) begin : g_first
+          assign x_hit  = in_x_part & (x_word == word_index);
+          assign z_hit  = in_z_part & (z_word == word_index);
+          assign x_data = x_beat_data[WORD_BITS-1:0];
+          assign z_data = z_beat_data[WORD_BITS-1:0];
+        end else begin : g_later
+          assign x_hit  = in_frame_reg & frame_in_x & (x_word == word_index);
+          assign z_hit  = in_frame_reg & frame_in_z & (z_word == word_index);
+          assign x_data = x_frame_data[WORD_BITS-1:0];
+          assign z_data = z_frame_data[WORD_BITS-1:0];
+        end
 
         always @(posedge clk) begin
           if (beat_fire && filling) begin
             if (x_hit) begin
-              x_part_reg[WORD_LSB+:WORD_BITS] <= x_beat_data[WORD_BITS-1:0];
+              x_part_reg[WORD_LSB+:WORD_BITS] <= x_data;
             end else if (first_fire) begin
               x_part_reg[WORD_LSB+:WORD_BITS] <= {WORD_BITS{1'b0}};
             end
             if (z_hit) begin
-              z_part_reg[WORD_LSB+:WORD_BITS] <= z_beat_data[WORD_BITS-1:0];
+              z_part_reg[WORD_LSB+:WORD_BITS] <= z_data;
             end else if (first_fire) begin
               z_part_reg[WORD_LSB+:WORD_BITS] <= {WORD_BITS{1'b0}};
             end
