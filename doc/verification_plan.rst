@@ -766,13 +766,16 @@ there as a failure. For their measured figures, see the README's Measured result
 What is not run
 ~~~~~~~~~~~~~~~
 
-- A layout of the whole layout build. It is laid out unit by unit (see the
-  README, Layout), so the clock tree across units and the port delays
-  between them are not checked by a layout.
-- A four-state gate-level run of the 400-qubit code. The start from X runs
-  in four states, and the rounds of the 400-qubit code run on the
-  simulator's compiled two-state model of the netlist, where an unknown
-  value during a round cannot show (see the README, Known issues).
+- A layout of the whole layout build that meets setup. ``make pnr`` lays
+  out one lane as a hard block and the top with two of them, and times the
+  ports between the lanes and the shared units on the top's clock tree,
+  but the top misses setup at the slow corner on paths across the lane
+  blocks' borders (see the README, Layout and Known issues).
+- A four-state gate-level run of the 400-qubit code. The start from X and
+  the rounds of the 13-qubit code run in four states, and the rounds of the
+  400-qubit code run on the simulator's compiled two-state model of the
+  netlists, where an unknown value during a round cannot show (see the
+  README, Known issues).
 - Use case 1 on its check seed set in CI. It runs by
   ``make test-case1-check``.
 - Use case 1 with BP, the BP iteration length on the 1,600-qubit code,

@@ -85,23 +85,31 @@ table write buses are registered again in each lane and in each RAM group,
 so a table write lands two cycles later; the hash set's grant selects from
 forward hits registered a cycle ahead; the grant pushes its new generators
 straight into the dispatch queue or a free half of the dispatch window,
-which takes two cycles off every epoch; and each BP check processor holds
-check states sized to the build's generators (16 in the layout build, 64 at
-full size). The features are unchanged, and no data corruption or hang is
-known.
+which takes two cycles off every epoch; each BP check processor holds check
+states sized to the build's generators (16 in the layout build, 64 at full
+size); each lane's `idle` flag comes from a register loaded with the next
+cycle's clean state, which a bound assertion checks in every cycle of every
+test and in the lane proof by parts, so rounds start in the same cycle as
+before; and the syndrome ingest takes the layout of the words after a
+frame's first from registers alone. The features are unchanged, and no
+data corruption or hang is known.
 
-On the current RTL, CI's six targets were run in clean clones on two and on
-six cores, and these were run outside CI: `make synth` twice,
-`make synth-cells`, `make synth-units`, `make test-case1-check`,
-`make test-bp-full`, `make test-case4-full`, `make formal-full` (every task
-passed but the four-generator collector proof, which was stopped
-unfinished), `make mutants-prove` for M21, M24 and M39, and the steps of
-`make pnr` (the lane block and the top). Not run on the current RTL, so
-their figures below are those of release 1.0: `make test-case3-full`,
-`make test-readout-196`, `make model-figures`, `make pnr-unit` (the code
-tables, collector, BP units, readout lane and table loader have changed
-since their unit layouts), `make gate-sim` and `make gate-sim-four-state`.
-The lane block's equivalence check did not finish (see Known issues).
+On the current RTL, CI's six targets were run in a clean clone on six
+cores, and these were run outside CI: `make synth`, `make synth-cells`,
+`make test-case1-check`, `make test-bp-full`, `make test-case4-full`,
+`make test-case3-full`, `make test-readout-196`, `make model-figures`, the
+steps of `make pnr` (the lane block and the top) and of `make eq` (both
+proved equal), `make gate-sim` and `make gate-sim-four-state`.
+Of `make formal-full`, the tasks that read the changed files (the lane's)
+were run again on the current RTL and passed. `make synth-units`, the rest
+of `make formal-full` (every task passed but the four-generator collector
+proof, which was stopped unfinished), `make mutants-prove` for M21, M24
+and M39 (whose proofs read none of the files changed since) and CI on two
+cores were run before the last two changes above, which touch none of the
+units that `make synth-units` synthesizes but the BP pre-decoder, where the
+table check only gained an output. `make pnr-unit` was not run on the current RTL, so its unit
+figures are those of release 1.0 (the code tables, collector, BP units,
+readout lane and table loader have changed since their unit layouts).
 
 ## Documents
 
@@ -140,7 +148,7 @@ make pnr-unit         # layout of the layout build unit by unit, then make pnr-u
 make pnr-unit-check   # figures of the units already laid out, fails on a miss (not in CI)
 make eq-unit          # equivalence of each routed unit and its RTL (not in CI)
 make gate-sim         # synthesized layout build: reset from unknown state, three decoded rounds of the 400-qubit and the 13-qubit code (not in CI)
-make gate-sim-four-state # the 13-qubit rounds in four states on the netlist of make gate-sim, about an hour (not in CI)
+make gate-sim-four-state # the 13-qubit rounds in four states on the netlist of make gate-sim, 16 minutes on the current netlist (not in CI)
 ```
 
 CI runs `bash .ci/run` in a fresh clone. It installs ccache from Debian and
@@ -181,34 +189,34 @@ test module names the model of each of its tests.
 | Use case 1 with BP, full build: rounds within 800 cycles, past 1,000, output | 99%, none, bit for bit | 300 of 300 within 800 (99th percentile 334, maximum 456), none past 1,000, 300 of 300 equal | `make test-bp-full` (`test_case1_with_bp`) |
 | BP iteration, 1,600-qubit code, both lanes | 60 cycles | 60 cycles in both lanes (49 beats, 8 of drain, 3 of overhead), three rounds | `make test-bp-full` (`test_iteration_length_hgp32`) |
 | Use case 2 (400-qubit code, 533-cycle period, output stalls) | no overrun, frame equal | 200 rounds at 533 cycles, no overrun, frame equal to the model | `make test` (`test_case2_streaming`) |
-| Use case 3, full BP build (1,600-qubit code, 0.5%, shots of four rounds, readouts of a random stabilizer plus the error) | parities equal to the model on every run, residuals checked with galois | 50 shots: no logical failure and no nonzero residual syndrome in either lane, the parities of all 50 readouts equal to the model's, 250 rounds and 50 readouts with no mismatch, 385 cycles on average and 432 at most from the readout's last beat to its last parity beat | `make test-case3-full`, on the RTL of release 1.0 |
+| Use case 3, full BP build (1,600-qubit code, 0.5%, shots of four rounds, readouts of a random stabilizer plus the error) | parities equal to the model on every run, residuals checked with galois | 50 shots: no logical failure and no nonzero residual syndrome in either lane, the parities of all 50 readouts equal to the model's, 250 rounds and 50 readouts with no mismatch, 385 cycles on average and 432 at most from the readout's last beat to its last parity beat | `make test-case3-full` |
 | Use case 3, bp build (400-qubit code, 0.5%, shots of four rounds, readouts of a random stabilizer plus the error) | parities equal to the model on every run, residuals checked with galois | two shots: no logical failure in either lane, the parities of both readouts equal to the model's, 196 cycles on average and 197 at most from the readout's last beat to its last parity beat | `make test` (`test_case3_logical_outcomes`) |
-| Readout of the 1,666-qubit product of a (3,5)-regular code, 196 operators per lane | every parity beat returned | 4 parity beats per lane in each of two readouts (one realistic, one of random data), 5 rounds and 2 readouts equal to the model | `make test-readout-196`, on the RTL of release 1.0 |
+| Readout of the 1,666-qubit product of a (3,5)-regular code, 196 operators per lane | every parity beat returned | 4 parity beats per lane in each of two readouts (one realistic, one of random data), 5 rounds and 2 readouts equal to the model | `make test-readout-196` |
 | Readout walk, last readout beat taken to the decode start | `n/8` cycles | `ceil(n/8) + 4` whatever the data (204 cycles on the 1,600-qubit code) | `make test` (`test_readout` tests, scoreboard) |
 | Rounds at the 533-cycle period after a readout and the stated gap (layout build, READOUT_LIMIT 1,200) | no overrun, no deadline stop | no overrun and no deadline stop, output equal to the model | `make test` (`test_rounds_after_readout_gap`) |
 | Rounds at the 533-cycle period after a readout and the stated gap of 8,017 cycles (layout build, READOUT_LIMIT at its reset value of 8,000) | no overrun, no deadline stop | no overrun and no deadline stop in 24 rounds after two readouts, output equal to the model | `make test` (`test_rounds_after_readout_gap_at_reset_limit`) |
 | Use case 4, RTL against the bit-accurate model (400-qubit code, 2%) | bit for bit | 2,000 of 2,000 patterns equal, no deadline stop, 3,443 lanes converged in BP before the iteration limit; 100 patterns in CI | `make test-case4-full`, `make test` (`test_case4_bp_matches_model`) |
-| Use case 4, bit-accurate BP+SSF failures against floating-point BP+SSF | at most 1.1 times | tuning seeds (400): X lane 237 against 221 (1.07), Z lane 231 against 219 (1.05); check seeds (4001), which took no part in choosing BP_PRIOR: X lane 253 against 243 (1.04), Z lane 204 against 198 (1.03) | `make model-figures`, on the RTL of release 1.0 |
+| Use case 4, bit-accurate BP+SSF failures against floating-point BP+SSF | at most 1.1 times | tuning seeds (400): X lane 237 against 221 (1.07), Z lane 231 against 219 (1.05); check seeds (4001), which took no part in choosing BP_PRIOR: X lane 253 against 243 (1.04), Z lane 204 against 198 (1.03) | `make model-figures` |
 | Use case 5, smaller code after a larger one (lean build) | no stale entry or frame bit | 50 rounds of the 400-qubit code after the 1,600-qubit code equal to a fresh model, zero round answered in 8 cycles | `make test` (`test_case5_reload`) |
-| BP convergence within 8 iterations, use case 1 noise (model) | none stated | tuning seed (1600): 599 of 600 lane rounds; check seed (16001): 600 of 600; projected 99th percentile of use case 1 with BP 220 cycles for both | `make model-figures`, on the RTL of release 1.0 |
+| BP convergence within 8 iterations, use case 1 noise (model) | none stated | tuning seed (1600): 599 of 600 lane rounds; check seed (16001): 600 of 600; projected 99th percentile of use case 1 with BP 220 cycles for both | `make model-figures` |
 | Decode at the build limits, lean build (2,048 qubits, 1,024 generators per type, every generator of weight 8 with 16 adjacent checks) | bit for bit | 4 rounds at 0.5% and a probe, equal to the model, all CONVERGED or ZERO | `make test` (`test_decode_at_build_limits`) |
 | Zero syndrome, last syndrome beat to Z status beat | 40 cycles | 8 cycles | `make test` (`test_zero_syndrome_latency`) |
-| Full build (BP, readout, four engines), slow corner, 1.876 ns | no negative slack | two runs of the same RTL, identical: the timing of the whole netlist with ideal clocks and wires by fan-out lists no endpoint with negative slack, and the synthesis estimate meets the clock by 9 ps; 2,443,607 cells, 366,158 registers, 491,257 um2 | `make synth` |
-| Layout build (512 qubits, 256 generators, two engines, BP and readout), cells after synthesis | none stated | one lane 483,503 cells and the top with the two lanes as black boxes 367,485, so 1,334,491 in all, against 1,573,976 for release 1.0, whose BP check processors held 64 check states | `make pnr` (its synthesis steps) |
+| Full build (BP, readout, four engines), slow corner, 1.876 ns | no negative slack | the timing of the whole netlist with ideal clocks and wires by fan-out lists no endpoint with negative slack, and the synthesis estimate meets the clock with 0 ps to spare; 2,466,685 cells, 366,160 registers, 492,385.5 um2. Before the syndrome ingest's change (see Release 1.0 and the current RTL) the same target listed 139 endpoints, 130 of them from the ingest's layout bit at -135.7 ps and 9 in the Z lane's collector at up to -30.3 ps, in two identical runs on four and six threads | `make synth` |
+| Layout build (512 qubits, 256 generators, two engines, BP and readout), cells after synthesis | none stated | one lane 484,914 cells and the top with the two lanes as black boxes 368,265, so 1,338,093 in all, against 1,573,976 for release 1.0, whose BP check processors held 64 check states | `make pnr` (its synthesis steps) |
 | Scoring engine alone (1,024 generators), slow corner | no negative slack | +122 ps (estimate), 40,770 cells, no endpoint with negative slack in the whole-netlist timing | `make synth-units` |
 | Selector alone (1,024 generators, four engines), slow corner | no negative slack | +100 ps (estimate), 135,942 cells, no endpoint with negative slack in the whole-netlist timing | `make synth-units` |
 | BP pre-decoder alone (2,048 qubits), slow corner | no negative slack | +38 ps (estimate), 488,536 cells, no endpoint with negative slack in the whole-netlist timing | `make synth-units` |
 | Readout decoder alone (2,048 qubits, 256 operators), slow corner | no negative slack | +64 ps (estimate), 349,771 cells; the whole-netlist timing of this unit alone lists 35 endpoints with negative slack, worst -64.8 ps (see Known issues) | `make synth-units` |
-| Mutant table (42 one-line faults, deliberate test bugs on copies of the RTL) | every row killed, or proved equivalent, at most two waived | 38 killed, 3 proved equivalent (M21, M24, M39, proofs rerun on the current RTL), 1 waived (M46), none survived or undecided; 348 s on eight cores | `make mutants-ci` |
-| Synthesized layout build (1,573,976 cells), reset from unknown state in the simulator with the kit's cell models, four states | every control output known after reset | the 11 valid, ready and `irq` outputs known at the end of 16 reset cycles and in each of the 8 cycles after it (only `irq` is unknown before the first edge) | `make gate-sim` (`test_reset_from_x`), on the RTL of release 1.0 |
-| Synthesized layout build, three decoded rounds with BP of the 400-qubit code hgp16, compiled two-state model of the netlist with the kit's cell models, every flop drawn at random before reset | bit for bit with the model | 3 rounds checked, 0 mismatches, in 24,405 cycles (20,924 of them the code load, as in RTL simulation), 257 s of simulation at 95 cycles per second, after a model build of 960 s with a peak of 12.5 GB; the whole target, synthesis included, took 53 minutes on a shared machine | `make gate-sim` (`test_gate_rounds`, hgp16), on the RTL of release 1.0 |
-| Synthesized layout build, three decoded rounds with BP of the 13-qubit code surface3, compiled two-state model | bit for bit with the model | 3 rounds checked, 0 mismatches, in 2,780 cycles (2,555 of them the code load), 24 s of simulation | `make gate-sim` (`test_gate_rounds`, surface3), on the RTL of release 1.0 |
-| Synthesized layout build, three decoded rounds of surface3, four states | bit for bit with the model | 3 rounds checked, 0 mismatches, in 2,779 cycles, 3,688 s of simulation at 0.75 cycles per second on a shared machine; measured when `make gate-sim` ran this test in four states, not rerun on the current netlist | `make gate-sim-four-state`, on the RTL of release 1.0 |
-| CI time, `.ci/run` in a clean clone with an empty HOME | 90 minutes on two cores, about 30 on eight | 3,082 s (51 minutes) on two cores (`taskset -c 0,1`), where `make mutants-ci` failed the three rows whose equivalence proofs were rerun after that clone was taken; 1,253 s (21 minutes) on eight, every target passed; targets in the verification plan, Measured CI time | `.ci/run` |
-| Line and branch coverage of the shipped RTL over the CI tests, unit benches and top level | 90% of lines and of branches, every cover point hit | 2,027 of 2,069 lines (98.0%) and 1,004 of 1,014 branches (99.0%), with the exclusions and their reasons in `dv/cover/exclusions.tsv`; 36 of 36 cover points hit, `cp_bp_off_by_register` in the BP unit testbench only; the full-size models are not instrumented | `make coverage` (after `make test`) |
+| Mutant table (42 one-line faults, deliberate test bugs on copies of the RTL) | every row killed, or proved equivalent, at most two waived | 38 killed, 3 proved equivalent (M21, M24, M39, proofs rerun on the RTL before the last two changes, whose files they do not read), 1 waived (M46), none survived or undecided; 244 s on six cores | `make mutants-ci` |
+| Synthesized layout build (the lane's netlist, 484,914 cells, for both lanes and the top's, 368,265, as `make pnr` synthesizes them), reset from unknown state in the simulator with the kit's cell models, four states | every control output known after reset | the 11 valid, ready and `irq` outputs known at the end of 16 reset cycles and in each of the 8 cycles after it (only `irq` is unknown before the first edge), 23 s of simulation | `make gate-sim` (`test_reset_from_x`) |
+| Synthesized layout build, three decoded rounds with BP of the 400-qubit code hgp16, compiled two-state model of the netlists with the kit's cell models, every flop drawn at random before reset | bit for bit with the model | 3 rounds checked, 0 mismatches, in 24,324 cycles (the code load took 20,933 of them, as in RTL simulation), 43 s of simulation at 565 cycles per second, after a model build of 42 s with a peak of 8.9 GB | `make gate-sim` (`test_gate_rounds`, hgp16) |
+| Synthesized layout build, three decoded rounds with BP of the 13-qubit code surface3, compiled two-state model | bit for bit with the model | 3 rounds checked, 0 mismatches, in 2,781 cycles (2,581 of them to the end of the code load), 4 s of simulation | `make gate-sim` (`test_gate_rounds`, surface3) |
+| Synthesized layout build, three decoded rounds of surface3, four states | bit for bit with the model | 3 rounds checked, 0 mismatches, in 2,780 cycles, 948 s of simulation at 2.9 cycles per second, 968 s in all with a peak of about 8.4 GB | `make gate-sim-four-state` |
+| CI time, `.ci/run` in a clean clone with an empty HOME | 90 minutes on two cores, about 30 on eight | on the current RTL 984 s (16 minutes) on six cores with other work of the team on the machine, every target passed; on the RTL before the lanes' idle register and the syndrome ingest's change 3,082 s (51 minutes) on two cores (`taskset -c 0,1`), where `make mutants-ci` failed the three rows whose equivalence proofs were rerun after that clone was taken, and 1,253 s (21 minutes) on eight; targets in the verification plan, Measured CI time | `.ci/run` |
+| Line and branch coverage of the shipped RTL over the CI tests, unit benches and top level | 90% of lines and of branches, every cover point hit | 2,028 of 2,070 lines (98.0%) and 1,006 of 1,016 branches (99.0%), with the exclusions and their reasons in `dv/cover/exclusions.tsv`; 36 of 36 cover points hit, `cp_bp_off_by_register` in the BP unit testbench only; the full-size models are not instrumented | `make coverage` (after `make test`) |
 | Formal proofs in CI (`make formal`, 14 tasks) | proved, depth stated, every cover reached | SPEC-INV-1 on the tracker, the readout toggle queue and the hash set (no generator twice, no bucket past four, forwarded rows) proved without a bound; collector exactly once bounded to 13 cycles at two generators, with its first dispatching epoch (step 10) and first sweep fallback (step 12) inside the bound; output order bounded to 12 cycles; a commit toggles exactly its subset's frame bits and covered checks, with the tracker, proved without a bound; the selector names the best entry since the last clear, bounded to 8 cycles; every cover reached within its proof's depth; the lane's invariants by parts (below) | `make formal` |
 | Scoring engine's best subset, rank and gain for any weight-4 adjacency entry (16 checks) | proved, depth stated | proved without a bound (k-induction, depth 8), 637 s; the selector on two generators bounded to 10 cycles, 110 s | `make formal-full` |
-| Lane invariants and progress by parts (one six-qubit CSS code with weight-4 generators, one engine; the scoring engine, selector and hash set replaced by stand-ins that keep the rules of their own proofs) | proved, depth stated | no assertion fails to 80 cycles in one round from reset with one fill or held-back lane of the hash set (165 s) or with one stretch of short output room (869 s), and to 27 cycles with every input free (74 s); the covers reach a deadline stop (step 6), a sweep fallback (12), the first selection (22), the first commit (31), the second commit (56) and the selection after it (70) in 415 s; with the real engine and selector a guided round reaches the commits at steps 32 and 56 and the selection after the second at 70 (265 s) | `make formal` (`parts_prove`, `parts_free_prove`), `make formal-full` |
+| Lane invariants and progress by parts (one six-qubit CSS code with weight-4 generators, one engine; the scoring engine, selector and hash set replaced by stand-ins that keep the rules of their own proofs) | proved, depth stated | no assertion fails to 80 cycles in one round from reset with one fill or held-back lane of the hash set (102 s) or with one stretch of short output room (578 s), and to 27 cycles with every input free (51 s), the lane's registered `idle` flag equal to its clean state among the assertions; the covers reach a deadline stop (step 6), a sweep fallback (12), the first selection (22), the first commit (31), the second commit (56) and the selection after it (70) in 348 s; with the real engine and selector a guided round reaches the commits at steps 32 and 56 and the selection after the second at 70 (244 s) | `make formal` (`parts_prove`, `parts_free_prove`), `make formal-full` |
 
 The clock result of the full build is the timing of the whole netlist
 with ideal clocks and wires by fan-out, which `make synth` runs after
@@ -243,174 +251,189 @@ netlist, so the top's instances find the block's views.
 The SDC times every data port from the clock, with a maximum delay of
 500 ps and a minimum of 50 ps on each input and each output. The reset
 input fans out to every flop and is not buffered until placement, so the
-SDC leaves it untimed and a script gives it the same two delays just before
-clock tree synthesis, from which point every later repair and report times
-it. At the top this is `syn/layout/reset_timing.tcl`, which counts from the
-clock. The lane, like the units below, uses `syn/layout/port_timing.tcl`,
-which counts every port delay, reset included, from the clock's arrival at
-one of the lane's own flops, since the lane's ports face flops of the top
-on the same clock tree.
+SDC leaves it untimed. Just before clock tree synthesis,
+`syn/layout/port_timing.tcl` counts every port delay, reset included, from
+the clock's arrival at one of the laid-out module's own flops (the first by
+name), from which point every later repair and report times them. A unit's
+or the lane's ports face flops of the rest of the block on the same clock
+tree. The whole block's ports face flops of the chip around it, which the
+chip's clock tree is taken to reach when it reaches this block's own flops,
+as the block's timing model gives its insertion delay; counted from the
+clock port instead, the top's first layout left none of the period to a
+registered output, because its tree reaches its flops about 1.5 ns after the
+port. The top's run times the ports between the lanes and the shared units
+on the real clock tree, so the lane's own port delays are a budget there,
+and the top's figures below say how far they held.
 
 The lane's RAM macros (154 per lane) come from the PDK's fakeram set
 through `ADDITIONAL_LEFS` and `ADDITIONAL_LIBS`, and the flow's macro placer
-places them with a 2 um halo. The top uses the platform's power grid for a
-design with blocks, whose M6 stripes cross each lane and drop onto the
-lane's M5 stripes. The lane's grid (`syn/layout/lane_pdn.tcl`) is the
-platform's block grid (M1 and M2 rails, an M4 and M5 ring, M5 stripes that
-are its supply pins) with the RAM macros' M4 rails tied to the M5 stripes,
-as the platform's default grid ties them. The lane therefore routes no
-higher than M5, and is placed at 35% utilization and 0.45 placement
-density to make up for the two layers it gives up. The top's die is
-1,290 by 760 um, and `syn/layout/top_macros.tcl` places the two lane blocks
-in its top corners, the X lane as drawn and the Z lane mirrored, so that
-the edges that carry the lane's pins face the channel of about 210 um
-between the blocks and the band of about 215 um below them, where the top's
-own cells are placed at 0.50 placement density. The script relies on the
-lane's pins lying on its right and bottom edges, as the lane's own pin
-placement puts them for the current netlist.
+places them with a 5 um halo in the lane (2 um in the units). The top uses
+the platform's power grid for a design with blocks, whose M6 stripes cross
+each lane and drop onto the lane's M5 stripes. The lane's grid
+(`syn/layout/lane_pdn.tcl`) is the platform's block grid (M1 and M2 rails,
+an M4 and M5 ring, M5 stripes that are its supply pins) with the RAM
+macros' M4 rails tied to the M5 stripes, as the platform's default grid
+ties them. The lane therefore routes no higher than M5, and is placed at
+35% utilization and 0.45 placement density to make up for the two layers
+it gives up. The top's die is 1,290 by 760 um, and
+`syn/layout/top_macros.tcl` places the two lane blocks in its top corners,
+the X lane at the left and the Z lane at the right, so that the channel of
+about 210 um between them and the band of about 215 um below them hold the
+top's own cells at 0.50 placement density. The script counts the lane
+view's signal pins on each edge and turns each block so that its busier
+horizontal pin edge faces the band and its busier vertical pin edge faces
+the channel, because the lane's own pin placement chooses its edges anew
+for each netlist.
 `syn/layout/pnr_report.py` reads the flow's reports and fails a layout on
 any negative setup or hold slack at either corner, an unrouted net, a
 router DRC violation, or a missing or unparsed report.
 
 ### Lane block and top
 
-The figures below were taken by running the steps of `make pnr` as their own
-make targets, one at a time on a shared machine with three threads: the
-lane box name, then the lane's synthesis and layout to its abstract, then
-the top's synthesis and layout. The lane's first layout had no hold margin
-and missed hold at the slow corner by 5.6 ps (total -11.3 ps), on its table
-write ports into the BP tables' input registers, after the last repair had
-left those paths positive. `syn/layout/config.mk` therefore gives the lane
-a hold repair margin of 20 ps (`HOLD_SLACK_MARGIN`), and the lane was laid
-out again from its placement onward (`PNR_RESUME=1`), which gives the
-lane's row below. The top's row is that of its second layout (see below).
-`make pnr-check` printed both rows.
+The figures below were taken on the current RTL by running the steps of
+`make pnr` as their own make targets, on a machine with six cores that ran
+other work beside them (three threads for the lane, four for the top): the
+lane box name, the lane's synthesis and layout to its abstract, then the
+top's synthesis and layout. `make pnr-check` printed both rows, and the two
+checks of `make eq` the last column.
 
 | Block | Cells | Area (um2) | Setup WNS/TNS, WC | Hold WNS/TNS, WC | Setup WNS/TNS, BC | Hold WNS/TNS, BC | DRC, unrouted nets | Equivalence |
 |---|---|---|---|---|---|---|---|---|
-| `bol_lane` (MAX_QUBITS 512, MAX_GENS 256, NUM_ENGINES 2, HAS_BP 1, HAS_READOUT 1, 154 RAM macros), as `bol_lane__0a91623d72d2fd6d` | 632,477 | 112,522.4 | +200.8 / 0 ps | +22.8 / 0 ps | +562.4 / 0 ps | +3.4 / 0 ps | 0, 0 | not finished (see below) |
-| `bol_top` (`PARAMS_layout`, two lane blocks, second layout) | 493,673 | 638,950.7 | -1,282.8 / -143,792.1 ps | -26.7 / -2,393.3 ps | -163.6 / -189.7 ps | -18.4 / -1,793.8 ps | 0, 0 | equivalent, lanes as black boxes |
+| `bol_lane` (MAX_QUBITS 512, MAX_GENS 256, NUM_ENGINES 2, HAS_BP 1, HAS_READOUT 1, 154 RAM macros), as `bol_lane__0a91623d72d2fd6d` | 628,504 | 111,863.8 | +232.1 / 0 ps | +15.0 / 0 ps | +575.6 / 0 ps | +10.9 / 0 ps | 0, 0 | equivalent |
+| `bol_top` (`PARAMS_layout`, two lane blocks) | 560,372 | 644,468.1 | -352.5 / -1,778.2 ps | +52.8 / 0 ps | +439.9 / 0 ps | +10.6 / 0 ps | 0, 0 | equivalent, lanes as black boxes |
 
 Cells and area count every placed cell but taps and fillers, after repair
 and clock tree synthesis, and include the RAM macros (and, at the top, the
-two lane blocks as two cells).
+two lane blocks as two cells). The top misses setup at the slow corner on
+41 endpoints, all on paths into or out of the lane blocks (see below), and
+so fails `make pnr-check`.
 
-The lane synthesizes to 483,503 cells (97,468 um2, 83,348 registers, 154
-RAM macros) and is laid out on a die of 536 um square. Its clock tree
-reaches its flops and macros between 268 and 714 ps at the slow corner.
-The repairs put 97,020 hold buffers into it (90,968 after the clock tree,
-44 more there and 6,008 after global routing), which is most of the
-difference between its cells after synthesis and after layout. The lane's
-own layout took these steps:
-
-| Step | Wall time | Peak memory |
-|---|---|---|
-| Synthesis | 2 min 27 s | 2.4 GB |
-| Floorplan, macro placement, taps and power grid | 2 min 27 s | 2.2 GB |
-| Placement | 3 min 41 s | 4.0 GB |
-| Clock tree and its repair | 4 min 7 s | 5.3 GB |
-| Global routing and its repair | 2 min 23 s | 5.6 GB |
-| Detailed routing | 2 min 58 s | 7.5 GB |
-| Fill, final report and GDS merge | 2 min 51 s | 5.5 GB |
-| Abstract and timing models | 1 min 54 s | 4.8 GB |
-| Layout steps in all | 20 min 21 s | 7.5 GB |
-
-`make eq PNR_UNIT=bol_lane` did not reach an answer within the 9.5 GB that
-it was allowed beside other work on the machine. Run alone, it passed 9.5 GB
-after six minutes of search on one thread and after six minutes on two, and
-on one thread beside the top's placement it had reached 5.9 GB after 13
-minutes. Each run was stopped there. The lane therefore has no equivalence
-result. The check of each unit of the lane in `make eq-unit` passed (see
-Unit by unit), but that does not cover the lane's netlist, whose check needs
-a machine with more free memory.
-
-The top synthesizes to 367,485 cells (52,453 um2, 83,932 registers) with the
-two lanes as boxes. Its first layout let the flow's macro placer place the
-blocks on a die of 1,123 um square at 50% utilization. The placer put them
-one above the other, 81 and 116 um from the die's left edge, and the top's
-own cells went into the column about 470 um wide to their right and the
-strips around them. The lane's own pin placement had put its 2,543 signal
-pins on its right (1,292) and bottom (1,163) edges, with 81 on the top and 7
-on the left, so the X lane's bottom pins faced a strip 39 um high at the
-die's edge and the Z lane's faced a channel 8 um high between the two
-blocks. After detailed placement the timing estimate with ideal clocks
-showed a worst setup slack of -4,729 ps (total -20,943 ns, 38,652
-endpoints). The worst paths ran from the readout decoder's control state
-into the Z lane's readout datapath, through 73 cells, 52 of them slew
-buffers, and from the syndrome ingest into the Z lane block's round inputs,
-whose last wire had a slew of 3.9 ns after global placement. That run was
-stopped at the start of clock tree synthesis. These paths come from the
-floorplan. The readout decoder met the clock when laid out alone with both
-its lanes, and the lane met it as a block, so no RTL change is proposed for
-them. The first layout's steps took:
+The lane synthesizes to 484,914 cells (97,500.6 um2, 83,349 registers, 154
+RAM macros) and is laid out on a die of 536 um square. Its first layout of
+this netlist, with the units' 2 um macro halo, stopped in global routing:
+the macro placer had put two of the column-to-generator RAM macros side by
+side at the die's top edge, and 1,815 nets had to cross an edge of 1,377
+tracks there. With the 5 um halo that `syn/layout/config.mk` now gives the
+lane, it routed. Its clock tree reaches its flops and macros between 472
+and 774 ps at the slow corner (its timing model). The lane's layout took
+these steps:
 
 | Step | Wall time | Peak memory |
 |---|---|---|
-| Synthesis (two threads, beside the lane's layout) | 1 min 41 s | 1.9 GB |
-| Floorplan, macro placement, taps and power grid | 3 min 19 s | 1.8 GB |
-| Placement | 24 min 24 s | 4.5 GB |
+| Synthesis (three threads) | 1 min 11 s | not recorded |
+| Floorplan, macro placement, taps and power grid | 1 min 10 s | 2.2 GB |
+| Placement | 2 min 41 s | 4.0 GB |
+| Clock tree and its repair | 2 min 11 s | 5.0 GB |
+| Global routing and its repair | 1 min 21 s | 5.5 GB |
+| Detailed routing | 1 min 52 s | 7.4 GB |
+| Fill, GDS merge and final report | 2 min 1 s | 5.3 GB |
+| Abstract and timing models | 1 min 9 s | 4.7 GB |
+| Layout steps in all | 12 min | 7.4 GB |
 
-These steps ran while the machine's load was about 24 on eight cores, and
-each used well under one core on average, so their wall times are long for
-their size.
+`make eq`'s check of the lane (`make tool-eq PNR_UNIT=bol_lane`, two
+threads, beside the top's layout) proved the routed lane equal to its RTL,
+with the 154 RAM macros compared at their pins, over 10,723 compare points
+in 4 min 3 s with a peak of 10.2 GB. Earlier attempts on a busier machine
+had been stopped at 9.5 GB.
 
-The second layout of the top used the die and the block placement that
-`syn/layout/config.mk` now gives (`make tool-pnr-flow PNR_UNIT=bol_top`,
-resumed after its floorplan with `PNR_RESUME=1`). After detailed placement
-its worst setup slack with ideal clocks was -599 ps (total -164.4 ns, 778
-endpoints), against -4,729 ps in the first layout. The worst path runs from
-the X lane's `idle` output through the top's round start (`round_take`, the
-AND of both lanes' and the readout decoder's `idle`) into the Z lane's
-`round_start` input. A lane's `idle` is its termination control's
-`lane_clean`, formed from its state and from the selector, hash set and
-sweep flags, and its `round_start` feeds its `round_accept` and the
-registers that latch the round. So one cycle holds logic of both lanes and
-of the top, while each lane was laid out to use all of the period but the
-500 ps port delay on its side. The proposed RTL fix is to drive `idle` from
-a register that is loaded with the next cycle's `lane_clean`, so that the
-output leaves the lane straight from a flop and a round starts in the same
-cycle as now.
+The top synthesizes to 368,265 cells (52,517.5 um2, 83,932 registers) with
+the two lanes as boxes. The lane's view has 2,298 of its signal pins on its
+top edge, 219 on its right, 16 on its bottom and 9 on its left, where the
+view of the previous lane netlist had them on its right and bottom edges.
+A first layout of the top, on the RTL before the syndrome ingest's change,
+placed the blocks for right and bottom pin edges, so that most of their
+pins faced the die's top edge; global routing there left 233,816 tracks of
+overflow on 85,687 gcell edges and was stopped. `syn/layout/top_macros.tcl`
+now reads the pin edges from the view, and turns the X lane MX and the
+Z lane R180, so that the pins face the band and the channel.
 
-Clock tree synthesis built a tree of 3,101 buffers to 83,934 sinks, the two
-lane blocks' clock pins among them, with latencies from 798 to 1,504 ps, up
-to 43 levels and slews of up to 793 ps on two nets. The tree reaches each
-lane's clock pin about 720 ps before the top's flops (779 ps at the Z lane
-against 1,498 ps at a table loader flop), which allows for the lane's own
-tree (431 to 714 ps in its timing model). The top's port delays count from
-the clock port, so with the top's flops clocked about 1.5 ns after it the
-worst setup slack after the tree was -2,014 ps (total -406.5 ns, 1,629
-endpoints), worst on the host port's `s_axi_awready` output. The repair after the tree put
-in 1,811 buffers and 50,485 hold buffers (for 7,040 endpoints with hold
-violations) and left a worst setup slack of -1,883 ps (total -2,676.6 ns,
-4,749 endpoints) and no hold violation. The worst path runs from the X lane
-block to `s_axi_awready`. So the top needs its port delays counted from the
-clock at its own flops, as the units' are, or a clock tree with less
-latency, before its timing means anything, and the round start path needs
-the RTL fix above.
+On the current RTL, clock tree synthesis built a tree of 3,113 buffers to
+83,934 sinks, the two lane blocks' clock pins among them, with latencies
+from 921.6 to 1,641.4 ps (skew 719.8 ps) and slews of up to 1,079.5 ps at a
+register. The port delays count from the clock at
+`g_readout.u_readout.beats_reg[0]`, which the tree reaches at 1,569 ps. The
+tree reaches the Z lane's clock pin at 596 ps, so with the lane's own tree
+the Z lane's flops are clocked at about 1,070 to 1,370 ps, before most of
+the top's flops. The repair after the tree left a worst setup slack of
+-238.8 ps on 18 endpoints, worst on the Z lane's `round_params` from the
+readout decoder's state, and put in 86,407 hold buffers, the most it may:
+with the 20 ps margin 82,539 endpoints were short of it, against a worst
+hold slack of -175.1 ps before the repair, on the X lane's table write
+data, and -33.1 ps remained. Global routing and its repair put in 79,922
+more hold buffers, which met the margin, and left -453.1 ps on 54
+endpoints, worst on the reset into the Z lane. The detailed router
+finished with no DRC violation and no unrouted net.
 
-Global routing and its repair put in 38,978 more hold buffers and left
--1,523 ps (total -77.8 ns, 753 endpoints). The detailed router then finished
-with no DRC violation and no unrouted net, and the final report gave the row
-in the table above. At the slow corner the worst setup path still runs from
-the X lane block to `s_axi_awready`, and the worst hold path runs from the X
-lane block into a `slot_check_reg` flop of the readout decoder's X lane
-datapath, which lost its slack only with the routed parasitics, as the
-lane's own table write paths did. The top's layout steps took:
+At the slow corner the final report lists 41 endpoints with negative setup
+slack:
+
+- the reset into the Z lane (-352.5 ps) and into the X lane (-272.1 ps):
+  the port's 500 ps counted from the reference flop's clock, then about
+  451 ps of the top's reset buffering, against the lane pin's setup of
+  305 ps behind a clock pin reached at 596 ps;
+- 18 inputs of the Z lane and one of the X lane from the host registers,
+  the round fields, the table loader and the readout decoder (`bp_beats`,
+  `num_checks`, `round_params`, `round_kind`, `frame_clear`, `chk_start`,
+  `walk_rd_en`, `round_elapsed`), worst -157.5 ps on the Z lane's
+  `bp_beats[0]` and -40.9 ps on the X lane's `round_params[11]`;
+- 20 registers of the readout decoder fed by the lanes (`bits_reg`,
+  `residual_reg`, 18 of them in its Z lane datapath), worst -34.5 ps.
+
+The first routed layout of the top with the blocks turned, on the RTL
+before the syndrome ingest's change (the same lane netlist, a top netlist
+of 367,485 cells), missed by less, with the same kinds of path: -211.5 ps
+(total -1,432.6 ps) on 36 endpoints at the slow corner, the reset into the
+Z lane worst, hold +29.1 ps, and at the fast corner setup +459.0 ps and
+hold +11.1 ps, with no DRC violation or unrouted net. That is the best
+figure of the whole block so far.
+
+Paths across the lane border in both directions are within a few tens of
+ps of the clock, so a clock that reaches the lanes later or earlier only
+trades one direction for the other. Each lane spends up to the period less
+its 500 ps port budget on each side of a port, and the top's wires between
+the band and the far lane, with the skew between the top's flops and the
+lanes', take more than the budget leaves. Closing these paths needs one of:
+the lane's ports that the top drives from across the die (round fields,
+configuration, table loader controls, reset) taken from registers at the
+lane's border, with the round fields and configuration latched a cycle
+earlier so that no round starts later, and the same for the readout data
+that leaves the lanes; a reset distributed over two cycles; or a clock tree
+that keeps the top's flops and the lanes' within a small skew. None of
+these is made yet (see Known issues). The worst hold path at either corner
+meets the clock, and the fast corner meets setup by 439.9 ps.
+
+The top's layout steps on the current RTL took:
 
 | Step | Wall time | Peak memory |
 |---|---|---|
-| Floorplan, block placement, taps and power grid | 1 min 44 s | 1.8 GB |
-| Placement | 6 min 19 s | 3.9 GB |
-| Clock tree and its repair | 5 min 50 s | 5.8 GB |
-| Global routing and its repair | 3 min 16 s | 7.7 GB |
-| Detailed routing | 2 min 50 s | 6.5 GB |
-| Fill and final report | 1 min 14 s | 5.8 GB |
-| GDS merge, with the lane's GDS | 3 min 33 s | 5.6 GB |
+| Synthesis (four threads) | under a minute | not recorded |
+| Floorplan, block placement, taps and power grid | 16 s | 1.8 GB |
+| Placement | 2 min 11 s | 3.9 GB |
+| Clock tree and its repair | 2 min 39 s | 5.8 GB |
+| Global routing and its repair | 2 min 5 s | 7.9 GB |
+| Detailed routing | 1 min 26 s | 6.7 GB |
+| Fill, GDS merge with the lanes' GDS, and final report | 3 min 14 s | 6.0 GB |
+| Layout steps in all | 12 min | 7.9 GB |
 
-`make eq PNR_UNIT=bol_top` (three threads, run alone) proved the routed top
-equal to its RTL, with the two lanes as black boxes compared at their pins,
-in 3 min 42 s with a peak of 6.0 GB in its largest process. A first attempt
-beside the flow's GDS merge was stopped when the two together passed 9.7 GB.
+`make eq`'s check of the top (`make tool-eq PNR_UNIT=bol_top`, two
+threads) proved the routed top equal to its RTL, with the two lanes as
+black boxes compared at their pins, over 1,937 compare points in 2 min 7 s
+with a peak of 6.5 GB. With the lane's own check, the whole routed block is
+proved equal to its RTL in two parts.
+
+The previous layout of the top, on the RTL before the lanes' idle flags
+came from registers and with the top's port delays counted from the clock
+port, missed setup by 1,282.8 ps at the slow corner and 163.6 ps at the
+fast one, and hold by 26.7 and 18.4 ps. Its worst paths ran from the lane
+blocks to the host port's `s_axil_awready` output, which the tree clocks
+about 1.5 ns after the port, and through the top's round start from one
+lane's `idle` output to the other lane's `round_start` input, which held
+logic of both lanes and of the top in one cycle. Each lane's `idle` now
+leaves it from a register loaded with the next cycle's clean state, which a
+bound assertion (`a_idle_is_clean`) checks equals that state in every
+cycle, so rounds start in the same cycle as before; the round start path
+now meets the clock at both lanes, by 53.9 ps at the Z lane and 49.4 ps at
+the X lane.
 
 ### Flat trial
 
@@ -523,38 +546,38 @@ lane's flow ran for about 30 minutes and the decoder's for about 70.
 
 `make synth-cells` synthesizes the full build with its module borders kept,
 so that the cells can be counted by unit. Logic is still optimised across
-the borders. On the current RTL the run gives 2,435,833 cells, 0.3% fewer
+the borders. On the current RTL the run gives 2,441,396 cells, 1.0% fewer
 than the flat run of `make synth`, and its estimate meets the clock by
-100 ps, but its timing is not that of the flat build and is not used as a
+96 ps, but its timing is not that of the flat build and is not used as a
 figure of the design. RAM wrappers and FIFOs are counted in the unit that
 holds them, the parts of a split unit are counted together, and each row
 covers every instance in both lanes.
 
 | Unit | Module | Instances | Cells | Flip-flops | RAM macros | Share |
 |---|---|---|---|---|---|---|
-| BP check processors | `bol_bp_proc*` | 64 | 615,898 | 143,442 | 0 | 25.3% |
-| Scoring engines | `bol_score_engine` | 8 | 350,656 | 31,928 | 0 | 14.4% |
-| Readout datapath | `bol_readout_lane` | 2 | 345,386 | 19,506 | 128 | 14.2% |
-| Selector | `bol_selector` | 2 | 265,984 | 37,288 | 0 | 10.9% |
-| BP posterior store | `bol_bp_store` | 2 | 252,210 | 61,186 | 0 | 10.4% |
-| Frame and syndrome tracker | `bol_tracker` | 2 | 212,380 | 9,622 | 0 | 8.7% |
-| Collector hash set | `bol_hash_set` | 2 | 96,510 | 8,262 | 0 | 4.0% |
-| BP table commit check | `bol_bp_check` | 2 | 56,200 | 8,080 | 0 | 2.3% |
-| Collector walk and dispatch | `bol_collector*` | 2 | 43,246 | 6,688 | 0 | 1.8% |
-| Table loader | `bol_table_loader*` | 1 | 37,757 | 9,989 | 0 | 1.6% |
-| Lane glue | `bol_lane` | 2 | 37,162 | 98 | 0 | 1.5% |
-| BP control | `bol_bp` | 2 | 36,672 | 170 | 0 | 1.5% |
-| Syndrome ingest | `bol_syn_ingest` | 1 | 18,635 | 8,682 | 0 | 0.8% |
-| Correction output | `bol_cor_output` | 1 | 15,834 | 4,335 | 0 | 0.7% |
-| Code tables | `bol_code_tables` | 2 | 14,944 | 8,914 | 192 | 0.6% |
-| Top-level glue | `bol_top` | 1 | 13,665 | 1 | 0 | 0.6% |
-| BP schedule and placement tables | `bol_bp_tables` | 2 | 9,484 | 5,022 | 144 | 0.4% |
-| BP seed | `bol_bp_seed` | 2 | 4,780 | 724 | 0 | 0.2% |
-| Commit | `bol_commit` | 2 | 2,754 | 768 | 0 | 0.1% |
-| Readout control | `bol_readout` | 1 | 2,476 | 134 | 0 | 0.1% |
-| Host registers | `bol_host_regs*` | 1 | 2,146 | 469 | 0 | 0.1% |
-| Termination control | `bol_term_ctrl` | 2 | 1,054 | 292 | 0 | 0.0% |
-| Total | | | 2,435,833 | 365,600 | 464 | 100% |
+| BP check processors | `bol_bp_proc*` | 64 | 616,504 | 143,442 | 0 | 25.3% |
+| Scoring engines | `bol_score_engine` | 8 | 350,568 | 31,928 | 0 | 14.4% |
+| Readout datapath | `bol_readout_lane` | 2 | 349,344 | 19,506 | 128 | 14.3% |
+| Selector | `bol_selector` | 2 | 268,162 | 37,288 | 0 | 11.0% |
+| BP posterior store | `bol_bp_store` | 2 | 253,316 | 61,186 | 0 | 10.4% |
+| Frame and syndrome tracker | `bol_tracker` | 2 | 210,542 | 9,622 | 0 | 8.6% |
+| Collector hash set | `bol_hash_set` | 2 | 95,132 | 8,262 | 0 | 3.9% |
+| BP table commit check | `bol_bp_check` | 2 | 56,104 | 8,080 | 0 | 2.3% |
+| Collector walk and dispatch | `bol_collector*` | 2 | 43,018 | 6,688 | 0 | 1.8% |
+| Table loader | `bol_table_loader*` | 1 | 38,713 | 9,989 | 0 | 1.6% |
+| Lane glue | `bol_lane` | 2 | 37,638 | 98 | 0 | 1.5% |
+| BP control | `bol_bp` | 2 | 36,514 | 170 | 0 | 1.5% |
+| Syndrome ingest | `bol_syn_ingest` | 1 | 19,468 | 8,682 | 0 | 0.8% |
+| Correction output | `bol_cor_output` | 1 | 15,579 | 4,335 | 0 | 0.6% |
+| Code tables | `bol_code_tables` | 2 | 14,994 | 8,914 | 192 | 0.6% |
+| Top-level glue | `bol_top` | 1 | 13,044 | 1 | 0 | 0.5% |
+| BP schedule and placement tables | `bol_bp_tables` | 2 | 9,470 | 5,022 | 144 | 0.4% |
+| BP seed | `bol_bp_seed` | 2 | 4,796 | 724 | 0 | 0.2% |
+| Commit | `bol_commit` | 2 | 2,762 | 768 | 0 | 0.1% |
+| Readout control | `bol_readout` | 1 | 2,485 | 134 | 0 | 0.1% |
+| Host registers | `bol_host_regs*` | 1 | 2,151 | 469 | 0 | 0.1% |
+| Termination control | `bol_term_ctrl` | 2 | 1,092 | 294 | 0 | 0.0% |
+| Total | | | 2,441,396 | 365,602 | 464 | 100% |
 
 BP takes about 40% of the build. Most flip-flops of its check processors
 are their 128 message RAMs of 32 by 22 bits (8 by 22 in the layout build), which the RAM wrapper keeps in
@@ -568,16 +591,16 @@ each must fail with, so that `make test` counts them apart from new failures.
 
 | Item | Reason |
 |---|---|
-| Whole-block layout misses timing | `make pnr` lays out one lane as a hard block and then the top with two instances of it (see Layout). The lane block is routed with no DRC violation or unrouted net and meets setup and hold at both corners. The top is routed with no DRC violation or unrouted net, but misses setup by 1,282.8 ps and hold by 26.7 ps at the slow corner, and setup by 163.6 ps and hold by 18.4 ps at the fast one. Its port delays count from the clock port while its flops are clocked about 1.4 to 1.5 ns later, behind the lane blocks' own trees, and the lanes' `idle` outputs reach the other lane's `round_start` input through the top's round start in one cycle, which needs `idle` driven from a register (see Layout). `make eq` proved the routed top equal to its RTL with the lanes as black boxes, but the lane's own check passed the 9.5 GB allowed for it in three attempts and was stopped, so the lane has no equivalence result. The unit layouts of `make pnr-unit` and the lane count their port delays from the clock at one of their own flops, and the routed top, which times the lanes' ports on its own tree, misses hold at the readout decoder's inputs from the X lane by up to 26.7 ps |
+| Whole-block layout misses setup at the slow corner | `make pnr` lays out one lane as a hard block and then the top with two instances of it (see Layout), and `make eq` proves both equal to their RTL. The lane block is routed with no DRC violation or unrouted net and meets setup and hold at both corners. The top is routed with no DRC violation or unrouted net and meets hold at both corners and setup at the fast one, but misses setup at the slow corner by 352.5 ps (total -1,778.2 ps) on 41 endpoints on the current RTL, and by 211.5 ps (total -1,432.6 ps) on 36 endpoints in its best run, on the RTL before the syndrome ingest's change. Every failing path crosses a lane block's border: the reset into both lanes, inputs of the lanes driven from the shared units across the die, and registers of the readout decoder fed by the lanes. The lanes' flops are clocked up to about 500 ps before most of the top's, and each lane spends all but its 500 ps port budget on each side. After two layout attempts this is listed with its best figures. The fix proposed is registers at the lane's border for the ports driven from across the die, with the round fields and configuration latched a cycle earlier so that no round starts later, a reset distributed over two cycles, or a clock tree with less skew between the top's flops and the lanes'; none is made yet. The whole block's port delays are counted from the clock at one of its own flops, which takes the chip's clock tree to be balanced to the block's insertion delay |
 | Readout decoder alone misses the whole-netlist timing (`make synth-units`) | Synthesized alone at full size, the readout decoder meets the clock in the synthesis estimate (+64 ps), but the stricter timing of its whole netlist lists 35 endpoints with negative slack, worst -64.8 ps, from the toggle queue's current entry through the drain pick and the queue pop back into `current_qubits_reg` of `bol_readout_lane`. The full build's flat run, which is the clock figure, lists no endpoint there, and earlier unit runs of the same logic listed none either, so the path sits at the edge of what synthesis closes. It has not yet been cut in the RTL |
-| Some figures are still those of release 1.0 | The unit layouts of `make pnr-unit`, the gate-level runs of `make gate-sim` and `make gate-sim-four-state`, `make test-case3-full`, `make test-readout-196` and `make model-figures` were not run on the current RTL, whose code tables, collector, BP units, readout lane and table loader have changed since. Their rows say so |
-| Gate-level rounds in two states only | The rounds tests of `make gate-sim` run on a compiled two-state model of the netlist, so an unknown value that reaches an output during a round cannot show there. Only the reset check runs in four states. The four-state simulator takes about 0.75 cycles per second on this netlist, so the 400-qubit rounds (24,405 cycles) would take about 9 hours in it and were not run. `make gate-sim-four-state` runs the 13-qubit rounds in four states in about an hour and was not run on the current netlist |
+| Unit layouts are those of release 1.0 | `make pnr-unit` was not run on the current RTL, whose code tables, collector, BP units, readout lane and table loader have changed since their unit layouts; its rows say so. `make synth-units`, `make formal-full`, `make mutants-prove` and the two-core CI run were run on the RTL before the lanes' idle register and the syndrome ingest's change (see Release 1.0 and the current RTL) |
+| Gate-level rounds of the 400-qubit code in two states only | The rounds tests of `make gate-sim` run on a compiled two-state model of the netlists, so an unknown value that reaches an output during a round cannot show there. The reset check and `make gate-sim-four-state`, the 13-qubit rounds, run in four states. The four-state simulator took about 2.9 cycles per second on this netlist, so the 400-qubit rounds (24,324 cycles) would take about 2.3 hours in it and were not run |
 | Lane proof of SPEC-INV-2 and SPEC-INV-3 narrowed | The lane proof by parts holds the second commit and the rescore after it (80 cycles) only for one round from reset, with at most one fill or held-back lane of the hash set or one stretch of short output room, never both. With every input free it reaches 27 cycles, which hold the first selection but no commit. Either choice left free in every cycle made each step cost about twice the one before. The proof rests on the rules of the scoring engine and selector, which their own proofs show on the real units, is on one fixed code, and uses the hash-set stand-in, whose rules the unbounded hash set proof shows the real set keeps. The four-generator collector proof of `make formal-full`, now bounded to 13 cycles like the two-generator one of `make formal`, does not finish: no failure in steps 0 to 11, and step 12 was still open after 20 minutes. Every other task of `make formal-full` passed on the current RTL, but this one keeps `make formal-full` from passing |
 | Readout toggle queue proof rests on an assumption | The proof that the eight-entry queue never overflows assumes that at most six toggles reach it after the last cycle in which it showed room, which is read from the lane's handling of seeds and commits and is not proved on the lane. A bound assertion checks the queue in every test |
 | Full-size tests mostly outside CI | Use case 1 with BP, the BP iteration length, use case 4 on all 2,000 patterns, use case 3 on the 1,600-qubit code and the 196-operator readout run by `make test-bp-full`, `make test-case4-full`, `make test-case3-full` and `make test-readout-196`, so CI builds no full-size BP model. CI runs use case 3 with two shots on the 400-qubit code. |
 | Mutant M46 waived | The fault changes only the reset value of the readout walk row, which the idle state overwrites before any walk; it is equivalent by reasoning. An eqy proof was tried and did not finish, because induction does not settle the readout state machine once the row is left unmatched. A second eqy attempt at the readout bench's small build left the partitions that hold the state machine undecided, and its PDR engine reported counterexamples that were not traced |
 | `bol_top.v` and `bol_lane.v` past 600 lines | They stay whole, because about 50 and 90 of their lines are logic and the rest are ports, declarations and instances |
-| Size | BP takes about 489,000 cells per lane and the readout decoder about 347,000 in all, mostly the 64-slot check decode of the walk into 1,024 checks per lane, so the full build is about 2.43 million cells against the plan's 0.9 million (see Cells by unit) |
+| Size | BP takes about 488,000 cells per lane and the readout decoder about 352,000 in all, mostly the 64-slot check decode of the walk into 1,024 checks per lane, so the full build is about 2.47 million cells against the plan's 0.9 million (see Cells by unit) |
 | BP_PRIOR reset of 16 | It was chosen on the tuning seeds after a prior of 32 missed both BP targets there. A second seed set, apart from that choice, meets the use case 4 ratio at 16 as well, but no prior other than 16 and 32 was tried, so 16 is not shown to be the best value |
 | Schedules of codes that are not hypergraph products | The schedule compiler stops its search for them on a time limit, so their schedule length can depend on machine load |
 | Selector masks held in flops, not in a RAM | Up to four engine results write them in one cycle. This costs about 8 kbit of flops per lane at full size |
