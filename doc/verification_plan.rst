@@ -432,15 +432,13 @@ more than twice the CPU time.
 Measured CI time
 ~~~~~~~~~~~~~~~~
 
-``.ci/run`` was run on the current tree in clean clones with an empty HOME
-and a cold ccache, on an eight-core machine: once on two cores
-(``taskset -c 0,1``) while other runs of the team were kept on the other
-six, and once on all eight with nothing else running. The two-core clone
-was taken at an earlier commit of the same RTL and tests (e048e2b). It
-differs from the current tree in the mutant table's line numbers, the
-recorded proofs of M21, M24 and M39, the four-generator collector proof of
-``make formal-full`` and the layout scripts, and its ``.ci/run`` lacked the
-wait for a package manager lock.
+``.ci/run`` was run on the current RTL and tests in clean clones with an
+empty HOME and a cold ccache, on a six-core machine: once on all six, of
+commit de3b981, while other runs of the team (a formal task, two
+simulations at low priority and synthesis) shared the machine, and once on
+two cores (``taskset -c 0,1``), of commit 80d30d0, which differs from it
+only in a comment of ``tools/flow.mk``, while a synthesis run was kept on
+the other four.
 
 .. list-table::
    :header-rows: 1
@@ -448,42 +446,37 @@ wait for a package manager lock.
 
    * - Target
      - Two cores (s)
-     - Eight cores (s)
+     - Six cores (s)
    * - ``make lint``
-     - 108
      - 86
+     - 45
    * - ``make test``
-     - 1,980
-     - 656
+     - 1,353
+     - 585
    * - ``make elab``
-     - 8
-     - 7
+     - 4
+     - 5
    * - ``make coverage``
-     - 2
-     - 2
+     - 1
+     - 1
    * - ``make formal``
-     - 312
-     - 152
+     - 196
+     - 103
    * - ``make mutants-ci``
-     - 665
-     - 348
+     - 421
+     - 244
    * - ``.ci/run`` in all
-     - 3,082 (51 minutes)
-     - 1,253 (21 minutes)
+     - 2,063 (34 minutes)
+     - 984 (16 minutes)
 
-In the two-core run ``make test`` passed 535 tests with none failed
-(3,837 s of CPU over its suites), ``make coverage`` counted 2,027 of 2,069
-lines (98.0%), 1,004 of 1,014 branches (99.0%) and 36 of 36 cover points,
-and ``make formal`` passed its 14 tasks. ``make mutants-ci`` killed 38
-rows, found 1 waived and failed M21, M24 and M39, whose recorded proofs
-were of the RTL before the BP check store was sized to the build (their
-fingerprints cover ``bol_defs.vh``). ``make mutants-prove`` then proved the
-three rows again (M21 in 3,064 s, M24 in 2,485 s and M39 in 2,629 s), and
-the three rows passed in ``make mutants-ci``'s mode on the current tree.
-The eight-core run, of commit d4c2a74, passed every target: ``make test``
-passed 535 tests with none failed (3,965 s of CPU), coverage and formal gave
-the same figures, and ``make mutants-ci`` killed 38 rows, found 3 proved
-equivalent (M21, M24 and M39) and 1 waived (M46).
+Both runs passed every target. ``make test`` passed 535 tests with none
+failed (2,652 s of CPU over its suites in the two-core run), ``make
+coverage`` counted 2,028 of 2,070 lines (98.0%), 1,006 of 1,016 branches
+(99.0%) and 36 of 36 cover points, ``make formal`` passed its 14 tasks,
+and ``make mutants-ci`` killed 38 rows, found 3 proved equivalent (M21,
+M24 and M39) and 1 waived (M46). On the RTL before the lanes' idle
+register and the syndrome ingest's change, the tree took 3,082 s on two
+cores of an eight-core machine and 1,253 s on all eight.
 
 Before the cuts described in "Top-level suites after the load cuts", the
 released tree took 5,553 s on two cores (``make test`` 4,296 s) and

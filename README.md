@@ -94,8 +94,8 @@ before; and the syndrome ingest takes the layout of the words after a
 frame's first from registers alone. The features are unchanged, and no
 data corruption or hang is known.
 
-On the current RTL, CI's six targets were run in a clean clone on six
-cores, and these were run outside CI: `make synth`, `make synth-cells`,
+On the current RTL, CI's six targets were run in clean clones on two and on
+six cores, and these were run outside CI: `make synth` twice, `make synth-cells`,
 `make test-case1-check`, `make test-bp-full`, `make test-case4-full`,
 `make test-case3-full`, `make test-readout-196`, `make model-figures`, the
 steps of `make pnr` (the lane block and the top) and of `make eq` (both
@@ -104,8 +104,8 @@ Of `make formal-full`, the tasks that read the changed files (the lane's)
 were run again on the current RTL and passed. `make synth-units`, the rest
 of `make formal-full` (every task passed but the four-generator collector
 proof, which was stopped unfinished), `make mutants-prove` for M21, M24
-and M39 (whose proofs read none of the files changed since) and CI on two
-cores were run before the last two changes above, which touch none of the
+and M39 (whose proofs read none of the files changed since) were run
+before the last two changes above, which touch none of the
 units that `make synth-units` synthesizes but the BP pre-decoder, where the
 table check only gained an output. `make pnr-unit` was not run on the current RTL, so its unit
 figures are those of release 1.0 (the code tables, collector, BP units,
@@ -201,7 +201,7 @@ test module names the model of each of its tests.
 | BP convergence within 8 iterations, use case 1 noise (model) | none stated | tuning seed (1600): 599 of 600 lane rounds; check seed (16001): 600 of 600; projected 99th percentile of use case 1 with BP 220 cycles for both | `make model-figures` |
 | Decode at the build limits, lean build (2,048 qubits, 1,024 generators per type, every generator of weight 8 with 16 adjacent checks) | bit for bit | 4 rounds at 0.5% and a probe, equal to the model, all CONVERGED or ZERO | `make test` (`test_decode_at_build_limits`) |
 | Zero syndrome, last syndrome beat to Z status beat | 40 cycles | 8 cycles | `make test` (`test_zero_syndrome_latency`) |
-| Full build (BP, readout, four engines), slow corner, 1.876 ns | no negative slack | the timing of the whole netlist with ideal clocks and wires by fan-out lists no endpoint with negative slack, and the synthesis estimate meets the clock with 0 ps to spare; 2,466,685 cells, 366,160 registers, 492,385.5 um2. Before the syndrome ingest's change (see Release 1.0 and the current RTL) the same target listed 139 endpoints, 130 of them from the ingest's layout bit at -135.7 ps and 9 in the Z lane's collector at up to -30.3 ps, in two identical runs on four and six threads | `make synth` |
+| Full build (BP, readout, four engines), slow corner, 1.876 ns | no negative slack | two runs of the current RTL (three and four threads), identical: the timing of the whole netlist with ideal clocks and wires by fan-out lists no endpoint with negative slack, and the synthesis estimate meets the clock with 0 ps to spare; 2,466,685 cells, 366,160 registers, 492,385.5 um2. Before the syndrome ingest's change (see Release 1.0 and the current RTL) the same target listed 139 endpoints, 130 of them from the ingest's layout bit at -135.7 ps and 9 in the Z lane's collector at up to -30.3 ps, in two identical runs on four and six threads | `make synth` |
 | Layout build (512 qubits, 256 generators, two engines, BP and readout), cells after synthesis | none stated | one lane 484,914 cells and the top with the two lanes as black boxes 368,265, so 1,338,093 in all, against 1,573,976 for release 1.0, whose BP check processors held 64 check states | `make pnr` (its synthesis steps) |
 | Scoring engine alone (1,024 generators), slow corner | no negative slack | +122 ps (estimate), 40,770 cells, no endpoint with negative slack in the whole-netlist timing | `make synth-units` |
 | Selector alone (1,024 generators, four engines), slow corner | no negative slack | +100 ps (estimate), 135,942 cells, no endpoint with negative slack in the whole-netlist timing | `make synth-units` |
@@ -212,7 +212,7 @@ test module names the model of each of its tests.
 | Synthesized layout build, three decoded rounds with BP of the 400-qubit code hgp16, compiled two-state model of the netlists with the kit's cell models, every flop drawn at random before reset | bit for bit with the model | 3 rounds checked, 0 mismatches, in 24,324 cycles (the code load took 20,933 of them, as in RTL simulation), 43 s of simulation at 565 cycles per second, after a model build of 42 s with a peak of 8.9 GB | `make gate-sim` (`test_gate_rounds`, hgp16) |
 | Synthesized layout build, three decoded rounds with BP of the 13-qubit code surface3, compiled two-state model | bit for bit with the model | 3 rounds checked, 0 mismatches, in 2,781 cycles (2,581 of them to the end of the code load), 4 s of simulation | `make gate-sim` (`test_gate_rounds`, surface3) |
 | Synthesized layout build, three decoded rounds of surface3, four states | bit for bit with the model | 3 rounds checked, 0 mismatches, in 2,780 cycles, 948 s of simulation at 2.9 cycles per second, 968 s in all with a peak of about 8.4 GB | `make gate-sim-four-state` |
-| CI time, `.ci/run` in a clean clone with an empty HOME | 90 minutes on two cores, about 30 on eight | on the current RTL 984 s (16 minutes) on six cores with other work of the team on the machine, every target passed; on the RTL before the lanes' idle register and the syndrome ingest's change 3,082 s (51 minutes) on two cores (`taskset -c 0,1`), where `make mutants-ci` failed the three rows whose equivalence proofs were rerun after that clone was taken, and 1,253 s (21 minutes) on eight; targets in the verification plan, Measured CI time | `.ci/run` |
+| CI time, `.ci/run` in a clean clone with an empty HOME | 90 minutes on two cores, about 30 on eight | 2,063 s (34 minutes) on two cores (`taskset -c 0,1`) and 984 s (16 minutes) on six, with other work of the team on the machine, every target passed; targets in the verification plan, Measured CI time | `.ci/run` |
 | Line and branch coverage of the shipped RTL over the CI tests, unit benches and top level | 90% of lines and of branches, every cover point hit | 2,028 of 2,070 lines (98.0%) and 1,006 of 1,016 branches (99.0%), with the exclusions and their reasons in `dv/cover/exclusions.tsv`; 36 of 36 cover points hit, `cp_bp_off_by_register` in the BP unit testbench only; the full-size models are not instrumented | `make coverage` (after `make test`) |
 | Formal proofs in CI (`make formal`, 14 tasks) | proved, depth stated, every cover reached | SPEC-INV-1 on the tracker, the readout toggle queue and the hash set (no generator twice, no bucket past four, forwarded rows) proved without a bound; collector exactly once bounded to 13 cycles at two generators, with its first dispatching epoch (step 10) and first sweep fallback (step 12) inside the bound; output order bounded to 12 cycles; a commit toggles exactly its subset's frame bits and covered checks, with the tracker, proved without a bound; the selector names the best entry since the last clear, bounded to 8 cycles; every cover reached within its proof's depth; the lane's invariants by parts (below) | `make formal` |
 | Scoring engine's best subset, rank and gain for any weight-4 adjacency entry (16 checks) | proved, depth stated | proved without a bound (k-induction, depth 8), 637 s; the selector on two generators bounded to 10 cycles, 110 s | `make formal-full` |
@@ -387,9 +387,10 @@ Z lane worst, hold +29.1 ps, and at the fast corner setup +459.0 ps and
 hold +11.1 ps, with no DRC violation or unrouted net. That is the best
 figure of the whole block so far.
 
-Paths across the lane border in both directions are within a few tens of
-ps of the clock, so a clock that reaches the lanes later or earlier only
-trades one direction for the other. Each lane spends up to the period less
+Paths across the lane border run close to the clock in both directions
+(into the lanes to -157.5 ps, out of them into the readout decoder to
+-34.5 ps, besides the reset), so a clock that reaches the lanes later or
+earlier only trades one direction for the other. Each lane spends up to the period less
 its 500 ps port budget on each side of a port, and the top's wires between
 the band and the far lane, with the skew between the top's flops and the
 lanes', take more than the budget leaves. Closing these paths needs one of:
@@ -425,8 +426,9 @@ The previous layout of the top, on the RTL before the lanes' idle flags
 came from registers and with the top's port delays counted from the clock
 port, missed setup by 1,282.8 ps at the slow corner and 163.6 ps at the
 fast one, and hold by 26.7 and 18.4 ps. Its worst paths ran from the lane
-blocks to the host port's `s_axil_awready` output, which the tree clocks
-about 1.5 ns after the port, and through the top's round start from one
+blocks to the host port's `s_axil_awready` output, counted from the clock
+port while the tree clocked the top's flops about 1.5 ns after it, and
+through the top's round start from one
 lane's `idle` output to the other lane's `round_start` input, which held
 logic of both lanes and of the top in one cycle. Each lane's `idle` now
 leaves it from a register loaded with the next cycle's clean state, which a
@@ -592,8 +594,9 @@ each must fail with, so that `make test` counts them apart from new failures.
 | Item | Reason |
 |---|---|
 | Whole-block layout misses setup at the slow corner | `make pnr` lays out one lane as a hard block and then the top with two instances of it (see Layout), and `make eq` proves both equal to their RTL. The lane block is routed with no DRC violation or unrouted net and meets setup and hold at both corners. The top is routed with no DRC violation or unrouted net and meets hold at both corners and setup at the fast one, but misses setup at the slow corner by 352.5 ps (total -1,778.2 ps) on 41 endpoints on the current RTL, and by 211.5 ps (total -1,432.6 ps) on 36 endpoints in its best run, on the RTL before the syndrome ingest's change. Every failing path crosses a lane block's border: the reset into both lanes, inputs of the lanes driven from the shared units across the die, and registers of the readout decoder fed by the lanes. The lanes' flops are clocked up to about 500 ps before most of the top's, and each lane spends all but its 500 ps port budget on each side. After two layout attempts this is listed with its best figures. The fix proposed is registers at the lane's border for the ports driven from across the die, with the round fields and configuration latched a cycle earlier so that no round starts later, a reset distributed over two cycles, or a clock tree with less skew between the top's flops and the lanes'; none is made yet. The whole block's port delays are counted from the clock at one of its own flops, which takes the chip's clock tree to be balanced to the block's insertion delay |
+| Full build meets the clock with no margin (`make synth`) | On the current RTL the whole-netlist timing lists no endpoint with negative slack and the synthesis estimate meets the clock with 0 ps to spare. The lanes' idle register, which touched no unit on the failing paths, had moved synthesis to a netlist whose timing listed 139 endpoints, in the syndrome ingest and in one lane's collector, until the ingest's change, so a small change anywhere in the RTL can move paths of unrelated units across the clock |
 | Readout decoder alone misses the whole-netlist timing (`make synth-units`) | Synthesized alone at full size, the readout decoder meets the clock in the synthesis estimate (+64 ps), but the stricter timing of its whole netlist lists 35 endpoints with negative slack, worst -64.8 ps, from the toggle queue's current entry through the drain pick and the queue pop back into `current_qubits_reg` of `bol_readout_lane`. The full build's flat run, which is the clock figure, lists no endpoint there, and earlier unit runs of the same logic listed none either, so the path sits at the edge of what synthesis closes. It has not yet been cut in the RTL |
-| Unit layouts are those of release 1.0 | `make pnr-unit` was not run on the current RTL, whose code tables, collector, BP units, readout lane and table loader have changed since their unit layouts; its rows say so. `make synth-units`, `make formal-full`, `make mutants-prove` and the two-core CI run were run on the RTL before the lanes' idle register and the syndrome ingest's change (see Release 1.0 and the current RTL) |
+| Unit layouts are those of release 1.0 | `make pnr-unit` was not run on the current RTL, whose code tables, collector, BP units, readout lane and table loader have changed since their unit layouts; its rows say so. `make synth-units`, the tasks of `make formal-full` that read none of the changed files, and `make mutants-prove` were run on the RTL before the lanes' idle register and the syndrome ingest's change (see Release 1.0 and the current RTL) |
 | Gate-level rounds of the 400-qubit code in two states only | The rounds tests of `make gate-sim` run on a compiled two-state model of the netlists, so an unknown value that reaches an output during a round cannot show there. The reset check and `make gate-sim-four-state`, the 13-qubit rounds, run in four states. The four-state simulator took about 2.9 cycles per second on this netlist, so the 400-qubit rounds (24,324 cycles) would take about 2.3 hours in it and were not run |
 | Lane proof of SPEC-INV-2 and SPEC-INV-3 narrowed | The lane proof by parts holds the second commit and the rescore after it (80 cycles) only for one round from reset, with at most one fill or held-back lane of the hash set or one stretch of short output room, never both. With every input free it reaches 27 cycles, which hold the first selection but no commit. Either choice left free in every cycle made each step cost about twice the one before. The proof rests on the rules of the scoring engine and selector, which their own proofs show on the real units, is on one fixed code, and uses the hash-set stand-in, whose rules the unbounded hash set proof shows the real set keeps. The four-generator collector proof of `make formal-full`, now bounded to 13 cycles like the two-generator one of `make formal`, does not finish: no failure in steps 0 to 11, and step 12 was still open after 20 minutes. Every other task of `make formal-full` passed on the current RTL, but this one keeps `make formal-full` from passing |
 | Readout toggle queue proof rests on an assumption | The proof that the eight-entry queue never overflows assumes that at most six toggles reach it after the last cycle in which it showed room, which is read from the lane's handling of seeds and commits and is not proved on the lane. A bound assertion checks the queue in every test |
