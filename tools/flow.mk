@@ -175,14 +175,14 @@ PNR_RESULTS = $(PNR_DIR)/results/asap7/$(PNR_UNIT)/base
 # Lane hard block of make pnr
 # gatesyn writes a black box that has parameters under a name made from
 # them (SV-071), since the router refuses a box with a parameter list
-# (STA-0171). The lane is synthesized as bol_lane and its netlist's top
+# (STA-0171). The lane is synthesized as bol_lane_border and its netlist's top
 # module takes that name (PNR_DESIGN), so the block and the top's boxes
 # match. PNR_LANE_UNIT is the lane's PNR_UNIT.
-PNR_LANE_UNIT ?= bol_lane
+PNR_LANE_UNIT ?= bol_lane_border
 PNR_LANE_NAME_FILE = $(abspath $(BUILD))/pnr/lane_block.txt
 PNR_LANE_BLOCK = $(shell cat $(PNR_LANE_NAME_FILE) 2>/dev/null)
 PNR_LANE_RESULTS = $(abspath $(BUILD))/pnr/$(PNR_LANE_UNIT)/results/asap7/$(PNR_LANE_UNIT)/base
-PNR_BOX_FLAGS_bol_top = --blackbox bol_lane --boxes-by-parameters
+PNR_BOX_FLAGS_bol_top = --blackbox bol_lane_border --boxes-by-parameters
 PNR_BOX_FLAGS = $(PNR_BOX_FLAGS_$(PNR_UNIT))
 PNR_DESIGN = $(if $(filter $(PNR_LANE_UNIT),$(PNR_UNIT)),$(PNR_LANE_BLOCK),$(PNR_UNIT))
 
@@ -199,7 +199,7 @@ tool-pnr-lane-name:
 	@TMPDIR=/tmp $(SYNTH) elab --top bol_top $(PNR_BOX_FLAGS_bol_top) -F $(PNR_LIST) $(PNR_PARAMS_bol_top) \
 	  -o $(PNR_LANE_NAME_FILE:.txt=_elab.v) > $(PNR_LANE_NAME_FILE:.txt=_elab.log) 2>&1 \
 	  || { tail -20 $(PNR_LANE_NAME_FILE:.txt=_elab.log); exit 1; }
-	@names=$$(grep -o 'bol_lane__[0-9a-f]*' $(PNR_LANE_NAME_FILE:.txt=_elab.v) | sort -u); \
+	@names=$$(grep -o 'bol_lane_border__[0-9a-f]*' $(PNR_LANE_NAME_FILE:.txt=_elab.v) | sort -u); \
 	  test $$(echo "$$names" | wc -w) -eq 1 || { echo "pnr: expected one lane box, found '$$names'"; exit 1; }; \
 	  echo $$names > $(PNR_LANE_NAME_FILE); echo "pnr: lane block $$names"
 
