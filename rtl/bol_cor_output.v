@@ -7,10 +7,12 @@ module bol_cor_output (
     x_beat,
     x_kind,
     x_room,
+    x_release,
     z_push,
     z_beat,
     z_kind,
     z_room,
+    z_release,
     ro_beats,
     ro_valid,
     ro_data,
@@ -43,10 +45,12 @@ module bol_cor_output (
   input wire [BOL_AXIS_W-1:0] x_beat;
   input wire [2-1:0] x_kind;
   output wire [BOL_COR_ROOM_W-1:0] x_room;
+  output wire x_release;
   input wire z_push;
   input wire [BOL_AXIS_W-1:0] z_beat;
   input wire [2-1:0] z_kind;
   output wire [BOL_COR_ROOM_W-1:0] z_room;
+  output wire z_release;
   input wire [RO_BEATS_W-1:0] ro_beats;
   input wire ro_valid;
   input wire [BOL_AXIS_W-1:0] ro_data;
@@ -159,6 +163,10 @@ module bol_cor_output (
 
   assign x_pop = advance & take_x;
   assign z_pop = advance & take_z;
+
+  // Return a credit to the lane for every beat that leaves its FIFO
+  assign x_release = x_pop;
+  assign z_release = z_pop;
   // Gate with the reset input, like tvalid below
   assign ro_ready = advance & parity_phase & rst_n;
 

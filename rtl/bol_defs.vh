@@ -317,10 +317,27 @@ localparam integer BOL_BP_LAST_BIT = 61;
 localparam integer BOL_BP_PLACE_W = 16;
 localparam integer BOL_BP_PLACE_VALID_BIT = 15;
 
+// Lane border
+// Every signal between a lane and the shared units passes one register on
+// each side of the border, so it reaches the lane's units BOL_BORDER_IN
+// cycles after the shared units drive it, and the shared units
+// BOL_BORDER_OUT cycles after a lane's unit drives it. The shared units
+// mask a lane's flags for BOL_BORDER_SETTLE cycles after a command, until
+// the lane's answer to it has come back.
+localparam integer BOL_BORDER_IN = 2;
+localparam integer BOL_BORDER_OUT = 2;
+localparam integer BOL_BORDER_SETTLE = BOL_BORDER_IN + BOL_BORDER_OUT;
+
 // Deadline guard: the lane stops this many cycles before the deadline so
-// that its status beat reaches the output port in time.
-localparam integer BOL_DEADLINE_GUARD = 24;
+// that its status beat crosses the border and reaches the output port in
+// time.
+localparam integer BOL_STATUS_GUARD = 24;
+localparam integer BOL_DEADLINE_GUARD = BOL_STATUS_GUARD + BOL_BORDER_OUT;
 
 // Output FIFO depth per lane, in beats
-localparam integer BOL_COR_FIFO_DEPTH = 32;
+// Each lane counts the free entries of its FIFO itself, and a freed entry
+// reaches its count a border round trip after it leaves, so the FIFO holds
+// that many beats more than the room the lane works with.
+localparam integer BOL_COR_ROOM = 32;
+localparam integer BOL_COR_FIFO_DEPTH = BOL_COR_ROOM + BOL_BORDER_IN + BOL_BORDER_OUT;
 localparam integer BOL_COR_ROOM_W = 6;

@@ -25,5 +25,7 @@ bol_collector.v
 bol_commit.v
 bol_term_ctrl.v
 bol_lane.v
+bol_lane_border.v
+bol_lane_link.v
 bol_cor_output.v
 bol_top.v

@@ -182,9 +182,11 @@ module bol_top (
   wire ev_framing;
   wire ev_no_code;
 
-  // Lanes
+  // Lanes, as the shared units see them across the border
   wire x_clear_busy;
   wire z_clear_busy;
+  wire x_idle_border;
+  wire z_idle_border;
   wire x_idle;
   wire z_idle;
   wire x_cor_push;
@@ -193,8 +195,13 @@ module bol_top (
   wire [BOL_AXIS_W-1:0] z_cor_beat;
   wire [2-1:0] x_cor_kind;
   wire [2-1:0] z_cor_kind;
+  wire x_cor_release;
+  wire z_cor_release;
+  // The lanes count their own room, so the FIFOs' counts go unread
+  /* verilator lint_off UNUSEDSIGNAL */
   wire [BOL_COR_ROOM_W-1:0] x_cor_room;
   wire [BOL_COR_ROOM_W-1:0] z_cor_room;
+  /* verilator lint_on UNUSEDSIGNAL */
   wire x_deadline_stop;
   wire z_deadline_stop;
   wire x_bp_fault;
@@ -210,8 +217,6 @@ module bol_top (
   wire [BOL_CYCLES_W-1:0] lane_elapsed;
   wire [MAX_GENS-1:0] x_lane_syndrome;
   wire [MAX_GENS-1:0] z_lane_syndrome;
-  wire [BOL_COR_ROOM_W-1:0] x_lane_room;
-  wire [BOL_COR_ROOM_W-1:0] z_lane_room;
   wire lane_frame_clear;
 
   // Readout decoder
@@ -256,6 +261,70 @@ module bol_top (
   reg quiet_reg;
   wire quiet_next;
 
+  // Reset
+  // The shared units leave reset three cycles after the port's reset ends,
+  // one cycle after the lanes, whose reset crosses the border in two
+  // registers. By then every flag that the lanes send has crossed the border
+  // with its reset value. The fan-out of each block's reset starts at a
+  // register of that block.
+  reg [2-1:0] reset_hold_reg;
+  reg top_rst_n_reg;
+  wire top_rst_n = top_rst_n_reg;
+
+  always @(posedge clk) begin
+    reset_hold_reg <= {reset_hold_reg[0], rst_n};
+    top_rst_n_reg  <= rst_n & reset_hold_reg[0] & reset_hold_reg[1];
+  end
+
+  // Gate the port handshakes with both resets
+  // The port's reset reaches the shared units a cycle later, so no port may
+  // accept a transfer in that cycle either.
+  wire ports_live = rst_n & top_rst_n_reg;
+  wire host_awready;
+  wire host_wready;
+  wire host_bvalid;
+  wire host_arready;
+  wire host_rvalid;
+  wire table_awready;
+  wire table_wready;
+  wire table_bvalid;
+  wire syn_tready;
+  wire cor_tvalid;
+
+  assign s_axil_awready = host_awready & ports_live;
+  assign s_axil_wready = host_wready & ports_live;
+  assign s_axil_bvalid = host_bvalid & ports_live;
+  assign s_axil_arready = host_arready & ports_live;
+  assign s_axil_rvalid = host_rvalid & ports_live;
+  assign s_axi_awready = table_awready & ports_live;
+  assign s_axi_wready = table_wready & ports_live;
+  assign s_axi_bvalid = table_bvalid & ports_live;
+  assign s_axis_syn_tready = syn_tready & ports_live;
+  assign m_axis_cor_tvalid = cor_tvalid & ports_live;
+
+  // Mask the lanes' flags while a command crosses the border
+  // A lane answers a round start, clear or check BOL_BORDER_SETTLE cycles
+  // after the shared units issue it, and until then its flags still show
+  // the state from before the command.
+  localparam integer SETTLE_W = $clog2(BOL_BORDER_SETTLE + 1);
+  localparam [SETTLE_W-1:0] SETTLE_CYCLES = BOL_BORDER_SETTLE[SETTLE_W-1:0];
+  reg [SETTLE_W-1:0] settle_reg;
+  wire border_command = lane_start | lane_frame_clear | clear_start | (|chk_start);
+
+  always @(posedge clk) begin
+    if (!top_rst_n) begin
+      settle_reg <= {SETTLE_W{1'b0}};
+    end else if (border_command) begin
+      settle_reg <= SETTLE_CYCLES;
+    end else if (settle_reg != {SETTLE_W{1'b0}}) begin
+      settle_reg <= settle_reg - 1'b1;
+    end
+  end
+
+  wire border_settled = settle_reg == {SETTLE_W{1'b0}};
+  assign x_idle = x_idle_border & border_settled;
+  assign z_idle = z_idle_border & border_settled;
+
   // Start rounds in lockstep
   // A final readout goes to the readout decoder, which starts the lanes on
   // the residual syndromes once its walk is done.
@@ -269,10 +338,6 @@ module bol_top (
   assign lane_elapsed = ro_lane_start ? ro_round_elapsed : round_elapsed;
   assign x_lane_syndrome = ro_lane_start ? x_ro_syndrome : round_syn_x;
   assign z_lane_syndrome = ro_lane_start ? z_ro_syndrome : round_syn_z;
-
-  // Hold seeds and commits while a toggle queue lacks room
-  assign x_lane_room = x_ro_room ? x_cor_room : {BOL_COR_ROOM_W{1'b0}};
-  assign z_lane_room = z_ro_room ? z_cor_room : {BOL_COR_ROOM_W{1'b0}};
 
   assign lane_frame_clear = frame_clear | ro_frame_clear;
   assign clear_busy = x_clear_busy | z_clear_busy | ro_clear_busy;
@@ -296,7 +361,7 @@ module bol_top (
       ~(s_axis_syn_tvalid & s_axis_syn_tready);
 
   always @(posedge clk) begin
-    if (!rst_n) begin
+    if (!top_rst_n) begin
       quiet_reg <= 1'b0;
     end else begin
       quiet_reg <= quiet_next;
@@ -312,23 +377,23 @@ module bol_top (
       .MAX_LOGICALS(MAX_LOGICALS)
   ) u_host_regs (
       .clk(clk),
-      .rst_n(rst_n),
+      .rst_n(top_rst_n),
       .s_axil_awaddr(s_axil_awaddr),
       .s_axil_awvalid(s_axil_awvalid),
-      .s_axil_awready(s_axil_awready),
+      .s_axil_awready(host_awready),
       .s_axil_wdata(s_axil_wdata),
       .s_axil_wstrb(s_axil_wstrb),
       .s_axil_wvalid(s_axil_wvalid),
-      .s_axil_wready(s_axil_wready),
+      .s_axil_wready(host_wready),
       .s_axil_bresp(s_axil_bresp),
-      .s_axil_bvalid(s_axil_bvalid),
+      .s_axil_bvalid(host_bvalid),
       .s_axil_bready(s_axil_bready),
       .s_axil_araddr(s_axil_araddr),
       .s_axil_arvalid(s_axil_arvalid),
-      .s_axil_arready(s_axil_arready),
+      .s_axil_arready(host_arready),
       .s_axil_rdata(s_axil_rdata),
       .s_axil_rresp(s_axil_rresp),
-      .s_axil_rvalid(s_axil_rvalid),
+      .s_axil_rvalid(host_rvalid),
       .s_axil_rready(s_axil_rready),
       .params(params),
       .num_qubits(num_qubits),
@@ -373,22 +438,22 @@ module bol_top (
       .MAX_LOGICALS(MAX_LOGICALS)
   ) u_table_loader (
       .clk(clk),
-      .rst_n(rst_n),
+      .rst_n(top_rst_n),
       .s_axi_awid(s_axi_awid),
       .s_axi_awaddr(s_axi_awaddr),
       .s_axi_awlen(s_axi_awlen),
       .s_axi_awsize(s_axi_awsize),
       .s_axi_awburst(s_axi_awburst),
       .s_axi_awvalid(s_axi_awvalid),
-      .s_axi_awready(s_axi_awready),
+      .s_axi_awready(table_awready),
       .s_axi_wdata(s_axi_wdata),
       .s_axi_wstrb(s_axi_wstrb),
       .s_axi_wlast(s_axi_wlast),
       .s_axi_wvalid(s_axi_wvalid),
-      .s_axi_wready(s_axi_wready),
+      .s_axi_wready(table_wready),
       .s_axi_bid(s_axi_bid),
       .s_axi_bresp(s_axi_bresp),
-      .s_axi_bvalid(s_axi_bvalid),
+      .s_axi_bvalid(table_bvalid),
       .s_axi_bready(s_axi_bready),
       .load_mode(load_mode),
       .clear_start(clear_start),
@@ -428,12 +493,12 @@ module bol_top (
       .HAS_READOUT(HAS_READOUT)
   ) u_syn_ingest (
       .clk(clk),
-      .rst_n(rst_n),
+      .rst_n(top_rst_n),
       .s_axis_syn_tdata(s_axis_syn_tdata),
       .s_axis_syn_tlast(s_axis_syn_tlast),
       .s_axis_syn_tuser(s_axis_syn_tuser),
       .s_axis_syn_tvalid(s_axis_syn_tvalid),
-      .s_axis_syn_tready(s_axis_syn_tready),
+      .s_axis_syn_tready(syn_tready),
       .params(params),
       .code_valid(code_valid),
       .ingest_hold(ingest_hold),
@@ -457,112 +522,408 @@ module bol_top (
       .ev_no_code(ev_no_code)
   );
 
-  bol_lane #(
-      .MAX_QUBITS(MAX_QUBITS),
-      .MAX_GENS(MAX_GENS),
-      .NUM_ENGINES(NUM_ENGINES),
-      .HAS_BP(HAS_BP),
+  // X lane and its border
+  wire x_lane_rst_n;
+  wire [BOL_NQ_W-1:0] x_lane_num_qubits;
+  wire [BOL_NG_W-1:0] x_lane_num_gens;
+  wire [BOL_NG_W-1:0] x_lane_num_checks;
+  wire x_lane_tbl_wr_valid;
+  wire [2-1:0] x_lane_tbl_wr_table;
+  wire [BOL_QUBIT_W-1:0] x_lane_tbl_wr_index;
+  wire [BOL_ENTRY_W-1:0] x_lane_tbl_wr_data;
+  wire x_lane_tbl_clear;
+  wire x_lane_tbl_clear_busy;
+  wire x_lane_frame_clear;
+  wire x_lane_round_start;
+  wire [2-1:0] x_lane_round_kind;
+  wire [BOL_ROUND_W-1:0] x_lane_round_number;
+  wire [BOL_PARAMS_W-1:0] x_lane_round_params;
+  wire [BOL_CYCLES_W-1:0] x_lane_round_elapsed;
+  wire [MAX_GENS-1:0] x_lane_round_syndrome;
+  wire x_lane_idle;
+  wire x_lane_cor_push;
+  wire [BOL_AXIS_W-1:0] x_lane_cor_beat;
+  wire [2-1:0] x_lane_cor_kind;
+  wire x_lane_cor_release;
+  wire x_lane_ro_room;
+  wire x_lane_ev_deadline_stop;
+  wire [BOL_BP_BEATS_W-1:0] x_lane_bp_beats;
+  wire x_lane_ext_wr_valid;
+  wire [2-1:0] x_lane_ext_wr_sub;
+  wire [BOL_TBL_EXT_INDEX_W-1:0] x_lane_ext_wr_index;
+  wire [BOL_BP_WORD_W-1:0] x_lane_ext_wr_data;
+  wire x_lane_chk_start;
+  wire x_lane_chk_done;
+  wire x_lane_chk_violation_valid;
+  wire [4-1:0] x_lane_chk_violation_kind;
+  wire [4-1:0] x_lane_chk_violation_detail;
+  wire [BOL_VREG_ENTRY_W-1:0] x_lane_chk_violation_entry;
+  wire x_lane_ev_bp_fault;
+  wire x_lane_walk_rd_en;
+  wire [WALK_ROW_W-1:0] x_lane_walk_rd_row;
+  wire [WALK_DATA_W-1:0] x_lane_walk_rd_data;
+  wire [MAX_QUBITS-1:0] x_lane_frame_bits;
+  wire [MAX_GENS-1:0] x_lane_frame_syndrome_bits;
+  wire x_lane_tog_out_valid;
+  wire [TOG_QUBITS_W-1:0] x_lane_tog_out_qubits;
+  wire [BOL_MAX_WEIGHT-1:0] x_lane_tog_out_qubit_mask;
+  wire x_lane_ev_readout_limit;
+
+  bol_lane_link #(
+      .MAX_QUBITS (MAX_QUBITS),
+      .MAX_GENS   (MAX_GENS),
+      .HAS_BP     (HAS_BP),
       .HAS_READOUT(HAS_READOUT)
-  ) u_x_lane (
-      .clk(clk),
-      .rst_n(rst_n),
-      .num_qubits(num_qubits),
-      .num_gens(x_gens),
-      .num_checks(z_gens),
-      .tbl_wr_valid(tbl_wr_valid[LANE_X]),
-      .tbl_wr_table(tbl_wr_table),
-      .tbl_wr_index(tbl_wr_index),
-      .tbl_wr_data(tbl_wr_data),
-      .tbl_clear(clear_start),
-      .tbl_clear_busy(x_clear_busy),
-      .frame_clear(lane_frame_clear),
-      .round_start(lane_start),
-      .round_kind(lane_kind),
-      .round_number(lane_number),
-      .round_params(lane_params),
-      .round_elapsed(lane_elapsed),
-      .round_syndrome(x_lane_syndrome),
-      .idle(x_idle),
-      .cor_push(x_cor_push),
-      .cor_beat(x_cor_beat),
-      .cor_kind(x_cor_kind),
-      .cor_room(x_lane_room),
-      .ev_deadline_stop(x_deadline_stop),
-      .bp_beats(x_bp_beats),
-      .ext_wr_valid(x_ext_wr_valid),
-      .ext_wr_sub(ext_wr_sub),
-      .ext_wr_index(ext_wr_index),
-      .ext_wr_data(ext_wr_data),
-      .chk_start(chk_start[LANE_X]),
-      .chk_done(chk_done[LANE_X]),
-      .chk_violation_valid(chk_violation_valid[LANE_X]),
-      .chk_violation_kind(chk_violation_kind[LANE_X*4+:4]),
-      .chk_violation_detail(chk_violation_detail[LANE_X*4+:4]),
-      .chk_violation_entry(chk_violation_entry[LANE_X*BOL_VREG_ENTRY_W+:BOL_VREG_ENTRY_W]),
-      .ev_bp_fault(x_bp_fault),
-      .walk_rd_en(x_walk_rd_en),
-      .walk_rd_row(x_walk_rd_row),
-      .walk_rd_data(x_walk_rd_data),
-      .frame_bits(x_frame_bits),
-      .frame_syndrome_bits(x_frame_syndrome_bits),
-      .tog_out_valid(x_tog_out_valid),
-      .tog_out_qubits(x_tog_out_qubits),
-      .tog_out_qubit_mask(x_tog_out_qubit_mask),
-      .ev_readout_limit(x_readout_limit)
+  ) u_x_link (
+      .clk                      (clk),
+      .rst_n                    (top_rst_n),
+      .rst_n_in                 (rst_n),
+      .num_qubits               (num_qubits),
+      .num_gens                 (x_gens),
+      .num_checks               (z_gens),
+      .tbl_wr_valid             (tbl_wr_valid[LANE_X]),
+      .tbl_wr_table             (tbl_wr_table),
+      .tbl_wr_index             (tbl_wr_index),
+      .tbl_wr_data              (tbl_wr_data),
+      .tbl_clear                (clear_start),
+      .tbl_clear_busy           (x_clear_busy),
+      .frame_clear              (lane_frame_clear),
+      .round_start              (lane_start),
+      .round_kind               (lane_kind),
+      .round_number             (lane_number),
+      .round_params             (lane_params),
+      .round_elapsed            (lane_elapsed),
+      .round_syndrome           (x_lane_syndrome),
+      .idle                     (x_idle_border),
+      .cor_push                 (x_cor_push),
+      .cor_beat                 (x_cor_beat),
+      .cor_kind                 (x_cor_kind),
+      .cor_release              (x_cor_release),
+      .ro_room                  (x_ro_room),
+      .ev_deadline_stop         (x_deadline_stop),
+      .bp_beats                 (x_bp_beats),
+      .ext_wr_valid             (x_ext_wr_valid),
+      .ext_wr_sub               (ext_wr_sub),
+      .ext_wr_index             (ext_wr_index),
+      .ext_wr_data              (ext_wr_data),
+      .chk_start                (chk_start[LANE_X]),
+      .chk_done                 (chk_done[LANE_X]),
+      .chk_violation_valid      (chk_violation_valid[LANE_X]),
+      .chk_violation_kind       (chk_violation_kind[LANE_X*4+:4]),
+      .chk_violation_detail     (chk_violation_detail[LANE_X*4+:4]),
+      .chk_violation_entry      (chk_violation_entry[LANE_X*BOL_VREG_ENTRY_W+:BOL_VREG_ENTRY_W]),
+      .ev_bp_fault              (x_bp_fault),
+      .walk_rd_en               (x_walk_rd_en),
+      .walk_rd_row              (x_walk_rd_row),
+      .walk_rd_data             (x_walk_rd_data),
+      .frame_bits               (x_frame_bits),
+      .frame_syndrome_bits      (x_frame_syndrome_bits),
+      .tog_out_valid            (x_tog_out_valid),
+      .tog_out_qubits           (x_tog_out_qubits),
+      .tog_out_qubit_mask       (x_tog_out_qubit_mask),
+      .ev_readout_limit         (x_readout_limit),
+      .lane_rst_n               (x_lane_rst_n),
+      .lane_num_qubits          (x_lane_num_qubits),
+      .lane_num_gens            (x_lane_num_gens),
+      .lane_num_checks          (x_lane_num_checks),
+      .lane_tbl_wr_valid        (x_lane_tbl_wr_valid),
+      .lane_tbl_wr_table        (x_lane_tbl_wr_table),
+      .lane_tbl_wr_index        (x_lane_tbl_wr_index),
+      .lane_tbl_wr_data         (x_lane_tbl_wr_data),
+      .lane_tbl_clear           (x_lane_tbl_clear),
+      .lane_tbl_clear_busy      (x_lane_tbl_clear_busy),
+      .lane_frame_clear         (x_lane_frame_clear),
+      .lane_round_start         (x_lane_round_start),
+      .lane_round_kind          (x_lane_round_kind),
+      .lane_round_number        (x_lane_round_number),
+      .lane_round_params        (x_lane_round_params),
+      .lane_round_elapsed       (x_lane_round_elapsed),
+      .lane_round_syndrome      (x_lane_round_syndrome),
+      .lane_idle                (x_lane_idle),
+      .lane_cor_push            (x_lane_cor_push),
+      .lane_cor_beat            (x_lane_cor_beat),
+      .lane_cor_kind            (x_lane_cor_kind),
+      .lane_cor_release         (x_lane_cor_release),
+      .lane_ro_room             (x_lane_ro_room),
+      .lane_ev_deadline_stop    (x_lane_ev_deadline_stop),
+      .lane_bp_beats            (x_lane_bp_beats),
+      .lane_ext_wr_valid        (x_lane_ext_wr_valid),
+      .lane_ext_wr_sub          (x_lane_ext_wr_sub),
+      .lane_ext_wr_index        (x_lane_ext_wr_index),
+      .lane_ext_wr_data         (x_lane_ext_wr_data),
+      .lane_chk_start           (x_lane_chk_start),
+      .lane_chk_done            (x_lane_chk_done),
+      .lane_chk_violation_valid (x_lane_chk_violation_valid),
+      .lane_chk_violation_kind  (x_lane_chk_violation_kind),
+      .lane_chk_violation_detail(x_lane_chk_violation_detail),
+      .lane_chk_violation_entry (x_lane_chk_violation_entry),
+      .lane_ev_bp_fault         (x_lane_ev_bp_fault),
+      .lane_walk_rd_en          (x_lane_walk_rd_en),
+      .lane_walk_rd_row         (x_lane_walk_rd_row),
+      .lane_walk_rd_data        (x_lane_walk_rd_data),
+      .lane_frame_bits          (x_lane_frame_bits),
+      .lane_frame_syndrome_bits (x_lane_frame_syndrome_bits),
+      .lane_tog_out_valid       (x_lane_tog_out_valid),
+      .lane_tog_out_qubits      (x_lane_tog_out_qubits),
+      .lane_tog_out_qubit_mask  (x_lane_tog_out_qubit_mask),
+      .lane_ev_readout_limit    (x_lane_ev_readout_limit)
   );
 
-  bol_lane #(
-      .MAX_QUBITS(MAX_QUBITS),
-      .MAX_GENS(MAX_GENS),
+  bol_lane_border #(
+      .MAX_QUBITS (MAX_QUBITS),
+      .MAX_GENS   (MAX_GENS),
       .NUM_ENGINES(NUM_ENGINES),
-      .HAS_BP(HAS_BP),
+      .HAS_BP     (HAS_BP),
+      .HAS_READOUT(HAS_READOUT)
+  ) u_x_lane (
+      .clk                 (clk),
+      .rst_n               (x_lane_rst_n),
+      .num_qubits          (x_lane_num_qubits),
+      .num_gens            (x_lane_num_gens),
+      .num_checks          (x_lane_num_checks),
+      .tbl_wr_valid        (x_lane_tbl_wr_valid),
+      .tbl_wr_table        (x_lane_tbl_wr_table),
+      .tbl_wr_index        (x_lane_tbl_wr_index),
+      .tbl_wr_data         (x_lane_tbl_wr_data),
+      .tbl_clear           (x_lane_tbl_clear),
+      .tbl_clear_busy      (x_lane_tbl_clear_busy),
+      .frame_clear         (x_lane_frame_clear),
+      .round_start         (x_lane_round_start),
+      .round_kind          (x_lane_round_kind),
+      .round_number        (x_lane_round_number),
+      .round_params        (x_lane_round_params),
+      .round_elapsed       (x_lane_round_elapsed),
+      .round_syndrome      (x_lane_round_syndrome),
+      .idle                (x_lane_idle),
+      .cor_push            (x_lane_cor_push),
+      .cor_beat            (x_lane_cor_beat),
+      .cor_kind            (x_lane_cor_kind),
+      .cor_release         (x_lane_cor_release),
+      .ro_room             (x_lane_ro_room),
+      .ev_deadline_stop    (x_lane_ev_deadline_stop),
+      .bp_beats            (x_lane_bp_beats),
+      .ext_wr_valid        (x_lane_ext_wr_valid),
+      .ext_wr_sub          (x_lane_ext_wr_sub),
+      .ext_wr_index        (x_lane_ext_wr_index),
+      .ext_wr_data         (x_lane_ext_wr_data),
+      .chk_start           (x_lane_chk_start),
+      .chk_done            (x_lane_chk_done),
+      .chk_violation_valid (x_lane_chk_violation_valid),
+      .chk_violation_kind  (x_lane_chk_violation_kind),
+      .chk_violation_detail(x_lane_chk_violation_detail),
+      .chk_violation_entry (x_lane_chk_violation_entry),
+      .ev_bp_fault         (x_lane_ev_bp_fault),
+      .walk_rd_en          (x_lane_walk_rd_en),
+      .walk_rd_row         (x_lane_walk_rd_row),
+      .walk_rd_data        (x_lane_walk_rd_data),
+      .frame_bits          (x_lane_frame_bits),
+      .frame_syndrome_bits (x_lane_frame_syndrome_bits),
+      .tog_out_valid       (x_lane_tog_out_valid),
+      .tog_out_qubits      (x_lane_tog_out_qubits),
+      .tog_out_qubit_mask  (x_lane_tog_out_qubit_mask),
+      .ev_readout_limit    (x_lane_ev_readout_limit)
+  );
+
+  // Z lane and its border
+  wire z_lane_rst_n;
+  wire [BOL_NQ_W-1:0] z_lane_num_qubits;
+  wire [BOL_NG_W-1:0] z_lane_num_gens;
+  wire [BOL_NG_W-1:0] z_lane_num_checks;
+  wire z_lane_tbl_wr_valid;
+  wire [2-1:0] z_lane_tbl_wr_table;
+  wire [BOL_QUBIT_W-1:0] z_lane_tbl_wr_index;
+  wire [BOL_ENTRY_W-1:0] z_lane_tbl_wr_data;
+  wire z_lane_tbl_clear;
+  wire z_lane_tbl_clear_busy;
+  wire z_lane_frame_clear;
+  wire z_lane_round_start;
+  wire [2-1:0] z_lane_round_kind;
+  wire [BOL_ROUND_W-1:0] z_lane_round_number;
+  wire [BOL_PARAMS_W-1:0] z_lane_round_params;
+  wire [BOL_CYCLES_W-1:0] z_lane_round_elapsed;
+  wire [MAX_GENS-1:0] z_lane_round_syndrome;
+  wire z_lane_idle;
+  wire z_lane_cor_push;
+  wire [BOL_AXIS_W-1:0] z_lane_cor_beat;
+  wire [2-1:0] z_lane_cor_kind;
+  wire z_lane_cor_release;
+  wire z_lane_ro_room;
+  wire z_lane_ev_deadline_stop;
+  wire [BOL_BP_BEATS_W-1:0] z_lane_bp_beats;
+  wire z_lane_ext_wr_valid;
+  wire [2-1:0] z_lane_ext_wr_sub;
+  wire [BOL_TBL_EXT_INDEX_W-1:0] z_lane_ext_wr_index;
+  wire [BOL_BP_WORD_W-1:0] z_lane_ext_wr_data;
+  wire z_lane_chk_start;
+  wire z_lane_chk_done;
+  wire z_lane_chk_violation_valid;
+  wire [4-1:0] z_lane_chk_violation_kind;
+  wire [4-1:0] z_lane_chk_violation_detail;
+  wire [BOL_VREG_ENTRY_W-1:0] z_lane_chk_violation_entry;
+  wire z_lane_ev_bp_fault;
+  wire z_lane_walk_rd_en;
+  wire [WALK_ROW_W-1:0] z_lane_walk_rd_row;
+  wire [WALK_DATA_W-1:0] z_lane_walk_rd_data;
+  wire [MAX_QUBITS-1:0] z_lane_frame_bits;
+  wire [MAX_GENS-1:0] z_lane_frame_syndrome_bits;
+  wire z_lane_tog_out_valid;
+  wire [TOG_QUBITS_W-1:0] z_lane_tog_out_qubits;
+  wire [BOL_MAX_WEIGHT-1:0] z_lane_tog_out_qubit_mask;
+  wire z_lane_ev_readout_limit;
+
+  bol_lane_link #(
+      .MAX_QUBITS (MAX_QUBITS),
+      .MAX_GENS   (MAX_GENS),
+      .HAS_BP     (HAS_BP),
+      .HAS_READOUT(HAS_READOUT)
+  ) u_z_link (
+      .clk                      (clk),
+      .rst_n                    (top_rst_n),
+      .rst_n_in                 (rst_n),
+      .num_qubits               (num_qubits),
+      .num_gens                 (z_gens),
+      .num_checks               (x_gens),
+      .tbl_wr_valid             (tbl_wr_valid[LANE_Z]),
+      .tbl_wr_table             (tbl_wr_table),
+      .tbl_wr_index             (tbl_wr_index),
+      .tbl_wr_data              (tbl_wr_data),
+      .tbl_clear                (clear_start),
+      .tbl_clear_busy           (z_clear_busy),
+      .frame_clear              (lane_frame_clear),
+      .round_start              (lane_start),
+      .round_kind               (lane_kind),
+      .round_number             (lane_number),
+      .round_params             (lane_params),
+      .round_elapsed            (lane_elapsed),
+      .round_syndrome           (z_lane_syndrome),
+      .idle                     (z_idle_border),
+      .cor_push                 (z_cor_push),
+      .cor_beat                 (z_cor_beat),
+      .cor_kind                 (z_cor_kind),
+      .cor_release              (z_cor_release),
+      .ro_room                  (z_ro_room),
+      .ev_deadline_stop         (z_deadline_stop),
+      .bp_beats                 (z_bp_beats),
+      .ext_wr_valid             (z_ext_wr_valid),
+      .ext_wr_sub               (ext_wr_sub),
+      .ext_wr_index             (ext_wr_index),
+      .ext_wr_data              (ext_wr_data),
+      .chk_start                (chk_start[LANE_Z]),
+      .chk_done                 (chk_done[LANE_Z]),
+      .chk_violation_valid      (chk_violation_valid[LANE_Z]),
+      .chk_violation_kind       (chk_violation_kind[LANE_Z*4+:4]),
+      .chk_violation_detail     (chk_violation_detail[LANE_Z*4+:4]),
+      .chk_violation_entry      (chk_violation_entry[LANE_Z*BOL_VREG_ENTRY_W+:BOL_VREG_ENTRY_W]),
+      .ev_bp_fault              (z_bp_fault),
+      .walk_rd_en               (z_walk_rd_en),
+      .walk_rd_row              (z_walk_rd_row),
+      .walk_rd_data             (z_walk_rd_data),
+      .frame_bits               (z_frame_bits),
+      .frame_syndrome_bits      (z_frame_syndrome_bits),
+      .tog_out_valid            (z_tog_out_valid),
+      .tog_out_qubits           (z_tog_out_qubits),
+      .tog_out_qubit_mask       (z_tog_out_qubit_mask),
+      .ev_readout_limit         (z_readout_limit),
+      .lane_rst_n               (z_lane_rst_n),
+      .lane_num_qubits          (z_lane_num_qubits),
+      .lane_num_gens            (z_lane_num_gens),
+      .lane_num_checks          (z_lane_num_checks),
+      .lane_tbl_wr_valid        (z_lane_tbl_wr_valid),
+      .lane_tbl_wr_table        (z_lane_tbl_wr_table),
+      .lane_tbl_wr_index        (z_lane_tbl_wr_index),
+      .lane_tbl_wr_data         (z_lane_tbl_wr_data),
+      .lane_tbl_clear           (z_lane_tbl_clear),
+      .lane_tbl_clear_busy      (z_lane_tbl_clear_busy),
+      .lane_frame_clear         (z_lane_frame_clear),
+      .lane_round_start         (z_lane_round_start),
+      .lane_round_kind          (z_lane_round_kind),
+      .lane_round_number        (z_lane_round_number),
+      .lane_round_params        (z_lane_round_params),
+      .lane_round_elapsed       (z_lane_round_elapsed),
+      .lane_round_syndrome      (z_lane_round_syndrome),
+      .lane_idle                (z_lane_idle),
+      .lane_cor_push            (z_lane_cor_push),
+      .lane_cor_beat            (z_lane_cor_beat),
+      .lane_cor_kind            (z_lane_cor_kind),
+      .lane_cor_release         (z_lane_cor_release),
+      .lane_ro_room             (z_lane_ro_room),
+      .lane_ev_deadline_stop    (z_lane_ev_deadline_stop),
+      .lane_bp_beats            (z_lane_bp_beats),
+      .lane_ext_wr_valid        (z_lane_ext_wr_valid),
+      .lane_ext_wr_sub          (z_lane_ext_wr_sub),
+      .lane_ext_wr_index        (z_lane_ext_wr_index),
+      .lane_ext_wr_data         (z_lane_ext_wr_data),
+      .lane_chk_start           (z_lane_chk_start),
+      .lane_chk_done            (z_lane_chk_done),
+      .lane_chk_violation_valid (z_lane_chk_violation_valid),
+      .lane_chk_violation_kind  (z_lane_chk_violation_kind),
+      .lane_chk_violation_detail(z_lane_chk_violation_detail),
+      .lane_chk_violation_entry (z_lane_chk_violation_entry),
+      .lane_ev_bp_fault         (z_lane_ev_bp_fault),
+      .lane_walk_rd_en          (z_lane_walk_rd_en),
+      .lane_walk_rd_row         (z_lane_walk_rd_row),
+      .lane_walk_rd_data        (z_lane_walk_rd_data),
+      .lane_frame_bits          (z_lane_frame_bits),
+      .lane_frame_syndrome_bits (z_lane_frame_syndrome_bits),
+      .lane_tog_out_valid       (z_lane_tog_out_valid),
+      .lane_tog_out_qubits      (z_lane_tog_out_qubits),
+      .lane_tog_out_qubit_mask  (z_lane_tog_out_qubit_mask),
+      .lane_ev_readout_limit    (z_lane_ev_readout_limit)
+  );
+
+  bol_lane_border #(
+      .MAX_QUBITS (MAX_QUBITS),
+      .MAX_GENS   (MAX_GENS),
+      .NUM_ENGINES(NUM_ENGINES),
+      .HAS_BP     (HAS_BP),
       .HAS_READOUT(HAS_READOUT)
   ) u_z_lane (
-      .clk(clk),
-      .rst_n(rst_n),
-      .num_qubits(num_qubits),
-      .num_gens(z_gens),
-      .num_checks(x_gens),
-      .tbl_wr_valid(tbl_wr_valid[LANE_Z]),
-      .tbl_wr_table(tbl_wr_table),
-      .tbl_wr_index(tbl_wr_index),
-      .tbl_wr_data(tbl_wr_data),
-      .tbl_clear(clear_start),
-      .tbl_clear_busy(z_clear_busy),
-      .frame_clear(lane_frame_clear),
-      .round_start(lane_start),
-      .round_kind(lane_kind),
-      .round_number(lane_number),
-      .round_params(lane_params),
-      .round_elapsed(lane_elapsed),
-      .round_syndrome(z_lane_syndrome),
-      .idle(z_idle),
-      .cor_push(z_cor_push),
-      .cor_beat(z_cor_beat),
-      .cor_kind(z_cor_kind),
-      .cor_room(z_lane_room),
-      .ev_deadline_stop(z_deadline_stop),
-      .bp_beats(z_bp_beats),
-      .ext_wr_valid(z_ext_wr_valid),
-      .ext_wr_sub(ext_wr_sub),
-      .ext_wr_index(ext_wr_index),
-      .ext_wr_data(ext_wr_data),
-      .chk_start(chk_start[LANE_Z]),
-      .chk_done(chk_done[LANE_Z]),
-      .chk_violation_valid(chk_violation_valid[LANE_Z]),
-      .chk_violation_kind(chk_violation_kind[LANE_Z*4+:4]),
-      .chk_violation_detail(chk_violation_detail[LANE_Z*4+:4]),
-      .chk_violation_entry(chk_violation_entry[LANE_Z*BOL_VREG_ENTRY_W+:BOL_VREG_ENTRY_W]),
-      .ev_bp_fault(z_bp_fault),
-      .walk_rd_en(z_walk_rd_en),
-      .walk_rd_row(z_walk_rd_row),
-      .walk_rd_data(z_walk_rd_data),
-      .frame_bits(z_frame_bits),
-      .frame_syndrome_bits(z_frame_syndrome_bits),
-      .tog_out_valid(z_tog_out_valid),
-      .tog_out_qubits(z_tog_out_qubits),
-      .tog_out_qubit_mask(z_tog_out_qubit_mask),
-      .ev_readout_limit(z_readout_limit)
+      .clk                 (clk),
+      .rst_n               (z_lane_rst_n),
+      .num_qubits          (z_lane_num_qubits),
+      .num_gens            (z_lane_num_gens),
+      .num_checks          (z_lane_num_checks),
+      .tbl_wr_valid        (z_lane_tbl_wr_valid),
+      .tbl_wr_table        (z_lane_tbl_wr_table),
+      .tbl_wr_index        (z_lane_tbl_wr_index),
+      .tbl_wr_data         (z_lane_tbl_wr_data),
+      .tbl_clear           (z_lane_tbl_clear),
+      .tbl_clear_busy      (z_lane_tbl_clear_busy),
+      .frame_clear         (z_lane_frame_clear),
+      .round_start         (z_lane_round_start),
+      .round_kind          (z_lane_round_kind),
+      .round_number        (z_lane_round_number),
+      .round_params        (z_lane_round_params),
+      .round_elapsed       (z_lane_round_elapsed),
+      .round_syndrome      (z_lane_round_syndrome),
+      .idle                (z_lane_idle),
+      .cor_push            (z_lane_cor_push),
+      .cor_beat            (z_lane_cor_beat),
+      .cor_kind            (z_lane_cor_kind),
+      .cor_release         (z_lane_cor_release),
+      .ro_room             (z_lane_ro_room),
+      .ev_deadline_stop    (z_lane_ev_deadline_stop),
+      .bp_beats            (z_lane_bp_beats),
+      .ext_wr_valid        (z_lane_ext_wr_valid),
+      .ext_wr_sub          (z_lane_ext_wr_sub),
+      .ext_wr_index        (z_lane_ext_wr_index),
+      .ext_wr_data         (z_lane_ext_wr_data),
+      .chk_start           (z_lane_chk_start),
+      .chk_done            (z_lane_chk_done),
+      .chk_violation_valid (z_lane_chk_violation_valid),
+      .chk_violation_kind  (z_lane_chk_violation_kind),
+      .chk_violation_detail(z_lane_chk_violation_detail),
+      .chk_violation_entry (z_lane_chk_violation_entry),
+      .ev_bp_fault         (z_lane_ev_bp_fault),
+      .walk_rd_en          (z_lane_walk_rd_en),
+      .walk_rd_row         (z_lane_walk_rd_row),
+      .walk_rd_data        (z_lane_walk_rd_data),
+      .frame_bits          (z_lane_frame_bits),
+      .frame_syndrome_bits (z_lane_frame_syndrome_bits),
+      .tog_out_valid       (z_lane_tog_out_valid),
+      .tog_out_qubits      (z_lane_tog_out_qubits),
+      .tog_out_qubit_mask  (z_lane_tog_out_qubit_mask),
+      .ev_readout_limit    (z_lane_ev_readout_limit)
   );
 
   // Final readout decoder
@@ -574,7 +935,7 @@ module bol_top (
           .MAX_LOGICALS(MAX_LOGICALS)
       ) u_readout (
           .clk                  (clk),
-          .rst_n                (rst_n),
+          .rst_n                (top_rst_n),
           .num_qubits           (num_qubits),
           .num_logicals         (num_logicals),
           .take                 (ro_take),
@@ -653,15 +1014,17 @@ module bol_top (
       .HAS_READOUT(HAS_READOUT)
   ) u_cor_output (
       .clk(clk),
-      .rst_n(rst_n),
+      .rst_n(top_rst_n),
       .x_push(x_cor_push),
       .x_beat(x_cor_beat),
       .x_kind(x_cor_kind),
       .x_room(x_cor_room),
+      .x_release(x_cor_release),
       .z_push(z_cor_push),
       .z_beat(z_cor_beat),
       .z_kind(z_cor_kind),
       .z_room(z_cor_room),
+      .z_release(z_cor_release),
       .ro_beats(ro_beats),
       .ro_valid(ro_valid),
       .ro_data(ro_data),
@@ -670,7 +1033,7 @@ module bol_top (
       .m_axis_cor_tdata(m_axis_cor_tdata),
       .m_axis_cor_tlast(m_axis_cor_tlast),
       .m_axis_cor_tuser(m_axis_cor_tuser),
-      .m_axis_cor_tvalid(m_axis_cor_tvalid),
+      .m_axis_cor_tvalid(cor_tvalid),
       .m_axis_cor_tready(m_axis_cor_tready)
   );
 
