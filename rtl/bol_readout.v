@@ -70,10 +70,12 @@ module bol_readout (
   localparam integer QUBITS_W = BOL_MAX_WEIGHT * BOL_QUBIT_W;
   localparam [BOL_CYCLES_W-1:0] CYCLES_MAX = {BOL_CYCLES_W{1'b1}};
 
-  // Cycles from the last walk row to the lane start, the walk pipeline of
-  // each lane's datapath
-  localparam integer FLUSH_W = 2;
-  localparam [FLUSH_W-1:0] FLUSH_CYCLES = 2'd3;
+  // Cycles from the last walk row to the lane start, which cover the check
+  // lists' trip across the lane border and each lane's walk pipeline
+  localparam integer WALK_LATENCY = BOL_BORDER_IN + 1 + BOL_BORDER_OUT;
+  localparam integer FLUSH_VALUE = WALK_LATENCY + 2;
+  localparam integer FLUSH_W = $clog2(FLUSH_VALUE + 1);
+  localparam [FLUSH_W-1:0] FLUSH_CYCLES = FLUSH_VALUE[FLUSH_W-1:0];
 
   // Readout states
   localparam [2:0] STATE_IDLE = 3'd0;
@@ -82,6 +84,7 @@ module bol_readout (
   localparam [2:0] STATE_DECODE = 3'd3;
   localparam [2:0] STATE_BEATS = 3'd4;
   localparam [2:0] STATE_CLEAR = 3'd5;
+  localparam [2:0] STATE_FOLD = 3'd6;
 
   input wire clk;
   input wire rst_n;
@@ -182,8 +185,11 @@ module bol_readout (
     case (state_reg)
       STATE_IDLE: begin
         if (take) begin
-          state_next = STATE_WALK;
+          state_next = STATE_FOLD;
         end
+      end
+      STATE_FOLD: begin
+        state_next = STATE_WALK;
       end
       STATE_WALK: begin
         if (row_reg == last_row_reg) begin
@@ -277,6 +283,7 @@ module bol_readout (
   // Table writes of each lane's masks
   wire logical_write = ext_wr_sub == BOL_SUB_LOGICAL;
   wire capture = state_reg == STATE_IDLE && take;
+  wire fold = state_reg == STATE_FOLD;
   wire walk_en = state_reg == STATE_WALK;
   wire tog_enable = state_reg == STATE_DECODE;
 
@@ -289,6 +296,7 @@ module bol_readout (
       .rst_n         (rst_n),
       .capture       (capture),
       .data          (round_data_x),
+      .fold          (fold),
       .frame         (x_frame_bits),
       .frame_syndrome(x_frame_syndrome_bits),
       .walk_en       (walk_en),
@@ -318,6 +326,7 @@ module bol_readout (
       .rst_n         (rst_n),
       .capture       (capture),
       .data          (round_data_z),
+      .fold          (fold),
       .frame         (z_frame_bits),
       .frame_syndrome(z_frame_syndrome_bits),
       .walk_en       (walk_en),

@@ -5,6 +5,7 @@ module bol_readout_lane (
     rst_n,
     capture,
     data,
+    fold,
     frame,
     frame_syndrome,
     walk_en,
@@ -46,6 +47,10 @@ module bol_readout_lane (
   localparam integer LAST_ROW_INDEX = ROWS - 1;
   localparam [ROW_W-1:0] LAST_ROW = LAST_ROW_INDEX[ROW_W-1:0];
 
+  // Each row's check lists return across the lane border, after the code
+  // tables' read
+  localparam integer WALK_LATENCY = BOL_BORDER_IN + 1 + BOL_BORDER_OUT;
+
   // Check slots of one walk row, split in two halves for the XOR trees
   localparam integer CHECKS = BOL_MAX_QUBIT_CHECKS;
   localparam integer SLOTS = BANKS * CHECKS;
@@ -54,19 +59,30 @@ module bol_readout_lane (
   // Toggle queue
   // A seed that opens a correction beat may be followed by three more
   // seeded qubits without a room check, and two toggles can be in flight
-  // behind the room test, so room is shown only while at most one entry
-  // waits. That keeps every accepted toggle within the eight entries.
-  localparam integer QUEUE_DEPTH = 8;
+  // behind the room test. The lane also sees room BOL_BORDER_IN cycles late
+  // and its toggles arrive BOL_BORDER_OUT cycles late, one per cycle at
+  // most, so up to LATE_TOGGLES toggles arrive after the last cycle that
+  // shows room. Room is shown only while at most one entry waits, so that
+  // entry, a push in that cycle and the late toggles fit the queue.
+  localparam integer LATE_TOGGLES = 6 + BOL_BORDER_IN + BOL_BORDER_OUT;
+  localparam integer QUEUE_DEPTH = LATE_TOGGLES + 2;
   localparam integer QUEUE_FREE_W = $clog2(QUEUE_DEPTH + 1);
   localparam integer ROOM_FREE_VALUE = QUEUE_DEPTH - 1;
   localparam [QUEUE_FREE_W-1:0] ROOM_FREE = ROOM_FREE_VALUE[QUEUE_FREE_W-1:0];
   localparam integer QUBITS_W = BOL_MAX_WEIGHT * BOL_QUBIT_W;
-  localparam integer ENTRY_W = QUBITS_W + BOL_MAX_WEIGHT;
+  localparam integer DRAIN_ROUND_W = $clog2(BOL_MAX_WEIGHT);
+  localparam integer ROUNDS_W = BOL_MAX_WEIGHT * DRAIN_ROUND_W;
+  localparam integer BANK_COUNT_W = $clog2(BOL_MAX_WEIGHT + 1);
+  localparam integer ENTRY_W = QUBITS_W + BOL_MAX_WEIGHT + ROUNDS_W + DRAIN_ROUND_W;
+  localparam integer MASK_LSB = QUBITS_W;
+  localparam integer ROUNDS_LSB = MASK_LSB + BOL_MAX_WEIGHT;
+  localparam integer LAST_LSB = ROUNDS_LSB + ROUNDS_W;
 
   input wire clk;
   input wire rst_n;
   input wire capture;
   input wire [MAX_QUBITS-1:0] data;
+  input wire fold;
   input wire [MAX_QUBITS-1:0] frame;
   input wire [MAX_GENS-1:0] frame_syndrome;
   input wire walk_en;
@@ -89,10 +105,10 @@ module bol_readout_lane (
   input wire tbl_clear;
   output wire clear_busy;
 
-  // Captured data and the walk's first stage
+  // Captured data and the walk's bits on their way to the check lists
   reg [DATA_W-1:0] bits_reg;
-  reg walk_valid_reg;
-  reg [BANKS-1:0] walk_bits_reg;
+  reg [WALK_LATENCY-1:0] walk_valid_reg;
+  reg [WALK_LATENCY*BANKS-1:0] walk_bits_reg;
 
   // Check slots of the row read last cycle
   reg slots_valid_reg;
@@ -111,10 +127,13 @@ module bol_readout_lane (
   reg [PARITY_W-1:0] mask_sum_reg;
   reg [PARITY_W-1:0] parity_reg;
 
-  // Toggle entry being drained
+  // Toggle entry being drained and its slots' drain rounds
   reg current_valid_reg;
   reg [QUBITS_W-1:0] current_qubits_reg;
-  reg [BOL_MAX_WEIGHT-1:0] current_pending_reg;
+  reg [BOL_MAX_WEIGHT-1:0] current_mask_reg;
+  reg [ROUNDS_W-1:0] current_rounds_reg;
+  reg [DRAIN_ROUND_W-1:0] current_last_reg;
+  reg [DRAIN_ROUND_W-1:0] drain_round_reg;
 
   // Table clear
   reg clear_busy_reg;
@@ -129,29 +148,47 @@ module bol_readout_lane (
   /* verilator lint_on UNUSEDSIGNAL */
   reg [WORD_W-1:0] in_data_reg;
 
-  // Shift the captured bits one row per walk step
+  // Apply the frame a cycle after the capture, then shift one row per walk step
+  // The frame crosses the lane border, so its value in the capture cycle
+  // can be stale and only the next cycle's is final.
   wire [BANKS-1:0] walk_bits = bits_reg[BANKS-1:0];
-  wire [DATA_W-1:0] data_padded = {{(DATA_W - MAX_QUBITS) {1'b0}}, data ^ frame};
+  wire [DATA_W-1:0] data_padded = {{(DATA_W - MAX_QUBITS) {1'b0}}, data};
+  wire [DATA_W-1:0] frame_padded = {{(DATA_W - MAX_QUBITS) {1'b0}}, frame};
 
   always @(posedge clk) begin
     if (capture) begin
       bits_reg <= data_padded;
+    end else if (fold) begin
+      bits_reg <= bits_reg ^ frame_padded;
     end else if (walk_en) begin
       bits_reg <= bits_reg >> BANKS;
     end
   end
 
-  always @(posedge clk) begin
+  // Delay each row's bits to meet its check lists
+  wire walk_row_valid = walk_valid_reg[WALK_LATENCY-1];
+  wire [BANKS-1:0] walk_row_bits = walk_bits_reg[(WALK_LATENCY-1)*BANKS+:BANKS];
+  wire walk_in_flight = walk_valid_reg != {WALK_LATENCY{1'b0}};
+
+  always @(posedge clk) begin : walk_valid_delay
+    integer stage;
     if (!rst_n) begin
-      walk_valid_reg <= 1'b0;
+      walk_valid_reg <= {WALK_LATENCY{1'b0}};
     end else begin
-      walk_valid_reg <= walk_en;
+      walk_valid_reg[0] <= walk_en;
+      for (stage = 1; stage < WALK_LATENCY; stage = stage + 1) begin
+        walk_valid_reg[stage] <= walk_valid_reg[stage-1];
+      end
     end
   end
 
-  always @(posedge clk) begin
-    if (walk_en) begin
-      walk_bits_reg <= walk_bits;
+  always @(posedge clk) begin : walk_bits_delay
+    integer stage;
+    if (walk_en || walk_in_flight) begin
+      walk_bits_reg[0+:BANKS] <= walk_bits;
+      for (stage = 1; stage < WALK_LATENCY; stage = stage + 1) begin
+        walk_bits_reg[stage*BANKS+:BANKS] <= walk_bits_reg[(stage-1)*BANKS+:BANKS];
+      end
     end
   end
 
@@ -168,7 +205,7 @@ module bol_readout_lane (
       for (slot = 0; slot < CHECKS; slot = slot + 1) begin
         slot_check_next[(bank*CHECKS+slot)*BOL_CHECK_W+:BOL_CHECK_W] =
             walk_rd_data[bank*BOL_Q2C_W+BOL_Q2C_CHECK_LSB+slot*BOL_CHECK_W+:BOL_CHECK_W];
-        slot_en_next[bank*CHECKS+slot] = walk_bits_reg[bank] && slot < count;
+        slot_en_next[bank*CHECKS+slot] = walk_row_bits[bank] && slot < count;
       end
     end
   end
@@ -177,12 +214,12 @@ module bol_readout_lane (
     if (!rst_n) begin
       slots_valid_reg <= 1'b0;
     end else begin
-      slots_valid_reg <= walk_valid_reg;
+      slots_valid_reg <= walk_row_valid;
     end
   end
 
   always @(posedge clk) begin
-    if (walk_valid_reg) begin
+    if (walk_row_valid) begin
       slot_check_reg <= slot_check_next;
       slot_en_reg <= slot_en_next;
     end
@@ -228,7 +265,7 @@ module bol_readout_lane (
 
   // Build the residual syndrome on top of the frame syndrome
   always @(posedge clk) begin
-    if (capture) begin
+    if (fold) begin
       residual_reg <= frame_syndrome;
     end else if (halves_valid_reg) begin
       residual_reg <= residual_reg ^ half_low_reg ^ half_high_reg;
@@ -244,6 +281,62 @@ module bol_readout_lane (
     for (slot = 0; slot < BOL_MAX_WEIGHT; slot = slot + 1) begin
       tog_mask_in[slot] = tog_qubit_mask[slot] &&
           {{(32 - BOL_QUBIT_W) {1'b0}}, tog_qubits[slot*BOL_QUBIT_W+:BOL_QUBIT_W]} < MAX_QUBITS;
+    end
+  end
+
+  // Give each slot of a toggle its drain round
+  // Every bank takes its lowest pending slot each cycle, so a slot drains in
+  // the round given by the slots below it in its bank, and the toggle's last
+  // round by its fullest bank. Both are worked out before the toggle is
+  // queued, so that neither the pop nor the pick waits on a bank compare. A
+  // qubit listed twice in one toggle drains in two rounds, so its mask row
+  // cancels as its frame bit does.
+  reg [ROUNDS_W-1:0] tog_rounds;
+  reg [BANKS*BANK_COUNT_W-1:0] tog_bank_counts;
+  reg [BOL_MAX_WEIGHT-1:0] tog_rounds_used;
+  reg [DRAIN_ROUND_W-1:0] tog_last;
+
+  always @(*) begin : toggle_schedule
+    integer slot;
+    integer lower;
+    integer index;
+    integer round;
+    reg [BANK_W-1:0] bank;
+    reg [DRAIN_ROUND_W-1:0] count;
+    tog_rounds = {ROUNDS_W{1'b0}};
+    tog_bank_counts = {(BANKS * BANK_COUNT_W) {1'b0}};
+    for (slot = 0; slot < BOL_MAX_WEIGHT; slot = slot + 1) begin
+      bank  = tog_qubits[slot*BOL_QUBIT_W+:BANK_W];
+      count = {DRAIN_ROUND_W{1'b0}};
+      for (lower = 0; lower < slot; lower = lower + 1) begin
+        if (tog_mask_in[lower] && tog_qubits[lower*BOL_QUBIT_W+:BANK_W] == bank) begin
+          count = count + 1'b1;
+        end
+      end
+      tog_rounds[slot*DRAIN_ROUND_W+:DRAIN_ROUND_W] = count;
+      for (index = 0; index < BANKS; index = index + 1) begin
+        if (tog_mask_in[slot] && bank == index[BANK_W-1:0]) begin
+          tog_bank_counts[index*BANK_COUNT_W+:BANK_COUNT_W] =
+              tog_bank_counts[index*BANK_COUNT_W+:BANK_COUNT_W] + 1'b1;
+        end
+      end
+    end
+
+    // Round j is used while some bank holds more than j slots, and the used
+    // rounds run from zero without a gap
+    tog_rounds_used = {BOL_MAX_WEIGHT{1'b0}};
+    for (round = 0; round < BOL_MAX_WEIGHT; round = round + 1) begin
+      for (index = 0; index < BANKS; index = index + 1) begin
+        if (tog_bank_counts[index*BANK_COUNT_W+:BANK_COUNT_W] > round[BANK_COUNT_W-1:0]) begin
+          tog_rounds_used[round] = 1'b1;
+        end
+      end
+    end
+    tog_last = {DRAIN_ROUND_W{1'b0}};
+    for (round = 1; round < BOL_MAX_WEIGHT; round = round + 1) begin
+      if (tog_rounds_used[round]) begin
+        tog_last = round[DRAIN_ROUND_W-1:0];
+      end
     end
   end
 
@@ -265,7 +358,7 @@ module bol_readout_lane (
       .clk      (clk),
       .rst_n    (rst_n),
       .push     (queue_push),
-      .push_data({tog_mask_in, tog_qubits}),
+      .push_data({tog_last, tog_rounds, tog_mask_in, tog_qubits}),
       .full     (queue_full),
       .free     (queue_free),
       .pop      (queue_pop),
@@ -273,60 +366,56 @@ module bol_readout_lane (
       .empty    (queue_empty)
   );
 
-  // Pick the lowest pending slot of each bank
-  // A qubit listed twice in one toggle is taken in two cycles, so its mask
-  // row cancels as its frame bit does.
-  reg [BANKS-1:0] drain_sel;
-  reg [BANKS*ROW_W-1:0] drain_rows;
-  reg [BOL_MAX_WEIGHT-1:0] drain_taken;
-
-  always @(*) begin : drain_pick
-    integer slot;
-    integer lower;
-    // Queued qubits are below the build's size, so the top bits go unread
-    /* verilator lint_off UNUSEDSIGNAL */
-    reg [BOL_QUBIT_W-1:0] qubit;
-    /* verilator lint_on UNUSEDSIGNAL */
-    reg [BANK_W-1:0] other;
-    drain_sel   = {BANKS{1'b0}};
-    drain_rows  = {(BANKS * ROW_W) {1'b0}};
-    drain_taken = {BOL_MAX_WEIGHT{1'b0}};
-    for (slot = 0; slot < BOL_MAX_WEIGHT; slot = slot + 1) begin
-      qubit = current_qubits_reg[slot*BOL_QUBIT_W+:BOL_QUBIT_W];
-      drain_taken[slot] = current_valid_reg && current_pending_reg[slot];
-      for (lower = 0; lower < slot; lower = lower + 1) begin
-        other = current_qubits_reg[lower*BOL_QUBIT_W+:BANK_W];
-        if (current_pending_reg[lower] && other == qubit[BANK_W-1:0]) begin
-          drain_taken[slot] = 1'b0;
-        end
-      end
-      if (drain_taken[slot]) begin
-        drain_sel[qubit[BANK_W-1:0]] = 1'b1;
-        drain_rows[qubit[BANK_W-1:0]*ROW_W+:ROW_W] = qubit[BANK_W+:ROW_W];
-      end
-    end
-  end
-
-  // Take the next entry once the current one is done
-  wire [BOL_MAX_WEIGHT-1:0] pending_left = current_pending_reg & ~drain_taken;
-  wire current_done = !current_valid_reg || pending_left == {BOL_MAX_WEIGHT{1'b0}};
+  // Take the next entry after the current one's last round
+  wire current_done = !current_valid_reg || drain_round_reg == current_last_reg;
   assign queue_pop = current_done && !queue_empty;
 
   always @(posedge clk) begin
     if (!rst_n) begin
-      current_valid_reg   <= 1'b0;
-      current_pending_reg <= {BOL_MAX_WEIGHT{1'b0}};
+      current_valid_reg <= 1'b0;
+      drain_round_reg   <= {DRAIN_ROUND_W{1'b0}};
     end else if (current_done) begin
-      current_valid_reg   <= !queue_empty;
-      current_pending_reg <= queue_head[QUBITS_W+:BOL_MAX_WEIGHT];
+      current_valid_reg <= !queue_empty;
+      drain_round_reg   <= {DRAIN_ROUND_W{1'b0}};
     end else begin
-      current_pending_reg <= pending_left;
+      drain_round_reg <= drain_round_reg + 1'b1;
     end
   end
 
   always @(posedge clk) begin
     if (queue_pop) begin
       current_qubits_reg <= queue_head[QUBITS_W-1:0];
+      current_mask_reg   <= queue_head[MASK_LSB+:BOL_MAX_WEIGHT];
+      current_rounds_reg <= queue_head[ROUNDS_LSB+:ROUNDS_W];
+      current_last_reg   <= queue_head[LAST_LSB+:DRAIN_ROUND_W];
+    end
+  end
+
+  // Read the mask rows of this round's slots, one per bank
+  reg [BANKS-1:0] drain_sel;
+  reg [BANKS*ROW_W-1:0] drain_rows;
+  reg [BOL_MAX_WEIGHT-1:0] drain_taken;
+
+  always @(*) begin : drain_pick
+    integer slot;
+    integer index;
+    // Queued qubits are below the build's size, so the top bits go unread
+    /* verilator lint_off UNUSEDSIGNAL */
+    reg [BOL_QUBIT_W-1:0] qubit;
+    /* verilator lint_on UNUSEDSIGNAL */
+    drain_sel   = {BANKS{1'b0}};
+    drain_rows  = {(BANKS * ROW_W) {1'b0}};
+    drain_taken = {BOL_MAX_WEIGHT{1'b0}};
+    for (slot = 0; slot < BOL_MAX_WEIGHT; slot = slot + 1) begin
+      qubit = current_qubits_reg[slot*BOL_QUBIT_W+:BOL_QUBIT_W];
+      drain_taken[slot] = current_valid_reg && current_mask_reg[slot] &&
+          current_rounds_reg[slot*DRAIN_ROUND_W+:DRAIN_ROUND_W] == drain_round_reg;
+      for (index = 0; index < BANKS; index = index + 1) begin
+        if (drain_taken[slot] && qubit[BANK_W-1:0] == index[BANK_W-1:0]) begin
+          drain_sel[index] = 1'b1;
+          drain_rows[index*ROW_W+:ROW_W] = drain_rows[index*ROW_W+:ROW_W] | qubit[BANK_W+:ROW_W];
+        end
+      end
     end
   end
 
@@ -488,7 +577,7 @@ module bol_readout_lane (
   assign residual = residual_reg;
   assign parity = parity_reg;
   assign room = queue_free >= ROOM_FREE;
-  assign busy = walk_valid_reg || slots_valid_reg || halves_valid_reg || current_valid_reg ||
+  assign busy = walk_in_flight || slots_valid_reg || halves_valid_reg || current_valid_reg ||
       !queue_empty || read_sel_reg != {BANKS{1'b0}} || mask_sum_valid_reg;
   assign clear_busy = clear_busy_reg || clear_tail_reg;
 

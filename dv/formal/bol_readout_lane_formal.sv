@@ -4,7 +4,7 @@ module bol_readout_lane_formal #(
     parameter integer MAX_QUBITS = 16,
     parameter integer MAX_GENS = 8,
     parameter integer MAX_LOGICALS = 64,
-    parameter integer UNCHECKED_PUSHES = 6
+    parameter integer LANE_PUSHES = 6
 ) (
     input logic clk,
     input logic rst_n,
@@ -15,6 +15,8 @@ module bol_readout_lane_formal #(
 );
 
   `include "bol_defs.vh"
+
+  localparam integer UNCHECKED_PUSHES = LANE_PUSHES + BOL_BORDER_IN + BOL_BORDER_OUT;
 
   logic room;
   logic busy;
@@ -28,6 +30,7 @@ module bol_readout_lane_formal #(
       .rst_n         (rst_n),
       .capture       (1'b0),
       .data          ('0),
+      .fold          (1'b0),
       .frame         ('0),
       .frame_syndrome('0),
       .walk_en       (1'b0),
@@ -58,8 +61,11 @@ module bol_readout_lane_formal #(
   // Toggles pushed since room was last shown
   // The lane tests room before a commit and before a seeded qubit that
   // opens a correction beat. A beat takes up to four seeded qubits and two
-  // toggles can be in flight behind the test, so at most UNCHECKED_PUSHES
-  // toggles reach the queue after the last cycle in which room was shown.
+  // toggles can be in flight behind the test, which makes LANE_PUSHES.
+  // Room reaches the lane BOL_BORDER_IN cycles late and each toggle comes
+  // back BOL_BORDER_OUT cycles late, at most one per cycle, so at most
+  // UNCHECKED_PUSHES toggles reach the queue after the last cycle in which
+  // room was shown.
   wire push = tog_enable && tog_valid && tog_qubit_mask != '0;
   logic [3:0] unchecked;
 

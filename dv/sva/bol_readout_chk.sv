@@ -9,6 +9,7 @@ module bol_readout_chk #(
     input logic take,
     input logic idle,
     input logic capture,
+    input logic fold,
     input logic walk_en,
     input logic [ROW_W-1:0] row,
     input logic [ROW_W-1:0] last_row,
@@ -54,6 +55,15 @@ module bol_readout_chk #(
   a_take_when_idle :
   assert property (@(posedge clk) disable iff (!rst_n) take |-> idle && x_idle && z_idle)
   else $error("%m: readout taken while busy");
+
+  // The frame is applied in the cycle after the capture, before the first row
+  a_fold_after_capture :
+  assert property (@(posedge clk) disable iff (!rst_n) capture |=> fold && !walk_en)
+  else $error("%m: frame not applied in the cycle after the capture");
+
+  a_walk_after_fold :
+  assert property (@(posedge clk) disable iff (!rst_n) fold |=> walk_en && rows_walked == 0 && !fold)
+  else $error("%m: walk did not start right after the frame was applied");
 
   // The walk visits each row once, in order, and ends before the lanes start
   a_walk_in_order :
@@ -126,10 +136,62 @@ module bol_readout_lane_chk (
     input logic [7:0] drain_sel,
     input logic queue_push,
     input logic queue_full,
+    input logic current_valid,
+    input logic [8*11-1:0] current_qubits,
+    input logic [7:0] current_mask,
+    input logic [8*3-1:0] current_rounds,
+    input logic [2:0] current_last,
+    input logic [2:0] drain_round,
+    input logic [7:0] drain_taken,
     input logic wr_valid,
     input logic staged_write,
     input logic clear_busy
 );
+
+  // Check the drain rounds of the current toggle entry
+  // A slot is pending while its round has not passed. A taken slot must be
+  // the only one of its bank this cycle and the lowest pending one of it,
+  // and every slot of the entry drains by its last round.
+  logic bank_shared;
+  logic lower_pending;
+  logic slot_after_last;
+
+  always_comb begin
+    bank_shared = 1'b0;
+    lower_pending = 1'b0;
+    slot_after_last = drain_round > current_last;
+    for (int slot = 0; slot < 8; slot++) begin
+      if (current_mask[slot] && current_rounds[slot*3+:3] > current_last) begin
+        slot_after_last = 1'b1;
+      end
+      for (int lower = 0; lower < slot; lower++) begin
+        if (current_qubits[lower*11+:3] == current_qubits[slot*11+:3]) begin
+          if (drain_taken[slot] && drain_taken[lower]) begin
+            bank_shared = 1'b1;
+          end
+          if (drain_taken[slot] && current_mask[lower] && current_rounds[lower*3+:3] >= drain_round) begin
+            lower_pending = 1'b1;
+          end
+        end
+      end
+    end
+  end
+
+  a_drain_one_per_bank :
+  assert property (@(posedge clk) disable iff (!rst_n) !bank_shared)
+  else $error("%m: toggle drain took two slots of one mask bank in a cycle");
+
+  a_drain_lowest_first :
+  assert property (@(posedge clk) disable iff (!rst_n) !lower_pending)
+  else $error("%m: toggle drain took a slot ahead of a lower pending slot of its bank");
+
+  a_drain_within_last :
+  assert property (@(posedge clk) disable iff (!rst_n) current_valid |-> !slot_after_last)
+  else $error("%m: toggle slot scheduled after the entry's last drain round");
+
+  a_drain_progress :
+  assert property (@(posedge clk) disable iff (!rst_n) current_valid |-> drain_taken != 8'd0)
+  else $error("%m: toggle drain idle with an entry in hand");
 
   // The toggle queue never overflows
   a_queue_no_overflow :
@@ -186,6 +248,7 @@ bind bol_readout bol_readout_chk #(
     .take(take),
     .idle(idle),
     .capture(capture),
+    .fold(fold),
     .walk_en(walk_en),
     .row(row_reg),
     .last_row(last_row_reg),
@@ -214,6 +277,13 @@ bind bol_readout_lane bol_readout_lane_chk u_readout_lane_chk (
     .drain_sel(drain_sel),
     .queue_push(queue_push),
     .queue_full(queue_full),
+    .current_valid(current_valid_reg),
+    .current_qubits(current_qubits_reg),
+    .current_mask(current_mask_reg),
+    .current_rounds(current_rounds_reg),
+    .current_last(current_last_reg),
+    .drain_round(drain_round_reg),
+    .drain_taken(drain_taken),
     .wr_valid(wr_valid),
     .staged_write(in_valid_reg || (|word_write_bits)),
     .clear_busy(clear_busy)

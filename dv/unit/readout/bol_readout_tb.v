@@ -126,6 +126,12 @@ module bol_readout_tb (
   wire z_walk_rd_en;
   wire [ROW_IN_W-1:0] z_walk_rd_row;
   wire [WALK_DATA_W-1:0] z_walk_rd_data;
+  wire x_tables_rd_en;
+  wire [ROW_IN_W-1:0] x_tables_rd_row;
+  wire [WALK_DATA_W-1:0] x_tables_rd_data;
+  wire z_tables_rd_en;
+  wire [ROW_IN_W-1:0] z_tables_rd_row;
+  wire [WALK_DATA_W-1:0] z_tables_rd_data;
   wire ro_clear_busy;
   wire x_tables_clear_busy;
   wire z_tables_clear_busy;
@@ -140,6 +146,48 @@ module bol_readout_tb (
   wire [BOL_ADJ_W-1:0] z_adj_rd_data;
   wire [BOL_C2G_W-1:0] z_c2g_rd_data;
   /* verilator lint_on UNUSEDSIGNAL */
+
+  // Walk reads cross the lane border
+  // Each way passes one register per border stage, as at the top, so the
+  // check lists answer BOL_BORDER_IN + 1 + BOL_BORDER_OUT cycles after the
+  // request. The request flags reset to no request, as the border's do.
+  localparam integer REQUEST_W = 2 * ROW_IN_W;
+  localparam integer ANSWER_W = 2 * WALK_DATA_W;
+
+  reg [BOL_BORDER_IN*2-1:0] request_valid_reg;
+  reg [BOL_BORDER_IN*REQUEST_W-1:0] request_row_reg;
+  reg [BOL_BORDER_OUT*ANSWER_W-1:0] answer_data_reg;
+
+  always @(posedge clk) begin : walk_request
+    integer stage;
+    if (!rst_n) begin
+      request_valid_reg <= {(BOL_BORDER_IN * 2) {1'b0}};
+    end else begin
+      request_valid_reg[1:0] <= {z_walk_rd_en, x_walk_rd_en};
+      for (stage = 1; stage < BOL_BORDER_IN; stage = stage + 1) begin
+        request_valid_reg[stage*2+:2] <= request_valid_reg[(stage-1)*2+:2];
+      end
+    end
+    request_row_reg[REQUEST_W-1:0] <= {z_walk_rd_row, x_walk_rd_row};
+    for (stage = 1; stage < BOL_BORDER_IN; stage = stage + 1) begin
+      request_row_reg[stage*REQUEST_W+:REQUEST_W] <= request_row_reg[(stage-1)*REQUEST_W+:REQUEST_W];
+    end
+  end
+
+  always @(posedge clk) begin : walk_answer
+    integer stage;
+    answer_data_reg[ANSWER_W-1:0] <= {z_tables_rd_data, x_tables_rd_data};
+    for (stage = 1; stage < BOL_BORDER_OUT; stage = stage + 1) begin
+      answer_data_reg[stage*ANSWER_W+:ANSWER_W] <= answer_data_reg[(stage-1)*ANSWER_W+:ANSWER_W];
+    end
+  end
+
+  assign x_tables_rd_en  = request_valid_reg[(BOL_BORDER_IN-1)*2];
+  assign z_tables_rd_en  = request_valid_reg[(BOL_BORDER_IN-1)*2+1];
+  assign x_tables_rd_row = request_row_reg[(BOL_BORDER_IN-1)*REQUEST_W+:ROW_IN_W];
+  assign z_tables_rd_row = request_row_reg[(BOL_BORDER_IN-1)*REQUEST_W+ROW_IN_W+:ROW_IN_W];
+  assign x_walk_rd_data  = answer_data_reg[(BOL_BORDER_OUT-1)*ANSWER_W+:WALK_DATA_W];
+  assign z_walk_rd_data  = answer_data_reg[(BOL_BORDER_OUT-1)*ANSWER_W+WALK_DATA_W+:WALK_DATA_W];
 
   bol_code_tables #(
       .MAX_QUBITS (MAX_QUBITS),
@@ -166,9 +214,9 @@ module bol_readout_tb (
       .q2c_rd_en   (x_q2c_rd_en),
       .q2c_rd_index(q2c_rd_index),
       .q2c_rd_data (x_q2c_rd_data),
-      .walk_rd_en  (x_walk_rd_en),
-      .walk_rd_row (x_walk_rd_row),
-      .walk_rd_data(x_walk_rd_data)
+      .walk_rd_en  (x_tables_rd_en),
+      .walk_rd_row (x_tables_rd_row),
+      .walk_rd_data(x_tables_rd_data)
   );
 
   bol_code_tables #(
@@ -196,9 +244,9 @@ module bol_readout_tb (
       .q2c_rd_en   (z_q2c_rd_en),
       .q2c_rd_index(q2c_rd_index),
       .q2c_rd_data (z_q2c_rd_data),
-      .walk_rd_en  (z_walk_rd_en),
-      .walk_rd_row (z_walk_rd_row),
-      .walk_rd_data(z_walk_rd_data)
+      .walk_rd_en  (z_tables_rd_en),
+      .walk_rd_row (z_tables_rd_row),
+      .walk_rd_data(z_tables_rd_data)
   );
 
   bol_readout #(

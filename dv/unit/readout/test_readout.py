@@ -30,9 +30,13 @@ CYCLES_MAX = (1 << 16) - 1
 SUB_LOGICAL = 2
 LANES = ("x", "z")
 
+# Register stages of the lane border, towards the lane and back
+BORDER_IN = 2
+BORDER_OUT = 2
+
 # Pipeline of the walk beyond its ceil(n/8) rows, from the take to the lane
 # start, as the specification states it
-P_WALK = 4
+P_WALK = 5 + BORDER_IN + BORDER_OUT
 
 # Bounded waits: no single wait of the bench may pass this many cycles
 WATCHDOG = 20000
@@ -239,13 +243,17 @@ class Bench:
         """Issue the frame toggles of one lane the way the seed and commit do.
 
         A seeded qubit that opens a correction beat needs room, and up to three
-        more follow into the open beat without a room check. Each toggle
-        reaches the port two cycles after its take, a commit's three cycles
-        after its room check, and commits come commit_gap cycles apart (ten or
-        more in a lane, closer here to load the queue).
+        more follow into the open beat without a room check. The lane sees
+        room BORDER_IN cycles after the decoder shows it. Each toggle reaches
+        the port BORDER_OUT cycles after it leaves the lane, which is two
+        cycles after a seed's take and three after a commit's room check, and
+        commits come commit_gap cycles apart (ten or more in a lane, closer
+        here to load the queue).
         """
         dut = self.dut
         name = LANES[lane]
+        # Room was shown all through the idle time before the decode
+        room_history = [1] * BORDER_IN
         pending = []
         index = 0
         beat_left = 0
@@ -254,17 +262,19 @@ class Bench:
         while index < len(events) or pending:
             await FallingEdge(dut.clk)
             now = self.cycle
-            room = self.value(f"{name}_room")
-            self.room_low += not room
+            room_shown = self.value(f"{name}_room")
+            self.room_low += not room_shown
+            room_history.append(room_shown)
+            room = room_history.pop(0)
             if index < len(events) and self.rng.random() < activity:
                 kind, qubits = events[index]
                 if kind == "seed" and (beat_left or room):
                     beat_left = (beat_left or 4) - 1
-                    pending.append([now + 2, qubits])
+                    pending.append([now + 2 + BORDER_OUT, qubits])
                     index += 1
                 elif kind == "commit" and room and now >= next_commit:
                     beat_left = 0
-                    pending.append([now + 3, qubits])
+                    pending.append([now + 3 + BORDER_OUT, qubits])
                     next_commit = now + commit_gap
                     index += 1
             await RisingEdge(dut.clk)
@@ -322,11 +332,13 @@ class Bench:
         params = rng.getrandbits(PARAMS_W)
         elapsed = rng.randrange(64) if elapsed is None else elapsed
 
+        # The frame crosses the lane border, so in the take cycle it may
+        # still show an older value, and only the next cycle's is final
         await RisingEdge(dut.clk)
         for lane, name in enumerate(LANES):
             getattr(dut, f"round_data_{name}").value = data[lane]
-            getattr(dut, f"{name}_frame_bits").value = frame[lane]
-            getattr(dut, f"{name}_frame_syndrome_bits").value = frame_syndrome[lane]
+            getattr(dut, f"{name}_frame_bits").value = rng.getrandbits(MAX_QUBITS)
+            getattr(dut, f"{name}_frame_syndrome_bits").value = rng.getrandbits(MAX_GENS)
         dut.round_number.value = number
         dut.round_params.value = params
         dut.round_elapsed.value = elapsed
@@ -338,14 +350,19 @@ class Bench:
         await RisingEdge(dut.clk)
         dut.take.value = 0
 
-        # Inputs are captured at the take, so later values must not matter
-        for name in LANES:
+        # Data and round fields are captured at the take and the frame in
+        # the next cycle, so later values must not matter
+        for lane, name in enumerate(LANES):
             getattr(dut, f"round_data_{name}").value = rng.getrandbits(MAX_QUBITS)
-            getattr(dut, f"{name}_frame_bits").value = rng.getrandbits(MAX_QUBITS)
-            getattr(dut, f"{name}_frame_syndrome_bits").value = rng.getrandbits(MAX_GENS)
+            getattr(dut, f"{name}_frame_bits").value = frame[lane]
+            getattr(dut, f"{name}_frame_syndrome_bits").value = frame_syndrome[lane]
         dut.round_number.value = rng.getrandbits(16)
         dut.round_params.value = rng.getrandbits(PARAMS_W)
         dut.round_elapsed.value = rng.getrandbits(16)
+        await RisingEdge(dut.clk)
+        for name in LANES:
+            getattr(dut, f"{name}_frame_bits").value = rng.getrandbits(MAX_QUBITS)
+            getattr(dut, f"{name}_frame_syndrome_bits").value = rng.getrandbits(MAX_GENS)
 
         # Walk, then the lane start with the residual syndromes
         rows = ceil_div(code.n, BANKS)
