@@ -15,13 +15,24 @@ module bol_axis_chk #(
     input logic tready
 );
 
+  // Hold the checks off until reset has been seen
+  // The block's resets pass through registers, which hold arbitrary values
+  // before the first clock edges.
+  logic reset_seen;
+  initial reset_seen = 1'b0;
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      reset_seen <= 1'b1;
+    end
+  end
+
   // Hold valid and payload until ready
   valid_held :
-  assert property (@(posedge clk) disable iff (!rst_n) tvalid && !tready |=> tvalid)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) tvalid && !tready |=> tvalid)
   else $error("%m: tvalid dropped before tready");
 
   payload_stable :
-  assert property (@(posedge clk) disable iff (!rst_n) tvalid && !tready |=> $stable(
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) tvalid && !tready |=> $stable(
       tdata
   ) && $stable(
       tlast
@@ -32,11 +43,11 @@ module bol_axis_chk #(
 
   // Keep handshake known
   handshake_known :
-  assert property (@(posedge clk) disable iff (!rst_n) !$isunknown({tvalid, tready}))
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) !$isunknown({tvalid, tready}))
   else $error("%m: tvalid or tready unknown");
 
   payload_known :
-  assert property (@(posedge clk) disable iff (!rst_n) tvalid |-> !$isunknown(
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) tvalid |-> !$isunknown(
       {tdata, tlast, tuser}
   ))
   else $error("%m: payload unknown while tvalid is high");

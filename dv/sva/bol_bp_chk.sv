@@ -35,6 +35,17 @@ module bol_bp_chk #(
     input logic store_fault
 );
 
+  // Hold the checks off until reset has been seen
+  // The block's resets pass through registers, which hold arbitrary values
+  // before the first clock edges.
+  logic reset_seen;
+  initial reset_seen = 1'b0;
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      reset_seen <= 1'b1;
+    end
+  end
+
   /* verilator lint_off UNUSEDPARAM */
   `include "bol_defs.vh"
   /* verilator lint_on UNUSEDPARAM */
@@ -55,7 +66,7 @@ module bol_bp_chk #(
   logic expired_past;
 
   always_ff @(posedge clk) begin
-    if (!rst_n) begin
+    if (!rst_n || !reset_seen) begin
       cycle <= 0;
       running <= 1'b0;
       toggles <= 0;
@@ -116,7 +127,7 @@ module bol_bp_chk #(
 
   // Write each posterior back exactly DELAY cycles after its read
   always_ff @(posedge clk) begin
-    if (rst_n && running && !store_fault) begin
+    if (rst_n && reset_seen && running && !store_fault) begin
       for (int bank = 0; bank < Banks; bank++) begin
         if (write_valid[bank]) begin
           a_write_after_delay :
@@ -160,93 +171,93 @@ module bol_bp_chk #(
   end
 
   a_switch_one_hot :
-  assert property (@(posedge clk) disable iff (!rst_n) !bank_shared)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) !bank_shared)
   else $error("two ports select one bank in one beat");
 
   a_read_matches_request :
-  assert property (@(posedge clk) disable iff (!rst_n) read_valid == $past(bank_taken))
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) read_valid == $past(bank_taken))
   else $error("bank reads differ from the port requests");
 
   // Seed atomicity
   a_take_before_expiry :
-  assert property (@(posedge clk) disable iff (!rst_n) q2c_rd_en |-> !expired)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) q2c_rd_en |-> !expired)
   else $error("qubit seeded after the deadline expired");
 
   a_toggle_follows_take :
-  assert property (@(posedge clk) disable iff (!rst_n) q2c_rd_en |-> ##2 tog_valid)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) q2c_rd_en |-> ##2 tog_valid)
   else $error("seeded qubit without its toggle");
 
   a_toggle_has_take :
-  assert property (@(posedge clk) disable iff (!rst_n) tog_valid |-> $past(q2c_rd_en, 2))
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) tog_valid |-> $past(q2c_rd_en, 2))
   else $error("toggle without a seeded qubit");
 
   a_one_toggle_per_qubit :
-  assert property (@(posedge clk) disable iff (!rst_n) done |-> toggles == 32'(seeded) && takes == 32'(seeded))
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) done |-> toggles == 32'(seeded) && takes == 32'(seeded))
   else $error("seeded %0d with %0d toggles", seeded, toggles);
 
   a_cut_means_expired :
-  assert property (@(posedge clk) disable iff (!rst_n) done && seed_cut |-> $past(expired))
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) done && seed_cut |-> $past(expired))
   else $error("seed cut without the deadline");
 
   // Results at done
   a_fault_seeds_nothing :
-  assert property (@(posedge clk) disable iff (!rst_n) done && fault |-> seeded == 0 && toggles == 0)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) done && fault |-> seeded == 0 && toggles == 0)
   else $error("faulted run seeded qubits");
 
   a_iterations_within_limit :
-  assert property (@(posedge clk) disable iff (!rst_n) done |-> iterations_run <= iterations)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) done |-> iterations_run <= iterations)
   else $error("ran %0d of %0d iterations", iterations_run, iterations);
 
   a_no_seed_without_iteration :
-  assert property (@(posedge clk) disable iff (!rst_n) q2c_rd_en |-> iterations_run != 0)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) q2c_rd_en |-> iterations_run != 0)
   else $error("seed without a completed iteration");
 
   // Iteration spacing
   a_iteration_period :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
                    iteration_start && started_any && running |->
                    cycle - last_start == 32'(beats) + Period)
   else $error("iteration started %0d cycles after the last", cycle - last_start);
 
   // Handshakes
   a_done_pulse :
-  assert property (@(posedge clk) disable iff (!rst_n) done |=> !done)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) done |=> !done)
   else $error("done held");
 
   a_done_in_run :
-  assert property (@(posedge clk) disable iff (!rst_n) done |-> running)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) done |-> running)
   else $error("done without a start");
 
   a_start_when_idle :
-  assert property (@(posedge clk) disable iff (!rst_n) start |-> idle)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) start |-> idle)
   else $error("start while BP runs");
 
   a_iteration_in_run :
-  assert property (@(posedge clk) disable iff (!rst_n) iteration_start |-> running)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) iteration_start |-> running)
   else $error("iteration outside a run");
 
   a_push_with_room :
-  assert property (@(posedge clk) disable iff (!rst_n) cor_push |-> cor_room != 0)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) cor_push |-> cor_room != 0)
   else $error("beat pushed into a full output FIFO");
 
   a_push_in_run :
-  assert property (@(posedge clk) disable iff (!rst_n) cor_push || tog_valid |-> running)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) cor_push || tog_valid |-> running)
   else $error("seed output outside a run");
 
   a_no_table_write_in_run :
-  assert property (@(posedge clk) disable iff (!rst_n) tbl_wr_valid || tbl_clear |-> !running || done)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) tbl_wr_valid || tbl_clear |-> !running || done)
   else $error("table write during a run");
 
   a_no_write_during_clear :
-  assert property (@(posedge clk) disable iff (!rst_n) tbl_clear_busy |-> !tbl_wr_valid)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) tbl_clear_busy |-> !tbl_wr_valid)
   else $error("table write during the load clear");
 
   a_check_when_idle :
-  assert property (@(posedge clk) disable iff (!rst_n) chk_start |-> (!running || done) && !chk_busy)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) chk_start |-> (!running || done) && !chk_busy)
   else $error("table check started during a run or a check");
 
   a_check_done_pulse :
-  assert property (@(posedge clk) disable iff (!rst_n) chk_done |=> !chk_done)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) chk_done |=> !chk_done)
   else $error("check done held");
 
 endmodule
@@ -266,6 +277,17 @@ module bol_bp_proc_chk (
     input logic last_ordinal
 );
 
+  // Hold the checks off until reset has been seen
+  // The block's resets pass through registers, which hold arbitrary values
+  // before the first clock edges.
+  logic reset_seen;
+  initial reset_seen = 1'b0;
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      reset_seen <= 1'b1;
+    end
+  end
+
   localparam int QueueDepth = 4;
 
   // Track the last check state of the iteration
@@ -279,20 +301,20 @@ module bol_bp_proc_chk (
   end
 
   a_ordinal_no_wrap :
-  assert property (@(posedge clk) disable iff (!rst_n) state_read && !iteration_begin |-> !store_full)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) state_read && !iteration_begin |-> !store_full)
   else $error("%m: a check started past the processor's check states");
 
   a_state_write_drains :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
                    (deferred_valid & (bank_read | bank_new_write)) == '0)
   else $error("%m: check state write held over a second access");
 
   a_queue_bounded :
-  assert property (@(posedge clk) disable iff (!rst_n) 32'(queue_count) <= QueueDepth)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) 32'(queue_count) <= QueueDepth)
   else $error("%m: finished-check queue overflows");
 
   a_queue_no_underflow :
-  assert property (@(posedge clk) disable iff (!rst_n) queue_pop |-> queue_count != 0)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) queue_pop |-> queue_count != 0)
   else $error("%m: write-back without a finished check");
 
 endmodule

@@ -12,23 +12,34 @@ module bol_bp_cover_chk (
     input logic schedule_fault
 );
 
+  // Hold the checks off until reset has been seen
+  // The block's resets pass through registers, which hold arbitrary values
+  // before the first clock edges.
+  logic reset_seen;
+  initial reset_seen = 1'b0;
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      reset_seen <= 1'b1;
+    end
+  end
+
   cp_bp_off_by_register :
-  cover property (@(posedge clk) disable iff (!rst_n) bp_off);
+  cover property (@(posedge clk) disable iff (!rst_n || !reset_seen) bp_off);
 
   cp_bp_converged :
-  cover property (@(posedge clk) disable iff (!rst_n) converged);
+  cover property (@(posedge clk) disable iff (!rst_n || !reset_seen) converged);
 
   cp_bp_iteration_limit :
-  cover property (@(posedge clk) disable iff (!rst_n) iteration_limit);
+  cover property (@(posedge clk) disable iff (!rst_n || !reset_seen) iteration_limit);
 
   cp_bp_reserve_cut_before_first :
-  cover property (@(posedge clk) disable iff (!rst_n) reserve_cut_before_first);
+  cover property (@(posedge clk) disable iff (!rst_n || !reset_seen) reserve_cut_before_first);
 
   cp_bp_reserve_cut :
-  cover property (@(posedge clk) disable iff (!rst_n) reserve_cut);
+  cover property (@(posedge clk) disable iff (!rst_n || !reset_seen) reserve_cut);
 
   cp_bp_schedule_fault :
-  cover property (@(posedge clk) disable iff (!rst_n) schedule_fault);
+  cover property (@(posedge clk) disable iff (!rst_n || !reset_seen) schedule_fault);
 
 endmodule
 

@@ -36,6 +36,17 @@ module bol_collector_chk #(
     input logic [2:0] queue_flags
 );
 
+  // Hold the checks off until reset has been seen
+  // The block's resets pass through registers, which hold arbitrary values
+  // before the first clock edges.
+  logic reset_seen;
+  initial reset_seen = 1'b0;
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      reset_seen <= 1'b1;
+    end
+  end
+
   localparam int GenW = 10;
 
   function automatic logic [2:0] bank_of(logic [GenW-1:0] gen);
@@ -48,36 +59,36 @@ module bol_collector_chk #(
 
   // Epoch starts only on an idle collector
   a_start_idle :
-  assert property (@(posedge clk) disable iff (!rst_n) epoch_start |-> !busy)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) epoch_start |-> !busy)
   else $error("epoch_start while the collector is busy");
 
   // Geometry holds during an epoch
   a_num_gens_stable :
-  assert property (@(posedge clk) disable iff (!rst_n) busy && !epoch_start |-> $stable(num_gens))
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) busy && !epoch_start |-> $stable(num_gens))
   else $error("num_gens changed during an epoch");
 
   // Done is a single pulse on an idle collector
   a_done_pulse :
-  assert property (@(posedge clk) disable iff (!rst_n) done |-> !busy ##1 !done)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) done |-> !busy ##1 !done)
   else $error("done longer than one cycle or while busy");
 
   // Each read becomes a dispatch in the next cycle
   for (genvar e = 0; e < NUM_ENGINES; e++) begin : g_port
     a_read_dispatch :
-    assert property (@(posedge clk) disable iff (!rst_n)
+    assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
         adj_rd_en[e] |=> disp_valid[e] && disp_gen[e*GenW+:GenW] == $past(
         adj_rd_index[e*GenW+:GenW]
     ))
     else $error("engine %0d read without a dispatch", e);
 
     a_dispatch_read :
-    assert property (@(posedge clk) disable iff (!rst_n) disp_valid[e] |-> $past(adj_rd_en[e]))
+    assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) disp_valid[e] |-> $past(adj_rd_en[e]))
     else $error("engine %0d dispatch without a read", e);
   end
 
   // Ports enabled together address distinct banks
   always @(posedge clk) begin
-    if (rst_n) begin
+    if (rst_n && reset_seen) begin
       for (int e = 0; e < NUM_ENGINES; e++) begin
         for (int f = e + 1; f < NUM_ENGINES; f++) begin
           if (adj_rd_en[e] && adj_rd_en[f]) begin
@@ -111,7 +122,7 @@ module bol_collector_chk #(
   logic window_checked;
 
   always @(posedge clk) begin
-    if (!rst_n) begin
+    if (!rst_n || !reset_seen) begin
       window_checked <= 1'b0;
     end else if (!window_checked || window_valid != window_valid_checked ||
                  window_gen != window_gen_checked || window_same != window_same_checked) begin
@@ -137,34 +148,34 @@ module bol_collector_chk #(
   localparam int QueueDepth = (MAX_GENS < 64) ? 4 : 8;
 
   a_window_left :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
       window_left == {|window_valid[WINDOW-1:WINDOW/2], |window_valid[WINDOW/2-1:0]})
   else $error("window half flags %b do not match the window", window_left);
 
   a_queue_flags :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
       queue_flags == {queue_count > 1, queue_count != 0, int'(queue_count) != QueueDepth})
   else $error("queue flags %b do not match the count %0d", queue_flags, queue_count);
 
   // The window is empty in the cycle that finishes the epoch
   a_window_drained :
-  assert property (@(posedge clk) disable iff (!rst_n) done |-> $past(window_valid == '0))
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) done |-> $past(window_valid == '0))
   else $error("done with generators left in the dispatch window");
 
   // No read while another reader owns the adjacency banks
   a_hold_respected :
-  assert property (@(posedge clk) disable iff (!rst_n) adj_hold |-> adj_rd_en == '0)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) adj_hold |-> adj_rd_en == '0)
   else $error("adjacency read during adj_hold");
 
   // Nothing after an abort until the next epoch
   a_quiet_after_abort :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
       abort |=> disp_valid == '0 && !done && !busy && !overflow)
   else $error("collector active in the cycle after abort");
 
   // The set is cleared at every epoch start and abort
   a_set_cleared :
-  assert property (@(posedge clk) disable iff (!rst_n) epoch_start || abort |=> set_empty)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) epoch_start || abort |=> set_empty)
   else $error("hash set not empty after a restart");
 
   // Expected content of the epoch
@@ -236,37 +247,37 @@ module bol_collector_chk #(
 
   // Every dispatch inside an epoch, in range and new in the epoch
   a_dispatch_in_epoch :
-  assert property (@(posedge clk) disable iff (!rst_n) disp_valid != '0 |-> epoch_active)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) disp_valid != '0 |-> epoch_active)
   else $error("dispatch outside an epoch");
 
   for (genvar e = 0; e < NUM_ENGINES; e++) begin : g_dispatch
     a_dispatch_range :
-    assert property (@(posedge clk) disable iff (!rst_n)
+    assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
         disp_valid[e] |-> int'(disp_gen[e*GenW+:GenW]) < int'(epoch_gens))
     else $error("generator %0d dispatched past num_gens %0d", disp_gen[e*GenW+:GenW], epoch_gens);
   end
 
   a_dispatch_once :
-  assert property (@(posedge clk) disable iff (!rst_n) !dispatch_twice && (seen & dispatched_now) == '0)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) !dispatch_twice && (seen & dispatched_now) == '0)
   else $error("a generator dispatched twice in one epoch");
 
   // At done every expected generator dispatched, or all after a fill
   a_dispatch_all :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
       done |-> (epoch_range & (epoch_overflow ? {MAX_GENS{1'b1}} : expected) & ~seen) == '0)
   else $error("a generator never dispatched before done");
 
   a_dispatch_expected :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
       done && !epoch_overflow |-> (seen & ~expected) == '0)
   else $error("a generator dispatched but adjacent to no walked check");
 
   a_done_in_epoch :
-  assert property (@(posedge clk) disable iff (!rst_n) done |-> epoch_active)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) done |-> epoch_active)
   else $error("done outside an epoch");
 
   always @(posedge clk) begin
-    if (!rst_n) begin
+    if (!rst_n || !reset_seen) begin
       epoch_active <= 1'b0;
       epoch_overflow <= 1'b0;
       epoch_gens <= '0;
@@ -414,6 +425,17 @@ module bol_hash_set_chk #(
     input logic [64*4-1:0] write_ways
 );
 
+  // Hold the checks off until reset has been seen
+  // The block's resets pass through registers, which hold arbitrary values
+  // before the first clock edges.
+  logic reset_seen;
+  initial reset_seen = 1'b0;
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      reset_seen <= 1'b1;
+    end
+  end
+
   localparam int Buckets = 64;
   localparam int Ways = 4;
   localparam int GenW = 10;
@@ -433,7 +455,7 @@ module bol_hash_set_chk #(
   // A write never lands on a taken way, and a bucket takes one per cycle
   // A fifth entry for a bucket shows as a write onto a valid way.
   always @(posedge clk) begin
-    if (rst_n && !clear) begin
+    if (rst_n && reset_seen && !clear) begin
       for (int b = 0; b < Buckets; b++) begin
         a_bucket_way_free :
         assert ((write_ways[b*Ways+:Ways] & valid_rows[b*Ways+:Ways]) == '0)
@@ -450,7 +472,7 @@ module bol_hash_set_chk #(
   // each entry with the rest of its row and with the other candidate row
   // covers every pair that could hold one generator.
   always @(posedge clk) begin
-    if (rst_n) begin
+    if (rst_n && reset_seen) begin
       for (int b = 0; b < Buckets; b++) begin
         for (int w = 0; w < Ways; w++) begin
           if (valid_rows[b*Ways+w]) begin

@@ -23,6 +23,17 @@ module bol_commit_chk (
     input logic [15:0] changed_mask
 );
 
+  // Hold the checks off until reset has been seen
+  // The block's resets pass through registers, which hold arbitrary values
+  // before the first clock edges.
+  logic reset_seen;
+  initial reset_seen = 1'b0;
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      reset_seen <= 1'b1;
+    end
+  end
+
   /* verilator lint_off UNUSEDPARAM */
   `include "bol_defs.vh"
   /* verilator lint_on UNUSEDPARAM */
@@ -39,7 +50,7 @@ module bol_commit_chk (
   logic [BOL_MAX_ADJ-1:0] toggles_read;
 
   always_ff @(posedge clk) begin
-    if (!rst_n) begin
+    if (!rst_n || !reset_seen) begin
       pending <= 1'b0;
       read_done <= 1'b0;
       entries_read <= 1'b0;
@@ -94,12 +105,12 @@ module bol_commit_chk (
   endfunction
 
   a_reads_own_entries :
-  assert property (@(posedge clk) disable iff (!rst_n) g2q_rd_en || adj_rd_en |->
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) g2q_rd_en || adj_rd_en |->
       pending && g2q_rd_en && adj_rd_en && g2q_rd_index == gen_held && adj_rd_index == gen_held)
   else $error("%m: table read of generator %0d outside its commit of %0d", g2q_rd_index, gen_held);
 
   a_toggles_subset :
-  assert property (@(posedge clk) disable iff (!rst_n) tog_valid |->
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) tog_valid |->
       pending && entries_read && tog_qubit_mask == subset_held && qubits_match() &&
       checks_match(
       tog_checks, tog_check_mask
@@ -112,7 +123,7 @@ module bol_commit_chk (
     );
 
   a_changes_reported_once :
-  assert property (@(posedge clk) disable iff (!rst_n) changed_valid |->
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) changed_valid |->
       pending && entries_read && !reported && checks_match(
       changed_checks, changed_mask
   ))

@@ -16,52 +16,76 @@ module bol_term_cover_chk (
     input logic flip_cap_after_commit,
     input logic commit_waits_for_room,
     input logic status_waits_for_room,
+    input logic commit_at_exact_room,
+    input logic commit_one_short,
+    input logic status_at_last_entry,
     input logic framing_round,
     input logic no_code_round
 );
 
+  // Hold the checks off until reset has been seen
+  // The block's resets pass through registers, which hold arbitrary values
+  // before the first clock edges.
+  logic reset_seen;
+  initial reset_seen = 1'b0;
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      reset_seen <= 1'b1;
+    end
+  end
+
   cp_zero_syndrome :
-  cover property (@(posedge clk) disable iff (!rst_n) zero_at_load);
+  cover property (@(posedge clk) disable iff (!rst_n || !reset_seen) zero_at_load);
 
   cp_flip_cap_zero :
-  cover property (@(posedge clk) disable iff (!rst_n) flip_cap_at_load);
+  cover property (@(posedge clk) disable iff (!rst_n || !reset_seen) flip_cap_at_load);
 
   cp_deadline_before_start :
-  cover property (@(posedge clk) disable iff (!rst_n) deadline_at_load);
+  cover property (@(posedge clk) disable iff (!rst_n || !reset_seen) deadline_at_load);
 
   cp_deadline_in_scoring :
-  cover property (@(posedge clk) disable iff (!rst_n) deadline_in_scoring);
+  cover property (@(posedge clk) disable iff (!rst_n || !reset_seen) deadline_in_scoring);
 
   cp_deadline_after_selection :
-  cover property (@(posedge clk) disable iff (!rst_n) deadline_after_selection);
+  cover property (@(posedge clk) disable iff (!rst_n || !reset_seen) deadline_after_selection);
 
   cp_deadline_waiting_for_room :
-  cover property (@(posedge clk) disable iff (!rst_n) deadline_waiting_for_room);
+  cover property (@(posedge clk) disable iff (!rst_n || !reset_seen) deadline_waiting_for_room);
 
   // The commit in flight must finish before the lane stops
   cp_deadline_during_commit :
-  cover property (@(posedge clk) disable iff (!rst_n) deadline_during_commit);
+  cover property (@(posedge clk) disable iff (!rst_n || !reset_seen) deadline_during_commit);
 
   cp_converged_no_candidate :
-  cover property (@(posedge clk) disable iff (!rst_n) converged_no_candidate);
+  cover property (@(posedge clk) disable iff (!rst_n || !reset_seen) converged_no_candidate);
 
   cp_converged_after_commit :
-  cover property (@(posedge clk) disable iff (!rst_n) converged_after_commit);
+  cover property (@(posedge clk) disable iff (!rst_n || !reset_seen) converged_after_commit);
 
   cp_flip_cap_after_commit :
-  cover property (@(posedge clk) disable iff (!rst_n) flip_cap_after_commit);
+  cover property (@(posedge clk) disable iff (!rst_n || !reset_seen) flip_cap_after_commit);
 
   cp_commit_waits_for_room :
-  cover property (@(posedge clk) disable iff (!rst_n) commit_waits_for_room);
+  cover property (@(posedge clk) disable iff (!rst_n || !reset_seen) commit_waits_for_room);
 
   cp_status_waits_for_room :
-  cover property (@(posedge clk) disable iff (!rst_n) status_waits_for_room);
+  cover property (@(posedge clk) disable iff (!rst_n || !reset_seen) status_waits_for_room);
+
+  // Output credits at the edge of the FIFO
+  cp_commit_at_exact_room :
+  cover property (@(posedge clk) disable iff (!rst_n || !reset_seen) commit_at_exact_room);
+
+  cp_commit_one_short :
+  cover property (@(posedge clk) disable iff (!rst_n || !reset_seen) commit_one_short);
+
+  cp_status_at_last_entry :
+  cover property (@(posedge clk) disable iff (!rst_n || !reset_seen) status_at_last_entry);
 
   cp_framing_round :
-  cover property (@(posedge clk) disable iff (!rst_n) framing_round);
+  cover property (@(posedge clk) disable iff (!rst_n || !reset_seen) framing_round);
 
   cp_no_code_round :
-  cover property (@(posedge clk) disable iff (!rst_n) no_code_round);
+  cover property (@(posedge clk) disable iff (!rst_n || !reset_seen) no_code_round);
 
 endmodule
 
@@ -84,6 +108,9 @@ bind bol_term_ctrl bol_term_cover_chk u_term_cover_chk (
                            flips_plus_one == flip_cap_reg),
     .commit_waits_for_room(state_reg == STATE_ROOM && !expired_reg && cor_room < room_needed_reg),
     .status_waits_for_room(state_reg == STATE_STATUS && cor_room == '0),
+    .commit_at_exact_room(state_reg == STATE_COMMIT && cor_room == room_needed_reg),
+    .commit_one_short(state_reg == STATE_ROOM && !expired_reg && cor_room + 1'b1 == room_needed_reg),
+    .status_at_last_entry(status_fire && cor_room == BOL_COR_ROOM_W'(1)),
     .framing_round(state_reg == STATE_IDLE && round_accept && round_kind == BOL_ROUND_FRAMING),
     .no_code_round(state_reg == STATE_IDLE && round_accept && round_kind == BOL_ROUND_NO_CODE)
 );
@@ -98,11 +125,22 @@ module bol_lane_cover_chk (
     input logic commit_start
 );
 
+  // Hold the checks off until reset has been seen
+  // The block's resets pass through registers, which hold arbitrary values
+  // before the first clock edges.
+  logic reset_seen;
+  initial reset_seen = 1'b0;
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      reset_seen <= 1'b1;
+    end
+  end
+
   logic first_epoch;
 
   // Note whether the running epoch is the first of its round
   always_ff @(posedge clk) begin
-    if (!rst_n) begin
+    if (!rst_n || !reset_seen) begin
       first_epoch <= 1'b1;
     end else if (epoch_start) begin
       first_epoch <= epoch_first;
@@ -110,14 +148,14 @@ module bol_lane_cover_chk (
   end
 
   cp_hash_set_full :
-  cover property (@(posedge clk) disable iff (!rst_n) collector_overflow);
+  cover property (@(posedge clk) disable iff (!rst_n || !reset_seen) collector_overflow);
 
   cp_sweep_after_commit :
-  cover property (@(posedge clk) disable iff (!rst_n)
+  cover property (@(posedge clk) disable iff (!rst_n || !reset_seen)
       collector_overflow && !(epoch_start ? epoch_first : first_epoch));
 
   cp_commit :
-  cover property (@(posedge clk) disable iff (!rst_n) commit_start);
+  cover property (@(posedge clk) disable iff (!rst_n || !reset_seen) commit_start);
 
 endmodule
 
@@ -144,6 +182,17 @@ module bol_selector_cover_chk #(
     input logic [MAX_GENS*RANK_W-1:0] rank
 );
 
+  // Hold the checks off until reset has been seen
+  // The block's resets pass through registers, which hold arbitrary values
+  // before the first clock edges.
+  logic reset_seen;
+  initial reset_seen = 1'b0;
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      reset_seen <= 1'b1;
+    end
+  end
+
   int best_count;
 
   // Count the held generators at the selected rank
@@ -157,7 +206,7 @@ module bol_selector_cover_chk #(
   end
 
   cp_tie_across_generators :
-  cover property (@(posedge clk) disable iff (!rst_n) sel_done && sel_found && best_count > 1);
+  cover property (@(posedge clk) disable iff (!rst_n || !reset_seen) sel_done && sel_found && best_count > 1);
 
 endmodule
 
@@ -184,17 +233,28 @@ module bol_host_cover_chk (
     input logic frame_clear_in_round
 );
 
+  // Hold the checks off until reset has been seen
+  // The block's resets pass through registers, which hold arbitrary values
+  // before the first clock edges.
+  logic reset_seen;
+  initial reset_seen = 1'b0;
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      reset_seen <= 1'b1;
+    end
+  end
+
   cp_load_request_in_round :
-  cover property (@(posedge clk) disable iff (!rst_n) load_request_in_round);
+  cover property (@(posedge clk) disable iff (!rst_n || !reset_seen) load_request_in_round);
 
   cp_load_request_in_commit :
-  cover property (@(posedge clk) disable iff (!rst_n) load_request_in_commit);
+  cover property (@(posedge clk) disable iff (!rst_n || !reset_seen) load_request_in_commit);
 
   cp_load_request_in_load :
-  cover property (@(posedge clk) disable iff (!rst_n) load_request_in_load);
+  cover property (@(posedge clk) disable iff (!rst_n || !reset_seen) load_request_in_load);
 
   cp_frame_clear_in_round :
-  cover property (@(posedge clk) disable iff (!rst_n) frame_clear_in_round);
+  cover property (@(posedge clk) disable iff (!rst_n || !reset_seen) frame_clear_in_round);
 
 endmodule
 
@@ -219,11 +279,22 @@ module bol_top_cover_chk (
     input logic overrun
 );
 
+  // Hold the checks off until reset has been seen
+  // The block's resets pass through registers, which hold arbitrary values
+  // before the first clock edges.
+  logic reset_seen;
+  initial reset_seen = 1'b0;
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      reset_seen <= 1'b1;
+    end
+  end
+
   logic in_frame;
 
   // Track the frame boundaries of the syndrome stream
   always_ff @(posedge clk) begin
-    if (!rst_n) begin
+    if (!rst_n || !reset_seen) begin
       in_frame <= 1'b0;
     end else if (syn_valid && syn_ready) begin
       in_frame <= !syn_last;
@@ -231,11 +302,11 @@ module bol_top_cover_chk (
   end
 
   cp_round_during_output_stall :
-  cover property (@(posedge clk) disable iff (!rst_n)
+  cover property (@(posedge clk) disable iff (!rst_n || !reset_seen)
       syn_valid && syn_ready && !in_frame && cor_valid && !cor_ready);
 
   cp_overrun :
-  cover property (@(posedge clk) disable iff (!rst_n) overrun);
+  cover property (@(posedge clk) disable iff (!rst_n || !reset_seen) overrun);
 
 endmodule
 

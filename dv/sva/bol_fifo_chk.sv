@@ -16,6 +16,17 @@ module bol_fifo_chk #(
     input logic empty
 );
 
+  // Hold the checks off until reset has been seen
+  // The block's resets pass through registers, which hold arbitrary values
+  // before the first clock edges.
+  logic reset_seen;
+  initial reset_seen = 1'b0;
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      reset_seen <= 1'b1;
+    end
+  end
+
   logic [WIDTH-1:0] model_entry[DEPTH];
   int unsigned model_head;
   int unsigned model_tail;
@@ -26,7 +37,7 @@ module bol_fifo_chk #(
 
   // Track reference queue
   always_ff @(posedge clk) begin
-    if (!rst_n) begin
+    if (!rst_n || !reset_seen) begin
       model_head  <= 0;
       model_tail  <= 0;
       model_count <= 0;
@@ -44,29 +55,29 @@ module bol_fifo_chk #(
 
   // Forbid overflow and underflow
   no_push_when_full :
-  assert property (@(posedge clk) disable iff (!rst_n) !(push && full))
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) !(push && full))
   else $error("%m: push while full");
 
   no_pop_when_empty :
-  assert property (@(posedge clk) disable iff (!rst_n) !(pop && empty))
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) !(pop && empty))
   else $error("%m: pop while empty");
 
   // Match flags to the reference count
   free_matches_count :
-  assert property (@(posedge clk) disable iff (!rst_n) 32'(free) == DEPTH - model_count)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) 32'(free) == DEPTH - model_count)
   else $error("%m: free is %0d, reference holds %0d entries", free, model_count);
 
   full_matches_count :
-  assert property (@(posedge clk) disable iff (!rst_n) full == (model_count == DEPTH))
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) full == (model_count == DEPTH))
   else $error("%m: full is %0b with %0d entries", full, model_count);
 
   empty_matches_count :
-  assert property (@(posedge clk) disable iff (!rst_n) empty == (model_count == 0))
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) empty == (model_count == 0))
   else $error("%m: empty is %0b with %0d entries", empty, model_count);
 
   // Match head data
   head_matches :
-  assert property (@(posedge clk) disable iff (!rst_n) !empty |-> pop_data == model_entry[model_head])
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) !empty |-> pop_data == model_entry[model_head])
   else $error("%m: head data differs from the reference");
 
 endmodule

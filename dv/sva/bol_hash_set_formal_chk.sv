@@ -45,6 +45,17 @@ module bol_hash_set_formal_chk #(
     input logic [PROBES*4-1:0] forward_second_ways
 );
 
+  // Hold the checks off until reset has been seen
+  // The block's resets pass through registers, which hold arbitrary values
+  // before the first clock edges.
+  logic reset_seen;
+  initial reset_seen = 1'b0;
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      reset_seen <= 1'b1;
+    end
+  end
+
   localparam int GenW = 10;
   localparam int Gens = 1 << INDEX_W;
   localparam int Ways = 4;
@@ -92,20 +103,20 @@ module bol_hash_set_formal_chk #(
 
     // Queued once per clear
     a_queued_once :
-    assert property (@(posedge clk) disable iff (!rst_n)
+    assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
         result_lanes[p] && stage_insert |-> !queued[gen])
     else $error("%m: generator %0d queued twice since the clear", gen);
 
     for (genvar q = 0; q < p; q++) begin : g_earlier
       a_one_lane_per_gen :
-      assert property (@(posedge clk) disable iff (!rst_n)
+      assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
           result_lanes[p] && result_lanes[q] && stage_insert |-> stage_gen[q*GenW+:INDEX_W] != gen)
       else $error("%m: generator %0d queued by lanes %0d and %0d", gen, q, p);
     end
 
     // A lookup returns exactly the lanes not in the set
     a_lookup_exact :
-    assert property (@(posedge clk) disable iff (!rst_n)
+    assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
         fire && !stage_insert && stage_lanes[p] |-> result_lanes[p] == !queued[gen])
     else $error("%m: lookup of generator %0d answered against the set", gen);
   end
@@ -131,7 +142,7 @@ module bol_hash_set_formal_chk #(
   end
 
   a_full_when_full :
-  assert property (@(posedge clk) disable iff (!rst_n) result_full |-> stage_insert && full_real)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) result_full |-> stage_insert && full_real)
   else $error("%m: set reported full with room in a bucket");
 
   // Every entry is a queued generator, one entry per queued generator
@@ -144,11 +155,11 @@ module bol_hash_set_formal_chk #(
   end
 
   a_entries_queued :
-  assert property (@(posedge clk) disable iff (!rst_n) &entry_queued)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) &entry_queued)
   else $error("%m: the set holds a generator that was never queued");
 
   a_entry_count :
-  assert property (@(posedge clk) disable iff (!rst_n) $countones(valid_rows) == $countones(queued))
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) $countones(valid_rows) == $countones(queued))
   else
     $error("%m: %0d entries for %0d queued generators", $countones(valid_rows), $countones(queued));
 
@@ -175,12 +186,12 @@ module bol_hash_set_formal_chk #(
   end
 
   a_rows_match :
-  assert property (@(posedge clk) disable iff (!rst_n) distinct && held == queued)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) distinct && held == queued)
   else $error("%m: the entries are not the queued generators, one each");
 
   // Inserted generators not yet queued are in the grant stage
   a_owed_pending :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
       !full_seen |-> (owed & ~queued & ~pending) == '0 && (pending & ~owed) == '0)
   else $error("%m: an inserted generator is neither queued nor in the grant stage");
 
@@ -219,7 +230,7 @@ module bol_hash_set_formal_chk #(
     wire [INDEX_W-1:0] gen = gen_rows[entry*INDEX_W+:INDEX_W];
 
     a_home_bucket :
-    assert property (@(posedge clk) disable iff (!rst_n)
+    assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
         valid_rows[entry] |-> homed[gen] &&
         (home_first[gen] == entry / Ways || home_second[gen] == entry / Ways))
     else $error("%m: generator %0d stored outside its buckets", gen);
@@ -253,7 +264,7 @@ module bol_hash_set_formal_chk #(
     end
 
     a_forward_in_rows :
-    assert property (@(posedge clk) disable iff (!rst_n) forward_valid[q] |-> $onehot(
+    assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) forward_valid[q] |-> $onehot(
         way
     ) && (valid_rows[bucket*Ways+:Ways] & way) == way && gen_match)
     else $error("%m: forwarded write %0d is not in the rows", q);
@@ -261,7 +272,7 @@ module bol_hash_set_formal_chk #(
     // The registered hits are the compares of the write's bucket with the stage's
     for (genvar p = 0; p < PROBES; p++) begin : g_hit
       a_forward_hit :
-      assert property (@(posedge clk) disable iff (!rst_n)
+      assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
           forward_first_hit[p*PROBES+q] == (forward_valid[q] && bucket == stage_first[p*6+:6]) &&
           forward_second_hit[p*PROBES+q] == (forward_valid[q] && bucket == stage_second[p*6+:6]))
       else $error("%m: forwarded write %0d is matched wrongly with the buckets of lane %0d", q, p);
@@ -283,7 +294,7 @@ module bol_hash_set_formal_chk #(
     end
 
     a_forward_ways :
-    assert property (@(posedge clk) disable iff (!rst_n)
+    assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
         forward_first_ways[p*Ways+:Ways] == first_ways &&
         forward_second_ways[p*Ways+:Ways] == second_ways)
     else $error("%m: forwarded ways of lane %0d do not match its hits", p);
@@ -329,14 +340,14 @@ module bol_hash_set_formal_chk #(
     end
 
     a_stage_view :
-    assert property (@(posedge clk) disable iff (!rst_n) stage_valid |-> view_match)
+    assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) stage_valid |-> view_match)
     else $error("%m: lane %0d of the grant stage sees rows the set does not hold", p);
   end
 
   // Writes go to free ways, at most one per bucket, so no bucket takes a fifth
   for (genvar bucket = 0; bucket < 64; bucket++) begin : g_bucket
     a_free_way :
-    assert property (@(posedge clk) disable iff (!rst_n)
+    assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
         (write_ways[bucket*Ways+:Ways] & valid_rows[bucket*Ways+:Ways]) == '0 &&
         $countones(
         write_ways[bucket*Ways+:Ways]
@@ -344,7 +355,7 @@ module bol_hash_set_formal_chk #(
     else $error("%m: bucket %0d written on a taken way or twice", bucket);
 
     a_rows_in_order :
-    assert property (@(posedge clk) disable iff (!rst_n)
+    assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
         (valid_rows[bucket*Ways+:Ways] & (valid_rows[bucket*Ways+:Ways] + 1'b1)) == '0)
     else $error("%m: bucket %0d does not fill from way 0 up", bucket);
   end

@@ -48,6 +48,17 @@ module bol_lane_chk #(
     input logic [5:0] cor_room
 );
 
+  // Hold the checks off until reset has been seen
+  // The block's resets pass through registers, which hold arbitrary values
+  // before the first clock edges.
+  logic reset_seen;
+  initial reset_seen = 1'b0;
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      reset_seen <= 1'b1;
+    end
+  end
+
   /* verilator lint_off UNUSEDPARAM */
   `include "bol_defs.vh"
   /* verilator lint_on UNUSEDPARAM */
@@ -61,7 +72,7 @@ module bol_lane_chk #(
   logic shadow_valid;
 
   always_ff @(posedge clk) begin
-    if (!rst_n) begin
+    if (!rst_n || !reset_seen) begin
       shadow_valid <= 1'b0;
     end else if (frame_clear) begin
       measured_shadow <= '0;
@@ -74,14 +85,14 @@ module bol_lane_chk #(
 
   // Invariant 1: live equals measured XOR frame syndrome
   a_live_matches_frame :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
       shadow_valid && !track_busy |-> live == (measured_shadow ^ frame_syndrome))
   else $error("%m: live differs from measured XOR frame syndrome");
 
   // The frame keeps its value through reset and is unknown until the first
   // clear or round, so the check waits for the shadow
   a_toggle_hits_both :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
       shadow_valid && !track_load && !frame_clear |=>
       (live ^ $past(
       live
@@ -91,26 +102,26 @@ module bol_lane_chk #(
   else $error("%m: a toggle changed live and frame syndrome differently");
 
   a_weight_counts_live :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
       shadow_valid && !track_busy |-> live_weight == $countones(
       live
   ))
   else $error("%m: live weight %0d, live has %0d ones", live_weight, $countones(live));
 
   a_zero_flag :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
       !track_busy |-> live_zero == (live_weight == '0))
   else $error("%m: live_zero disagrees with the weight");
 
   // The toggle pipeline takes one toggle per cycle, as the BP seed drives it,
   // but a load must find the tracker idle and no toggle may overlap a load.
   a_tracker_one_job :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
       track_load |-> !track_busy && !tog_valid)
   else $error("%m: tracker load started while it was busy");
 
   a_toggle_after_load :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
       tog_valid |-> !$past(track_load) && !$past(track_load, 2))
   else $error("%m: toggle during a tracker load");
 
@@ -122,7 +133,7 @@ module bol_lane_chk #(
   logic toggle_seen;
 
   always_ff @(posedge clk) begin
-    if (!rst_n) begin
+    if (!rst_n || !reset_seen) begin
       commit_pending <= 1'b0;
       toggle_seen <= 1'b0;
     end else begin
@@ -143,13 +154,13 @@ module bol_lane_chk #(
   end
 
   a_commit_gain_positive :
-  assert property (@(posedge clk) disable iff (!rst_n) commit_start |-> bol_rank_gain(
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) commit_start |-> bol_rank_gain(
       chosen_rank
   ) != '0 && !track_busy)
   else $error("%m: commit of rank %0d has no positive gain", chosen_rank);
 
   a_commit_lowers_weight :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
       commit_pending && toggle_seen && !tog_valid && !track_busy |->
       live_weight == weight_before - 11'(commit_gain))
   else
@@ -164,7 +175,7 @@ module bol_lane_chk #(
   logic [InFlightW-1:0] in_flight;
 
   always_ff @(posedge clk) begin
-    if (!rst_n) begin
+    if (!rst_n || !reset_seen) begin
       in_flight <= '0;
     end else begin
       in_flight <= in_flight + InFlightW'($countones(engine_in_valid)) -
@@ -244,7 +255,7 @@ module bol_lane_chk #(
   end
 
   always @(posedge clk) begin
-    if (rst_n && sel_start) begin
+    if (rst_n && reset_seen && sel_start) begin
       logic [MAX_GENS-1:0] changed_now;
       changed_now = live ^ live_at_select;
       for (int g = 0; g < MAX_GENS; g++) begin
@@ -282,7 +293,7 @@ module bol_lane_chk #(
   logic selecting;
 
   always_ff @(posedge clk) begin
-    if (!rst_n) begin
+    if (!rst_n || !reset_seen) begin
       selecting <= 1'b0;
     end else if (sel_start) begin
       selecting <= 1'b1;
@@ -292,12 +303,12 @@ module bol_lane_chk #(
   end
 
   a_select_drained :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
       sel_start |-> in_flight == '0 && upd_valid == '0 && engine_in_valid == '0)
   else $error("%m: selection started with %0d engine results in flight", in_flight);
 
   a_no_score_in_selection :
-  assert property (@(posedge clk) disable iff (!rst_n) selecting |-> engine_in_valid == '0)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) selecting |-> engine_in_valid == '0)
   else $error("%m: engine started during a selection");
 
   // Engines never score on a live bit that a commit is about to toggle
@@ -307,7 +318,7 @@ module bol_lane_chk #(
   logic toggle_applying;
 
   always_ff @(posedge clk) begin
-    if (!rst_n) begin
+    if (!rst_n || !reset_seen) begin
       live_stale <= 1'b0;
       toggle_applying <= 1'b0;
     end else begin
@@ -321,7 +332,7 @@ module bol_lane_chk #(
   end
 
   a_engine_live_fresh :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
       engine_in_valid != '0 |-> !live_stale && !commit_start && !tog_valid && !toggle_applying)
   else $error("%m: engine started before the commit's toggle reached live");
 
@@ -331,7 +342,7 @@ module bol_lane_chk #(
   endfunction
 
   always_ff @(posedge clk) begin
-    if (rst_n && commit_adj_rd_en) begin
+    if (rst_n && reset_seen && commit_adj_rd_en) begin
       for (int e = 0; e < NUM_ENGINES; e++) begin
         if (sweep_adj_rd_en[e]) begin
           a_readers_apart :
@@ -349,18 +360,18 @@ module bol_lane_chk #(
   // Round starts only on a clean lane
 
   a_start_when_idle :
-  assert property (@(posedge clk) disable iff (!rst_n) round_start |-> idle)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) round_start |-> idle)
   else $error("%m: round started while the lane was busy");
 
   a_start_clean :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
       round_start && idle |->
       sel_empty && set_empty && !sweep_busy && in_flight == '0 && !track_busy && !commit_busy)
   else $error("%m: round started with state left from the last round");
 
   // Output room
   a_push_with_room :
-  assert property (@(posedge clk) disable iff (!rst_n) cor_push |-> cor_room != '0)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) cor_push |-> cor_room != '0)
   else $error("%m: beat pushed into a full output FIFO");
 
 endmodule

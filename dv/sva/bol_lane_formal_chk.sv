@@ -10,6 +10,17 @@ module bol_lane_formal_chk #(
     input logic expired
 );
 
+  // Hold the checks off until reset has been seen
+  // The block's resets pass through registers, which hold arbitrary values
+  // before the first clock edges.
+  logic reset_seen;
+  initial reset_seen = 1'b0;
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      reset_seen <= 1'b1;
+    end
+  end
+
   // Cycles since the collector finished the epoch
   logic selection_due;
   logic [4:0] selection_wait;
@@ -28,7 +39,7 @@ module bol_lane_formal_chk #(
 
   // A selection follows within the bound unless the deadline has expired
   a_selection_in_bound :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
       selection_due |-> selection_wait < 5'(PROGRESS_BOUND))
   else $error("%m: no selection %0d cycles after the collector finished", selection_wait);
 

@@ -29,6 +29,17 @@ module bol_readout_chk #(
     input logic clear_busy
 );
 
+  // Hold the checks off until reset has been seen
+  // The block's resets pass through registers, which hold arbitrary values
+  // before the first clock edges.
+  logic reset_seen;
+  initial reset_seen = 1'b0;
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      reset_seen <= 1'b1;
+    end
+  end
+
   // Count rows, lane starts and parity beats of the readout in flight
   int unsigned rows_walked;
   int unsigned starts;
@@ -53,76 +64,76 @@ module bol_readout_chk #(
 
   // A readout is taken only by an idle decoder, with both lanes idle
   a_take_when_idle :
-  assert property (@(posedge clk) disable iff (!rst_n) take |-> idle && x_idle && z_idle)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) take |-> idle && x_idle && z_idle)
   else $error("%m: readout taken while busy");
 
   // The frame is applied in the cycle after the capture, before the first row
   a_fold_after_capture :
-  assert property (@(posedge clk) disable iff (!rst_n) capture |=> fold && !walk_en)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) capture |=> fold && !walk_en)
   else $error("%m: frame not applied in the cycle after the capture");
 
   a_walk_after_fold :
-  assert property (@(posedge clk) disable iff (!rst_n) fold |=> walk_en && rows_walked == 0 && !fold)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) fold |=> walk_en && rows_walked == 0 && !fold)
   else $error("%m: walk did not start right after the frame was applied");
 
   // The walk visits each row once, in order, and ends before the lanes start
   a_walk_in_order :
-  assert property (@(posedge clk) disable iff (!rst_n) walk_en |-> 32'(row) == rows_walked)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) walk_en |-> 32'(row) == rows_walked)
   else $error("%m: walk row %0d out of order", row);
 
   a_walk_bounded :
-  assert property (@(posedge clk) disable iff (!rst_n) walk_en |-> row <= last_row)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) walk_en |-> row <= last_row)
   else $error("%m: walk past the last row");
 
   a_start_after_walk :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
       lane_start |-> rows_walked == 32'(last_row) + 1 && !walk_en)
   else $error("%m: lanes started before the walk ended");
 
   a_start_on_quiet_lanes :
-  assert property (@(posedge clk) disable iff (!rst_n) lane_start |-> lanes_done && starts == 0)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) lane_start |-> lanes_done && starts == 0)
   else $error("%m: lane start with a busy lane or a second start in one readout");
 
   a_lanes_leave_idle :
-  assert property (@(posedge clk) disable iff (!rst_n) lane_start |=> !x_idle && !z_idle)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) lane_start |=> !x_idle && !z_idle)
   else $error("%m: a lane did not take the readout's start");
 
   // Parity beats only after both lanes and toggle queues are done
   a_beats_after_lanes :
-  assert property (@(posedge clk) disable iff (!rst_n) ro_valid |-> lanes_done && starts == 1)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) ro_valid |-> lanes_done && starts == 1)
   else $error("%m: parity beat while a lane or its toggle queue is busy");
 
   a_beat_held :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
       ro_valid && !ro_ready |=> ro_valid && $stable(ro_data) && $stable(ro_lane))
   else $error("%m: parity beat changed before it was taken");
 
   a_x_beats_first :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
       ro_valid && ro_lane |-> x_beats_handed == 32'(beats))
   else $error("%m: Z parity beat before every X beat");
 
   a_beats_counted :
-  assert property (@(posedge clk) disable iff (!rst_n) ro_valid |-> beats_handed < 2 * 32'(beats))
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) ro_valid |-> beats_handed < 2 * 32'(beats))
   else $error("%m: more parity beats than the operator count needs");
 
   // The frame is cleared once, after the last parity beat, and then idle
   a_clear_at_end :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
       frame_clear |-> beats_handed == 2 * 32'(beats) && starts == 1 && lanes_done && !ro_valid)
   else $error("%m: frame cleared before the readout ended");
 
   a_clear_then_idle :
-  assert property (@(posedge clk) disable iff (!rst_n) frame_clear |=> idle && !frame_clear)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) frame_clear |=> idle && !frame_clear)
   else $error("%m: readout not idle after its frame clear");
 
   a_done_with_clear :
-  assert property (@(posedge clk) disable iff (!rst_n) ev_readout_done == frame_clear)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) ev_readout_done == frame_clear)
   else $error("%m: readout done event apart from the frame clear");
 
   // The mask tables are cleared only between readouts
   a_table_clear_idle :
-  assert property (@(posedge clk) disable iff (!rst_n) tbl_clear || clear_busy |-> idle && !take)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) tbl_clear || clear_busy |-> idle && !take)
   else $error("%m: table clear during a readout");
 
 endmodule
@@ -147,6 +158,17 @@ module bol_readout_lane_chk (
     input logic staged_write,
     input logic clear_busy
 );
+
+  // Hold the checks off until reset has been seen
+  // The block's resets pass through registers, which hold arbitrary values
+  // before the first clock edges.
+  logic reset_seen;
+  initial reset_seen = 1'b0;
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      reset_seen <= 1'b1;
+    end
+  end
 
   // Check the drain rounds of the current toggle entry
   // A slot is pending while its round has not passed. A taken slot must be
@@ -178,42 +200,42 @@ module bol_readout_lane_chk (
   end
 
   a_drain_one_per_bank :
-  assert property (@(posedge clk) disable iff (!rst_n) !bank_shared)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) !bank_shared)
   else $error("%m: toggle drain took two slots of one mask bank in a cycle");
 
   a_drain_lowest_first :
-  assert property (@(posedge clk) disable iff (!rst_n) !lower_pending)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) !lower_pending)
   else $error("%m: toggle drain took a slot ahead of a lower pending slot of its bank");
 
   a_drain_within_last :
-  assert property (@(posedge clk) disable iff (!rst_n) current_valid |-> !slot_after_last)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) current_valid |-> !slot_after_last)
   else $error("%m: toggle slot scheduled after the entry's last drain round");
 
   a_drain_progress :
-  assert property (@(posedge clk) disable iff (!rst_n) current_valid |-> drain_taken != 8'd0)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) current_valid |-> drain_taken != 8'd0)
   else $error("%m: toggle drain idle with an entry in hand");
 
   // The toggle queue never overflows
   a_queue_no_overflow :
-  assert property (@(posedge clk) disable iff (!rst_n) queue_push |-> !queue_full)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) queue_push |-> !queue_full)
   else $error("%m: toggle pushed into a full queue");
 
   // The walk and the drain never share the mask banks
   a_walk_or_drain :
-  assert property (@(posedge clk) disable iff (!rst_n) !(walk_en && drain_sel != 8'd0))
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) !(walk_en && drain_sel != 8'd0))
   else $error("%m: walk and toggle drain read the mask banks in one cycle");
 
   a_capture_quiet :
-  assert property (@(posedge clk) disable iff (!rst_n) capture |-> !busy)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) capture |-> !busy)
   else $error("%m: readout captured with the walk or the queue busy");
 
   a_no_read_writing :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
       wr_valid || clear_busy |-> !walk_en && drain_sel == 8'd0)
   else $error("%m: mask table read during a write or clear");
 
   a_no_read_staged :
-  assert property (@(posedge clk) disable iff (!rst_n) staged_write |-> !walk_en && drain_sel == 8'd0)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) staged_write |-> !walk_en && drain_sel == 8'd0)
   else $error("%m: mask table read before a staged write has landed");
 
 endmodule
@@ -228,13 +250,24 @@ module bol_readout_tables_chk (
     input logic clear_busy
 );
 
+  // Hold the checks off until reset has been seen
+  // The block's resets pass through registers, which hold arbitrary values
+  // before the first clock edges.
+  logic reset_seen;
+  initial reset_seen = 1'b0;
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      reset_seen <= 1'b1;
+    end
+  end
+
   // The walk and the seed never share the qubit-to-check banks
   a_walk_or_seed :
-  assert property (@(posedge clk) disable iff (!rst_n) !(walk_rd_en && q2c_rd_en))
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) !(walk_rd_en && q2c_rd_en))
   else $error("%m: readout walk and BP seed read the qubit-to-check banks in one cycle");
 
   a_walk_not_loading :
-  assert property (@(posedge clk) disable iff (!rst_n) walk_rd_en |-> !wr_valid && !clear && !clear_busy)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) walk_rd_en |-> !wr_valid && !clear && !clear_busy)
   else $error("%m: readout walk during a table write or clear");
 
 endmodule

@@ -18,6 +18,17 @@ module bol_score_engine_chk #(
     input logic [7:0] out_mask
 );
 
+  // Hold the checks off until reset has been seen
+  // The block's resets pass through registers, which hold arbitrary values
+  // before the first clock edges.
+  logic reset_seen;
+  initial reset_seen = 1'b0;
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      reset_seen <= 1'b1;
+    end
+  end
+
   /* verilator lint_off UNUSEDPARAM */
   `include "bol_defs.vh"
   /* verilator lint_on UNUSEDPARAM */
@@ -155,31 +166,31 @@ module bol_score_engine_chk #(
 
   // Results at the full latency
   a_result_latency :
-  assert property (@(posedge clk) disable iff (!rst_n) in_valid |-> ##LATENCY out_valid)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) in_valid |-> ##LATENCY out_valid)
   else $error("%m: no result %0d cycles after an input", LATENCY);
 
   a_result_has_input :
-  assert property (@(posedge clk) disable iff (!rst_n) out_valid |-> $past(in_valid, LATENCY))
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) out_valid |-> $past(in_valid, LATENCY))
   else $error("%m: result without an input %0d cycles before", LATENCY);
 
   a_result_names_input :
-  assert property (@(posedge clk) disable iff (!rst_n) out_valid |->
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) out_valid |->
       out_gen == gen_pipe[(LATENCY-1)*10+:10] && out_tag == tag_pipe[(LATENCY-1)*2+:2])
   else $error("%m: result for generator %0d tag %0d names another input", out_gen, out_tag);
 
   // Best subset, its rank, and a gain equal to the drop in weight
   a_result_rank :
-  assert property (@(posedge clk) disable iff (!rst_n) out_valid && expected_legal |->
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) out_valid && expected_legal |->
       out_rank == expected_rank)
   else $error("%m: generator %0d rank %0d, expected %0d", out_gen, out_rank, expected_rank);
 
   a_result_subset :
-  assert property (@(posedge clk) disable iff (!rst_n) out_valid && expected_legal &&
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) out_valid && expected_legal &&
       expected_rank != 0 |-> out_mask == expected_mask)
   else $error("%m: generator %0d subset %02x, expected %02x", out_gen, out_mask, expected_mask);
 
   a_result_gain_is_drop :
-  assert property (@(posedge clk) disable iff (!rst_n) out_valid && expected_legal &&
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) out_valid && expected_legal &&
       out_rank != 0 |-> out_mask != 0 && 6'(bol_rank_gain(
       out_rank
   )) == named_drop && 4'(bol_rank_size(

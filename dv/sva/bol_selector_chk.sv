@@ -26,6 +26,17 @@ module bol_selector_chk #(
     input logic [NUM_ENGINES-1:0] upd_valid_q
 );
 
+  // Hold the checks off until reset has been seen
+  // The block's resets pass through registers, which hold arbitrary values
+  // before the first clock edges.
+  logic reset_seen;
+  initial reset_seen = 1'b0;
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      reset_seen <= 1'b1;
+    end
+  end
+
   localparam int TopRank = 120;
   localparam int GenW = 10;
   localparam int RankW = 7;
@@ -42,7 +53,7 @@ module bol_selector_chk #(
 
   // Updates arrive outside selections
   property p_no_update_in_selection;
-    @(posedge clk) disable iff (!rst_n) sel_start |-> (upd_valid == '0) [* SELECT_LATENCY];
+    @(posedge clk) disable iff (!rst_n || !reset_seen) sel_start |-> (upd_valid == '0) [* SELECT_LATENCY];
   endproperty
   a_no_update_in_selection :
   assert property (p_no_update_in_selection)
@@ -50,28 +61,28 @@ module bol_selector_chk #(
 
   // Fixed selection latency
   a_done_follows_start :
-  assert property (@(posedge clk) disable iff (!rst_n) sel_start |-> ##SELECT_LATENCY sel_done)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) sel_start |-> ##SELECT_LATENCY sel_done)
   else $error("sel_done missing %0d cycles after sel_start", SELECT_LATENCY);
 
   a_done_has_start :
-  assert property (@(posedge clk) disable iff (!rst_n) sel_done |-> $past(
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) sel_done |-> $past(
       sel_start, SELECT_LATENCY
   ))
   else $error("sel_done without sel_start");
 
   // Clear empties the store in one cycle
   a_clear_empties :
-  assert property (@(posedge clk) disable iff (!rst_n) clear |=> empty && valid_reg == '0)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) clear |=> empty && valid_reg == '0)
   else $error("entries left after clear");
 
   // Empty is the registered total
   a_empty_total :
-  assert property (@(posedge clk) disable iff (!rst_n) empty == (total_reg == '0))
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) empty == (total_reg == '0))
   else $error("empty disagrees with the entry total");
 
   // Check update payloads
   always @(posedge clk) begin
-    if (rst_n) begin
+    if (rst_n && reset_seen) begin
       for (int e = 0; e < NUM_ENGINES; e++) begin
         if (upd_valid[e]) begin
           a_gen_range :
@@ -105,7 +116,7 @@ module bol_selector_chk #(
   logic counted;
 
   always @(posedge clk) begin
-    if (!rst_n) begin
+    if (!rst_n || !reset_seen) begin
       counted <= 1'b0;
     end else if (upd_valid_q == '0 && (!counted || valid_reg != valid_counted ||
                                        rank_reg != rank_counted || count_reg != count_counted ||
@@ -149,7 +160,7 @@ module bol_selector_chk #(
 
   // Check the reported entry against every entry
   always @(posedge clk) begin
-    if (rst_n && sel_done) begin
+    if (rst_n && reset_seen && sel_done) begin
       if (sel_found) begin
         a_found_valid :
         assert (valid_of(int'(sel_gen)))

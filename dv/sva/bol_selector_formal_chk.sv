@@ -21,6 +21,17 @@ module bol_selector_formal_chk #(
     input logic empty
 );
 
+  // Hold the checks off until reset has been seen
+  // The block's resets pass through registers, which hold arbitrary values
+  // before the first clock edges.
+  logic reset_seen;
+  initial reset_seen = 1'b0;
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      reset_seen <= 1'b1;
+    end
+  end
+
   localparam int GenW = 10;
   localparam int RankW = 7;
   localparam int MaskW = 8;
@@ -51,7 +62,7 @@ module bol_selector_formal_chk #(
   logic [SELECT_LATENCY-1:0] cleared;
 
   always_ff @(posedge clk) begin
-    if (!rst_n) begin
+    if (!rst_n || !reset_seen) begin
       started <= '0;
     end else begin
       started <= {started[SELECT_LATENCY-2:0], sel_start};
@@ -90,7 +101,7 @@ module bol_selector_formal_chk #(
   logic [1:0] recent_update;
 
   always_ff @(posedge clk) begin
-    if (!rst_n) begin
+    if (!rst_n || !reset_seen) begin
       recent_update <= 2'b00;
     end else begin
       recent_update <= {recent_update[0], |upd_valid};
@@ -98,16 +109,16 @@ module bol_selector_formal_chk #(
   end
 
   a_nothing_survives_clear :
-  assert property (@(posedge clk) disable iff (!rst_n) sel_done && cleared[SELECT_LATENCY-1] |-> !sel_found)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) sel_done && cleared[SELECT_LATENCY-1] |-> !sel_found)
   else $error("%m: selection found generator %0d across a clear", sel_gen);
 
   a_found_when_held :
-  assert property (@(posedge clk) disable iff (!rst_n) sel_done && !cleared[SELECT_LATENCY-1] |->
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) sel_done && !cleared[SELECT_LATENCY-1] |->
       sel_found == best_found)
   else $error("%m: sel_found %0d with %0d entries held", sel_found, $countones(held));
 
   a_names_best :
-  assert property (@(posedge clk) disable iff (!rst_n) sel_done && !cleared[SELECT_LATENCY-1] &&
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) sel_done && !cleared[SELECT_LATENCY-1] &&
       best_found |-> sel_gen == best_gen && sel_rank == best_rank && sel_mask == best_mask)
   else
     $error(
@@ -121,7 +132,7 @@ module bol_selector_formal_chk #(
     );
 
   a_empty_when_none :
-  assert property (@(posedge clk) disable iff (!rst_n) recent_update == 2'b00 |-> empty == (held == '0))
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) recent_update == 2'b00 |-> empty == (held == '0))
   else $error("%m: empty %0d with %0d entries held", empty, $countones(held));
 
 endmodule

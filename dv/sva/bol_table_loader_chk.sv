@@ -83,7 +83,7 @@ module bol_table_loader_chk (
   logic drop_seen;
 
   always_ff @(posedge clk) begin
-    if (!rst_n) begin
+    if (!rst_n || !reset_seen) begin
       burst_open <= 1'b0;
       last_seen  <= 1'b0;
       burst_len  <= 8'd0;

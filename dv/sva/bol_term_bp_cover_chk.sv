@@ -12,23 +12,34 @@ module bol_term_bp_cover_chk (
     input logic readout_limit_stop
 );
 
+  // Hold the checks off until reset has been seen
+  // The block's resets pass through registers, which hold arbitrary values
+  // before the first clock edges.
+  logic reset_seen;
+  initial reset_seen = 1'b0;
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      reset_seen <= 1'b1;
+    end
+  end
+
   cp_bp_fault_stop :
-  cover property (@(posedge clk) disable iff (!rst_n) bp_fault_stop);
+  cover property (@(posedge clk) disable iff (!rst_n || !reset_seen) bp_fault_stop);
 
   cp_seed_cut_stop :
-  cover property (@(posedge clk) disable iff (!rst_n) seed_cut_stop);
+  cover property (@(posedge clk) disable iff (!rst_n || !reset_seen) seed_cut_stop);
 
   cp_converged_after_seed :
-  cover property (@(posedge clk) disable iff (!rst_n) converged_after_seed);
+  cover property (@(posedge clk) disable iff (!rst_n || !reset_seen) converged_after_seed);
 
   cp_flip_cap_after_seed :
-  cover property (@(posedge clk) disable iff (!rst_n) flip_cap_after_seed);
+  cover property (@(posedge clk) disable iff (!rst_n || !reset_seen) flip_cap_after_seed);
 
   cp_readout_round :
-  cover property (@(posedge clk) disable iff (!rst_n) readout_round);
+  cover property (@(posedge clk) disable iff (!rst_n || !reset_seen) readout_round);
 
   cp_readout_limit :
-  cover property (@(posedge clk) disable iff (!rst_n) readout_limit_stop);
+  cover property (@(posedge clk) disable iff (!rst_n || !reset_seen) readout_limit_stop);
 
 endmodule
 

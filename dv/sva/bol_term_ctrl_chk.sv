@@ -11,8 +11,19 @@ module bol_term_ctrl_chk (
     input logic lane_clean
 );
 
+  // Hold the checks off until reset has been seen
+  // The block's resets pass through registers, which hold arbitrary values
+  // before the first clock edges.
+  logic reset_seen;
+  initial reset_seen = 1'b0;
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      reset_seen <= 1'b1;
+    end
+  end
+
   a_idle_is_clean :
-  assert property (@(posedge clk) disable iff (!rst_n) idle == lane_clean)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) idle == lane_clean)
   else $error("%m: idle flag %0d while the lane's clean state is %0d", idle, lane_clean);
 
 endmodule

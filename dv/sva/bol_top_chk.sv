@@ -41,11 +41,23 @@ module bol_top_chk #(
 
     input logic round_valid,
     input logic readout_start,
+    input logic lane_start,
     input logic x_round_start,
     input logic z_round_start,
     input logic x_idle,
     input logic z_idle
 );
+
+  // Hold the checks off until reset has been seen
+  // The block's resets pass through registers, which hold arbitrary values
+  // before the first clock edges.
+  logic reset_seen;
+  initial reset_seen = 1'b0;
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      reset_seen <= 1'b1;
+    end
+  end
 
   // Stream ports
   bol_axis_chk #(
@@ -78,14 +90,14 @@ module bol_top_chk #(
 
   // Register port, valid held until ready
   axil_aw_held :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
       s_axil_awvalid && !s_axil_awready |=> s_axil_awvalid && $stable(
       s_axil_awaddr
   ))
   else $error("%m: AW valid or address changed before awready");
 
   axil_w_held :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
       s_axil_wvalid && !s_axil_wready |=> s_axil_wvalid && $stable(
       s_axil_wdata
   ) && $stable(
@@ -94,21 +106,21 @@ module bol_top_chk #(
   else $error("%m: W valid or payload changed before wready");
 
   axil_b_held :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
       s_axil_bvalid && !s_axil_bready |=> s_axil_bvalid && $stable(
       s_axil_bresp
   ))
   else $error("%m: bvalid or bresp changed before bready");
 
   axil_ar_held :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
       s_axil_arvalid && !s_axil_arready |=> s_axil_arvalid && $stable(
       s_axil_araddr
   ))
   else $error("%m: AR valid or address changed before arready");
 
   axil_r_held :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
       s_axil_rvalid && !s_axil_rready |=> s_axil_rvalid && $stable(
       s_axil_rdata
   ) && $stable(
@@ -124,7 +136,7 @@ module bol_top_chk #(
   else $error("%m: register port ready or response valid high in reset");
 
   axil_known :
-  assert property (@(posedge clk) disable iff (!rst_n) !$isunknown(
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) !$isunknown(
       {s_axil_awready, s_axil_wready, s_axil_arready, s_axil_bvalid, s_axil_rvalid}
   ))
   else $error("%m: register port handshake unknown");
@@ -137,7 +149,7 @@ module bol_top_chk #(
   int unsigned r_count;
 
   always_ff @(posedge clk) begin
-    if (!rst_n) begin
+    if (!rst_n || !reset_seen) begin
       aw_count <= 0;
       w_count  <= 0;
       b_count  <= 0;
@@ -154,32 +166,38 @@ module bol_top_chk #(
 
   // Answer only accepted requests
   axil_b_after_aw_and_w :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
       s_axil_bvalid |-> aw_count > b_count && w_count > b_count)
   else $error("%m: write response without an accepted address and data");
 
   axil_r_after_ar :
-  assert property (@(posedge clk) disable iff (!rst_n) s_axil_rvalid |-> ar_count > r_count)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) s_axil_rvalid |-> ar_count > r_count)
   else $error("%m: read response without an accepted address");
 
   // Start both lanes together and only when clean
+  // The lanes see a start BOL_BORDER_IN cycles after the shared units
+  // issue it, both in the same cycle.
   lanes_start_together :
-  assert property (@(posedge clk) disable iff (!rst_n) x_round_start == z_round_start)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) x_round_start == z_round_start)
   else $error("%m: lanes started rounds in different cycles");
 
+  start_crosses_border :
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) lane_start |-> ##2 x_round_start)
+  else $error("%m: a round start did not reach the lanes two cycles later");
+
   start_only_when_idle :
-  assert property (@(posedge clk) disable iff (!rst_n) x_round_start |-> x_idle && z_idle)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) lane_start |-> x_idle && z_idle)
   else $error("%m: round started on a busy lane");
 
   // The readout decoder starts the lanes after its walk, when the ingest
   // may hold no round
   start_only_with_round :
-  assert property (@(posedge clk) disable iff (!rst_n) x_round_start |-> round_valid || readout_start)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) lane_start |-> round_valid || readout_start)
   else $error("%m: round started with no round waiting");
 
   // A lane still idle after a start would take the next buffered round too
   lanes_leave_idle :
-  assert property (@(posedge clk) disable iff (!rst_n) x_round_start |=> !x_idle && !z_idle)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) lane_start |=> !x_idle && !z_idle)
   else $error("%m: a lane was still idle in the cycle after a round start");
 
 endmodule
@@ -221,8 +239,9 @@ bind bol_top bol_top_chk #(
     .m_axis_cor_tready(m_axis_cor_tready),
     .round_valid(round_valid),
     .readout_start(ro_lane_start),
-    .x_round_start(u_x_lane.round_start),
-    .z_round_start(u_z_lane.round_start),
+    .lane_start(lane_start),
+    .x_round_start(u_x_lane.u_lane.round_start),
+    .z_round_start(u_z_lane.u_lane.round_start),
     .x_idle(x_idle),
     .z_idle(z_idle)
 );

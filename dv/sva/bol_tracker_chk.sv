@@ -20,6 +20,17 @@ module bol_tracker_chk #(
     input logic [MAX_GENS-1:0] frame_syndrome
 );
 
+  // Hold the checks off until reset has been seen
+  // The block's resets pass through registers, which hold arbitrary values
+  // before the first clock edges.
+  logic reset_seen;
+  initial reset_seen = 1'b0;
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      reset_seen <= 1'b1;
+    end
+  end
+
   localparam int QubitW = 11;
   localparam int CheckW = 10;
 
@@ -62,7 +73,7 @@ module bol_tracker_chk #(
   end
 
   a_frame_toggled :
-  assert property (@(posedge clk) disable iff (!rst_n) taken && !frame_clear && !round_load |=>
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) taken && !frame_clear && !round_load |=>
       frame == ($past(
       frame
   ) ^ $past(
@@ -100,7 +111,7 @@ module bol_tracker_chk #(
   wire lone_toggle_counted = taken_history == 5'b00100 && load_history == '0;
 
   a_weight_follows_live :
-  assert property (@(posedge clk) disable iff (!rst_n) lone_toggle_counted |->
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) lone_toggle_counted |->
       live_weight - weight_before == 11'($countones(
       live
   )) - 11'($countones(

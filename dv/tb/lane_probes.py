@@ -5,7 +5,9 @@ import bisect
 import cocotb
 from cocotb.triggers import RisingEdge
 
+# Each lane block holds its decode lane as u_lane behind the border registers
 LANE_INSTANCES = ("u_x_lane", "u_z_lane")
+LANE_CORE = "u_lane"
 LANE_NAMES = ("X", "Z")
 PROBES = ("commit_start", "epoch_start", "collector_overflow")
 HISTOGRAM_BIN = 10
@@ -16,9 +18,9 @@ class ProbeMissing(AssertionError):
 
 
 def find_probe(dut, lane, name):
-    path = f"bol_top.{LANE_INSTANCES[lane]}.{name}"
+    path = f"bol_top.{LANE_INSTANCES[lane]}.{LANE_CORE}.{name}"
     try:
-        handle = getattr(getattr(dut, LANE_INSTANCES[lane]), name)
+        handle = getattr(getattr(getattr(dut, LANE_INSTANCES[lane]), LANE_CORE), name)
     except AttributeError:
         raise ProbeMissing(f"probe {path} not found, so the collector figures cannot be measured") from None
     if len(handle) != 1:

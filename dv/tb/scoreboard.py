@@ -42,14 +42,14 @@ STOP_NAMES = {
 LANE_NAMES = ("X", "Z")
 ZERO_ANSWER_LIMIT = 40
 
-# Readout timing: the lanes start ceil(n/8) + 4 cycles after the readout
-# leaves its buffer, and with an unstalled output the last parity beat is
+# Readout timing: the lanes start ceil(n/8) + 11 cycles after the readout
+# leaves its buffer (P_WALK of the specification, with the border), and with an unstalled output the last parity beat is
 # handed over within READOUT_LIMIT + 16 cycles of the readout's last beat,
 # when the lanes start before READOUT_LIMIT - G. TAKE_MARGIN bounds the
 # cycles from the later of the readout's last beat and the previous round's
 # last beat to the take.
 READOUT_BANKS = 8
-READOUT_WALK_PIPELINE = 4
+READOUT_WALK_PIPELINE = 11
 READOUT_TAIL = 16
 TAKE_MARGIN = 8
 

@@ -337,9 +337,9 @@ async def test_case1_with_bp(dut):
 
 def lane_probe(dut, lane_name, signal):
     try:
-        return getattr(getattr(dut, lane_name), signal)
+        return getattr(getattr(getattr(dut, lane_name), "u_lane"), signal)
     except AttributeError as problem:
-        raise AssertionError(f"probe bol_top.{lane_name}.{signal} is not reachable ({problem});"
+        raise AssertionError(f"probe bol_top.{lane_name}.u_lane.{signal} is not reachable ({problem});"
                              " each lane must carry its BP unit's iteration start as"
                              f" {signal}, visible to the testbench")
 

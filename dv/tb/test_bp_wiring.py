@@ -38,7 +38,7 @@ async def test_bp_rounds_on_and_off(dut):
     # Count iteration starts at the lanes' probes
     starts = [0, 0]
     for lane, name in enumerate(("u_x_lane", "u_z_lane")):
-        probe = getattr(dut, name).bp_iteration_start
+        probe = getattr(dut, name).u_lane.bp_iteration_start
         cocotb.start_soon(count_pulses(dut.clk, probe, starts, lane))
 
     # Rounds with BP on

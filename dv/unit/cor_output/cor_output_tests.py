@@ -7,7 +7,8 @@ import cocotb
 from cocotb.clock import Clock
 from cocotb.triggers import FallingEdge, ReadOnly
 
-FIFO_DEPTH = 32
+# BOL_COR_FIFO_DEPTH of the shared header
+FIFO_DEPTH = 36
 CORRECTION = 0
 STATUS = 1
 READOUT = 2

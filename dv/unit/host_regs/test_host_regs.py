@@ -23,9 +23,12 @@ DEFS_FILE = Path(__file__).resolve().parents[3] / "rtl" / "bol_defs.vh"
 
 
 def header_constants():
+    # Values are numbers or sums of earlier constants
     constants = {}
-    for match in re.finditer(r"localparam\s+integer\s+(\w+)\s*=\s*(\d+)\s*;", DEFS_FILE.read_text()):
-        constants[match.group(1)] = int(match.group(2))
+    for match in re.finditer(r"localparam\s+integer\s+(\w+)\s*=\s*([\w\s+]+?)\s*;", DEFS_FILE.read_text()):
+        terms = [term.strip() for term in match.group(2).split("+")]
+        if all(term.isdigit() or term in constants for term in terms):
+            constants[match.group(1)] = sum(int(term) if term.isdigit() else constants[term] for term in terms)
     return constants
 
 

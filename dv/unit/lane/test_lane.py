@@ -12,7 +12,8 @@ import lane_model as model
 MAX_GENS = int(os.environ.get("LANE_MAX_GENS", "32"))
 TORIC_LENGTH = 4
 FIFO_DEPTH = 32
-GUARD = 24
+# BOL_DEADLINE_GUARD of the shared header
+GUARD = 26
 ROUND_DECODE = 0
 ROUND_FRAMING = 1
 ROUND_NO_CODE = 2
