@@ -52,7 +52,7 @@ PNR_PARAMS_bol_cor_output := -GHAS_READOUT=1
 PNR_PARAMS_bol_readout_lane := -GMAX_QUBITS=512 -GMAX_GENS=256 -GMAX_LOGICALS=64
 PNR_PARAMS_bol_readout := -GMAX_QUBITS=512 -GMAX_GENS=256 -GMAX_LOGICALS=64
 PNR_PARAMS_bol_top := $(PARAMS_layout)
-PNR_PARAMS_bol_lane := -GMAX_QUBITS=512 -GMAX_GENS=256 -GNUM_ENGINES=2 -GHAS_BP=1 -GHAS_READOUT=1
+PNR_PARAMS_bol_lane_border := -GMAX_QUBITS=512 -GMAX_GENS=256 -GNUM_ENGINES=2 -GHAS_BP=1 -GHAS_READOUT=1
 PNR_PARAMS = $(PNR_PARAMS_$(PNR_UNIT))
 
 include tools/flow.mk
@@ -168,12 +168,12 @@ synth-units:
 # CI). One lane is laid out as a hard block, to its abstract and timing
 # models, and the top is laid out with two instances of it. A flow that
 # stops is reported by the check as a missing report.
-PNR_BLOCKS := bol_lane bol_top
+PNR_BLOCKS := bol_lane_border bol_top
 
 pnr:
 	@$(MAKE) --no-print-directory tool-pnr-lane-name
-	@$(MAKE) --no-print-directory tool-pnr-synth tool-pnr-flow PNR_UNIT=bol_lane PNR_GOAL=generate_abstract \
-	  || echo "pnr: bol_lane stopped"
+	@$(MAKE) --no-print-directory tool-pnr-synth tool-pnr-flow PNR_UNIT=bol_lane_border PNR_GOAL=generate_abstract \
+	  || echo "pnr: bol_lane_border stopped"
 	@$(MAKE) --no-print-directory tool-pnr-synth tool-pnr-flow PNR_UNIT=bol_top || echo "pnr: bol_top stopped"
 	@$(MAKE) --no-print-directory pnr-check
 
@@ -212,7 +212,7 @@ eq-unit:
 # The lane and the top are synthesized as make pnr synthesizes them.
 gate-sim:
 	$(MAKE) --no-print-directory tool-pnr-lane-name
-	$(MAKE) --no-print-directory tool-pnr-synth PNR_UNIT=bol_lane
+	$(MAKE) --no-print-directory tool-pnr-synth PNR_UNIT=bol_lane_border
 	$(MAKE) --no-print-directory tool-pnr-synth PNR_UNIT=bol_top
 	$(MAKE) --no-print-directory tool-gate-sim
 
