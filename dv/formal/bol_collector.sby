@@ -16,8 +16,10 @@ cover_full: mode cover
 cover_full: depth 13
 
 [engines]
+# Run the four-generator proof on Bitwuzla, because the AIG engine did not
+# finish its step 12 in 20 minutes
 prove: abc bmc3
-prove_full: abc bmc3
+prove_full: smtbmc bitwuzla
 cover: smtbmc yices
 cover_full: smtbmc yices
 
