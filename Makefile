@@ -58,7 +58,7 @@ PNR_PARAMS = $(PNR_PARAMS_$(PNR_UNIT))
 include tools/flow.mk
 
 .PHONY: pnr pnr-unit pnr-check pnr-unit-check eq eq-unit gate-sim gate-sim-four-state
-.PHONY: all ci lint test test-bp-full test-case4-full test-case3-full elab coverage mutants mutants-ci mutants-prove formal formal-full synth synth-cells synth-units rank-table model-figures clean
+.PHONY: all ci lint test test-bp-full test-case4-full test-case3-full elab coverage mutants mutants-ci mutants-prove formal formal-full synth synth-cells synth-units rank-table model-figures model-window clean
 
 all: lint test elab
 
@@ -226,6 +226,13 @@ rank-table:
 # BP figures of the reference model on use cases 1 and 4 (outside CI, a few minutes)
 model-figures:
 	BUILD_DIR=$(abspath $(BUILD)) $(PYTHON) dv/model/figures.py
+
+# Window benefit study of the sliding-window model, circuit-level noise on
+# the 400-qubit code (outside CI, about 26 minutes on two processes)
+WINDOW_SHOTS ?= 2000
+model-window:
+	$(PYTHON) dv/model/window_study.py --shots $(WINDOW_SHOTS) --processes $(CORES) \
+	  --cache $(abspath $(BUILD))/window-cache
 
 clean:
 	rm -rf $(BUILD)
