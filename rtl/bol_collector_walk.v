@@ -193,33 +193,45 @@ module bol_collector_walk (
   end
 
   // Set bits of the first epoch, a word at a time
-  // Which words still hold a set bit is kept in flops beside the bits, so
-  // the pick of the next word starts without a reduction over each word.
+  // Which words still hold a set bit is kept in flops beside the bits, and
+  // so is the lowest of those words, so the next word is picked from flops
+  // alone.
   reg [LIVE_W-1:0] live_pending_reg;
   reg [WORDS-1:0] word_any_reg;
+  reg [WORDS-1:0] word_pick_reg;
+  reg [WORDS-1:0] live_word_any;
   reg [WORDS-1:0] live_kept_any;
   reg [WORD_W-1:0] word_reg;
   // A one-word build walks the bit index alone
   /* verilator lint_off UNUSEDSIGNAL */
   reg [WORD_INDEX_W-1:0] word_index_reg;
   /* verilator lint_on UNUSEDSIGNAL */
-  reg [WORDS-1:0] word_pick;
   reg [WORD_INDEX_W-1:0] pick_index;
   reg [WORD_W-1:0] pick_word;
 
+  // Lowest set bit of a word mask, one-hot
+  // A prefix OR over doubling spans keeps the depth at log2(WORDS).
+  function [WORDS-1:0] lowest_word;
+    input [WORDS-1:0] words;
+    integer span;
+    reg [WORDS-1:0] below;
+    begin
+      below = words << 1;
+      for (span = 1; span < WORDS; span = span * 2) begin
+        below = below | (below << span);
+      end
+      lowest_word = words & ~below;
+    end
+  endfunction
+
+  // Select the picked word and its index
   always @(*) begin : p_word_pick
     integer w;
-    reg seen;
-    seen = 1'b0;
     pick_index = {WORD_INDEX_W{1'b0}};
-    pick_word = {WORD_W{1'b0}};
+    pick_word  = {WORD_W{1'b0}};
     for (w = 0; w < WORDS; w = w + 1) begin
-      word_pick[w] = word_any_reg[w] && !seen;
-      if (word_pick[w]) begin
-        pick_index = w[WORD_INDEX_W-1:0];
-        pick_word  = live_pending_reg[w*WORD_W+:WORD_W];
-      end
-      seen = seen || word_any_reg[w];
+      pick_index = pick_index | ({WORD_INDEX_W{word_pick_reg[w]}} & w[WORD_INDEX_W-1:0]);
+      pick_word  = pick_word | ({WORD_W{word_pick_reg[w]}} & live_pending_reg[w*WORD_W+:WORD_W]);
     end
   end
 
@@ -228,18 +240,26 @@ module bol_collector_walk (
   always @(*) begin : p_live_kept_any
     integer w;
     for (w = 0; w < WORDS; w = w + 1) begin
-      live_kept_any[w] = (w < checks_word) ? |live_words[w*WORD_W+:WORD_W] :
+      live_word_any[w] = |live_words[w*WORD_W+:WORD_W];
+      live_kept_any[w] = (w < checks_word) ? live_word_any[w] :
           (w == checks_word) && |(live_words[w*WORD_W+:WORD_W] & partial_word);
     end
   end
 
+  // Lowest word of an epoch start and of the words left after a refill
+  // The count only clears words at and above the partial word, so the
+  // lowest word of the live syndrome is found without it and then masked.
+  wire [ WORDS-1:0] start_pick = lowest_word(live_word_any) & live_kept_any;
+  wire [ WORDS-1:0] words_left = word_any_reg & ~word_pick_reg;
+  wire [ WORDS-1:0] next_pick = lowest_word(words_left);
+
   // Spread the picked word over the pending bits
-  reg [LIVE_W-1:0] word_pick_bits;
+  reg  [LIVE_W-1:0] word_pick_bits;
 
   always @(*) begin : p_word_pick_bits
     integer w;
     for (w = 0; w < WORDS; w = w + 1) begin
-      word_pick_bits[w*WORD_W+:WORD_W] = {WORD_W{word_pick[w]}};
+      word_pick_bits[w*WORD_W+:WORD_W] = {WORD_W{word_pick_reg[w]}};
     end
   end
 
@@ -328,17 +348,20 @@ module bol_collector_walk (
       list_pending_reg <= {BOL_MAX_ADJ{1'b0}};
       live_pending_reg <= {LIVE_W{1'b0}};
       word_any_reg <= {WORDS{1'b0}};
+      word_pick_reg <= {WORDS{1'b0}};
       word_index_reg <= {WORD_INDEX_W{1'b0}};
     end else if (epoch_start) begin
       list_pending_reg <= epoch_first ? {BOL_MAX_ADJ{1'b0}} : changed_valid ? changed_keep :
           changed_seen_reg ? changed_keep_reg : {BOL_MAX_ADJ{1'b0}};
       live_pending_reg <= epoch_first ? live_kept : {LIVE_W{1'b0}};
       word_any_reg <= epoch_first ? live_kept_any : {WORDS{1'b0}};
+      word_pick_reg <= epoch_first ? start_pick : {WORDS{1'b0}};
       word_index_reg <= {WORD_INDEX_W{1'b0}};
     end else if (!walking || set_full) begin
       list_pending_reg <= {BOL_MAX_ADJ{1'b0}};
       live_pending_reg <= {LIVE_W{1'b0}};
       word_any_reg <= {WORDS{1'b0}};
+      word_pick_reg <= {WORDS{1'b0}};
     end else begin
       if (fetch && !first_reg) begin
         list_pending_reg <= list_pending_reg & ~list_low;
@@ -346,7 +369,8 @@ module bol_collector_walk (
       if (word_refill) begin
         word_index_reg <= pick_index;
         live_pending_reg <= live_pending_reg & ~word_pick_bits;
-        word_any_reg <= word_any_reg & ~word_pick;
+        word_any_reg <= words_left;
+        word_pick_reg <= next_pick;
       end
     end
   end

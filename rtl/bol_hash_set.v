@@ -100,67 +100,84 @@ module bol_hash_set (
     end
   end
 
-  // Compare the candidate buckets of each pair of probes
-  // The grant needs only which probes share a bucket, so the compares are
-  // made on the way into the grant stage and kept while the vector waits.
-  reg [4*PAIRS-1:0] read_pair_same;
-
-  always @(*) begin : p_read_pairs
-    integer p;
-    integer q;
-    integer pair;
-    reg [BUCKET_W-1:0] first;
-    reg [BUCKET_W-1:0] second;
-    reg [BUCKET_W-1:0] other_first;
-    reg [BUCKET_W-1:0] other_second;
-    read_pair_same = {4 * PAIRS{1'b0}};
-    for (p = 1; p < PROBES; p = p + 1) begin
-      for (q = 0; q < p; q = q + 1) begin
-        pair = p * (p - 1) / 2 + q;
-        first = probe_first[p*BUCKET_W+:BUCKET_W];
-        second = probe_second[p*BUCKET_W+:BUCKET_W];
-        other_first = probe_first[q*BUCKET_W+:BUCKET_W];
-        other_second = probe_second[q*BUCKET_W+:BUCKET_W];
-        read_pair_same[4*pair+0] = first == other_first;
-        read_pair_same[4*pair+1] = first == other_second;
-        read_pair_same[4*pair+2] = second == other_first;
-        read_pair_same[4*pair+3] = second == other_second;
-      end
-    end
-  end
-
   // Grant stage: the probe vector with both rows of every lane
+  // A lane's rows are held twice, as read for the probe vector and as kept
+  // from the last cycle, and a flop per lane picks one. The grant settles
+  // late, so it drives that flop, the lane's generator and buckets and its
+  // forward hits rather than every row bit.
   reg stage_valid_reg;
   reg stage_insert_reg;
   reg [PROBES-1:0] stage_lanes_reg;
   reg [PROBES*BOL_GEN_W-1:0] stage_gen_reg;
   reg [PROBES*BUCKET_W-1:0] stage_first_reg;
   reg [PROBES*BUCKET_W-1:0] stage_second_reg;
-  reg [PROBES*WAYS-1:0] stage_first_valid_reg;
-  reg [PROBES*WAYS-1:0] stage_second_valid_reg;
-  reg [PROBES*ROW_W-1:0] stage_first_gens_reg;
-  reg [PROBES*ROW_W-1:0] stage_second_gens_reg;
-  reg [4*PAIRS-1:0] stage_pair_same_reg;
+  reg [PROBES-1:0] lane_kept_reg;
+  reg [PROBES*WAYS-1:0] taken_first_valid_reg;
+  reg [PROBES*WAYS-1:0] taken_second_valid_reg;
+  reg [PROBES*ROW_W-1:0] taken_first_gens_reg;
+  reg [PROBES*ROW_W-1:0] taken_second_gens_reg;
+  reg [PROBES*WAYS-1:0] kept_first_valid_reg;
+  reg [PROBES*WAYS-1:0] kept_second_valid_reg;
+  reg [PROBES*ROW_W-1:0] kept_first_gens_reg;
+  reg [PROBES*ROW_W-1:0] kept_second_gens_reg;
 
   // Writes of the last grant, not yet in the rows of the stage
   // Which stage row each write lands in is kept as a hit matrix, bit
-  // p * PROBES + q for the write of lane q and the row of lane p.
+  // p * PROBES + q for the write of lane q and the row of lane p, and so is
+  // which stage lane carries each write's generator. The generator matches
+  // and the ways below are held twice, like the rows.
   reg [PROBES-1:0] forward_valid_reg;
   reg [PROBES*WAYS-1:0] forward_way_reg;
   reg [PROBES*INDEX_W-1:0] forward_gen_reg;
   reg [PROBES*PROBES-1:0] forward_first_hit_reg;
   reg [PROBES*PROBES-1:0] forward_second_hit_reg;
+  reg [PROBES*PROBES-1:0] taken_same_reg;
+  reg [PROBES*PROBES-1:0] kept_same_reg;
   // Ways that the forwarded writes fill in each stage row
-  reg [PROBES*WAYS-1:0] forward_first_ways_reg;
-  reg [PROBES*WAYS-1:0] forward_second_ways_reg;
+  reg [PROBES*WAYS-1:0] taken_first_ways_reg;
+  reg [PROBES*WAYS-1:0] taken_second_ways_reg;
+  reg [PROBES*WAYS-1:0] kept_first_ways_reg;
+  reg [PROBES*WAYS-1:0] kept_second_ways_reg;
+
+  // Pick each lane's contents
+  reg [PROBES*WAYS-1:0] stage_first_valid;
+  reg [PROBES*WAYS-1:0] stage_second_valid;
+  reg [PROBES*ROW_W-1:0] stage_first_gens;
+  reg [PROBES*ROW_W-1:0] stage_second_gens;
+  reg [PROBES*PROBES-1:0] forward_same;
+  reg [PROBES*WAYS-1:0] forward_first_ways;
+  reg [PROBES*WAYS-1:0] forward_second_ways;
+
+  always @(*) begin : p_stage_pick
+    integer p;
+    for (p = 0; p < PROBES; p = p + 1) begin
+      if (lane_kept_reg[p]) begin
+        stage_first_valid[p*WAYS+:WAYS] = kept_first_valid_reg[p*WAYS+:WAYS];
+        stage_second_valid[p*WAYS+:WAYS] = kept_second_valid_reg[p*WAYS+:WAYS];
+        stage_first_gens[p*ROW_W+:ROW_W] = kept_first_gens_reg[p*ROW_W+:ROW_W];
+        stage_second_gens[p*ROW_W+:ROW_W] = kept_second_gens_reg[p*ROW_W+:ROW_W];
+        forward_same[p*PROBES+:PROBES] = kept_same_reg[p*PROBES+:PROBES];
+        forward_first_ways[p*WAYS+:WAYS] = kept_first_ways_reg[p*WAYS+:WAYS];
+        forward_second_ways[p*WAYS+:WAYS] = kept_second_ways_reg[p*WAYS+:WAYS];
+      end else begin
+        stage_first_valid[p*WAYS+:WAYS] = taken_first_valid_reg[p*WAYS+:WAYS];
+        stage_second_valid[p*WAYS+:WAYS] = taken_second_valid_reg[p*WAYS+:WAYS];
+        stage_first_gens[p*ROW_W+:ROW_W] = taken_first_gens_reg[p*ROW_W+:ROW_W];
+        stage_second_gens[p*ROW_W+:ROW_W] = taken_second_gens_reg[p*ROW_W+:ROW_W];
+        forward_same[p*PROBES+:PROBES] = taken_same_reg[p*PROBES+:PROBES];
+        forward_first_ways[p*WAYS+:WAYS] = taken_first_ways_reg[p*WAYS+:WAYS];
+        forward_second_ways[p*WAYS+:WAYS] = taken_second_ways_reg[p*WAYS+:WAYS];
+      end
+    end
+  end
 
   // Merge the forwarded writes into the stage rows
   // A forwarded write only ever fills a way that the row shows free, so the
   // row's entry is replaced rather than combined.
-  wire [PROBES*WAYS-1:0] merged_first_valid = stage_first_valid_reg | forward_first_ways_reg;
-  wire [PROBES*WAYS-1:0] merged_second_valid = stage_second_valid_reg | forward_second_ways_reg;
-  reg [PROBES*ROW_W-1:0] merged_first_gens;
-  reg [PROBES*ROW_W-1:0] merged_second_gens;
+  wire [ PROBES*WAYS-1:0] merged_first_valid = stage_first_valid | forward_first_ways;
+  wire [ PROBES*WAYS-1:0] merged_second_valid = stage_second_valid | forward_second_ways;
+  reg  [PROBES*ROW_W-1:0] merged_first_gens;
+  reg  [PROBES*ROW_W-1:0] merged_second_gens;
 
   always @(*) begin : p_merge
     integer p;
@@ -168,8 +185,8 @@ module bol_hash_set (
     integer w;
     reg hit_first;
     reg hit_second;
-    merged_first_gens  = stage_first_gens_reg;
-    merged_second_gens = stage_second_gens_reg;
+    merged_first_gens  = stage_first_gens;
+    merged_second_gens = stage_second_gens;
     for (p = 0; p < PROBES; p = p + 1) begin
       for (q = 0; q < PROBES; q = q + 1) begin
         hit_first  = forward_first_hit_reg[p*PROBES+q];
@@ -186,10 +203,37 @@ module bol_hash_set (
     end
   end
 
+  // Compare the candidate buckets of each pair of lanes
+  reg [4*PAIRS-1:0] stage_pair_same;
+
+  always @(*) begin : p_pairs
+    integer p;
+    integer q;
+    integer pair;
+    reg [BUCKET_W-1:0] first;
+    reg [BUCKET_W-1:0] second;
+    reg [BUCKET_W-1:0] other_first;
+    reg [BUCKET_W-1:0] other_second;
+    stage_pair_same = {4 * PAIRS{1'b0}};
+    for (p = 1; p < PROBES; p = p + 1) begin
+      for (q = 0; q < p; q = q + 1) begin
+        pair = p * (p - 1) / 2 + q;
+        first = stage_first_reg[p*BUCKET_W+:BUCKET_W];
+        second = stage_second_reg[p*BUCKET_W+:BUCKET_W];
+        other_first = stage_first_reg[q*BUCKET_W+:BUCKET_W];
+        other_second = stage_second_reg[q*BUCKET_W+:BUCKET_W];
+        stage_pair_same[4*pair+0] = first == other_first;
+        stage_pair_same[4*pair+1] = first == other_second;
+        stage_pair_same[4*pair+2] = second == other_first;
+        stage_pair_same[4*pair+3] = second == other_second;
+      end
+    end
+  end
+
   // Look up and choose a bucket for every lane of the stage
   // A lane is stored when a row of the stage or a forwarded write holds its
-  // generator. The forwarded writes are compared by generator alone, which
-  // keeps the merge off this path.
+  // generator. The forwarded writes are matched by generator alone, from
+  // compares registered a cycle ahead, which keeps the merge off this path.
   wire fire = stage_valid_reg && result_room;
   reg [PROBES-1:0] stored;
   reg [PROBES-1:0] repeated;
@@ -214,17 +258,17 @@ module bol_hash_set (
       gen = stage_gen_reg[p*BOL_GEN_W+:BOL_GEN_W];
       stored[p] = 1'b0;
       for (w = 0; w < WAYS; w = w + 1) begin
-        if (stage_first_valid_reg[p*WAYS+w] &&
-            stage_first_gens_reg[(p*WAYS+w)*INDEX_W+:INDEX_W] == gen[INDEX_W-1:0]) begin
+        if (stage_first_valid[p*WAYS+w] &&
+            stage_first_gens[(p*WAYS+w)*INDEX_W+:INDEX_W] == gen[INDEX_W-1:0]) begin
           stored[p] = 1'b1;
         end
-        if (stage_second_valid_reg[p*WAYS+w] &&
-            stage_second_gens_reg[(p*WAYS+w)*INDEX_W+:INDEX_W] == gen[INDEX_W-1:0]) begin
+        if (stage_second_valid[p*WAYS+w] &&
+            stage_second_gens[(p*WAYS+w)*INDEX_W+:INDEX_W] == gen[INDEX_W-1:0]) begin
           stored[p] = 1'b1;
         end
       end
       for (q = 0; q < PROBES; q = q + 1) begin
-        if (forward_valid_reg[q] && forward_gen_reg[q*INDEX_W+:INDEX_W] == gen[INDEX_W-1:0]) begin
+        if (forward_valid_reg[q] && forward_same[p*PROBES+q]) begin
           stored[p] = 1'b1;
         end
       end
@@ -256,7 +300,7 @@ module bol_hash_set (
       for (q = 0; q < p; q = q + 1) begin
         pair   = p * (p - 1) / 2 + q;
         choice = {take_second[p], take_second[q]};
-        same   = stage_pair_same_reg[4*pair+:4];
+        same   = stage_pair_same[4*pair+:4];
         if (wants[q] && same[choice]) begin
           blocked[p] = wants[p];
         end
@@ -275,6 +319,13 @@ module bol_hash_set (
   assign probe_ready = !stage_valid_reg || fire && !full && !(|blocked);
   wire load = probe_ready && |probe_valid;
 
+  // Choose each lane's next contents
+  // A lane keeps its contents only while the vector waits for room or
+  // replays that lane, and takes the probe vector's lane otherwise. The
+  // probe's valid bits and the fill are left out, because they only decide
+  // whether the stage is valid next.
+  wire [PROBES-1:0] lane_take = {PROBES{!stage_valid_reg}} | {PROBES{fire}} & ~blocked;
+
   // Advance the grant stage
   // A vector that waits keeps its merged rows, and its own writes of this
   // cycle come back through the forward registers.
@@ -291,40 +342,55 @@ module bol_hash_set (
   always @(posedge clk) begin
     if (load) begin
       stage_insert_reg <= probe_insert;
-      stage_lanes_reg <= probe_valid;
-      stage_gen_reg <= probe_gen;
-      stage_first_reg <= probe_first;
-      stage_second_reg <= probe_second;
-      stage_first_valid_reg <= read_first_valid;
-      stage_second_valid_reg <= read_second_valid;
-      stage_first_gens_reg <= read_first_gens;
-      stage_second_gens_reg <= read_second_gens;
-      stage_pair_same_reg <= read_pair_same;
-    end else begin
-      if (replay) begin
-        stage_lanes_reg <= blocked;
-      end
-      stage_first_valid_reg  <= merged_first_valid;
-      stage_second_valid_reg <= merged_second_valid;
-      stage_first_gens_reg   <= merged_first_gens;
-      stage_second_gens_reg  <= merged_second_gens;
+      stage_lanes_reg  <= probe_valid;
+    end else if (replay) begin
+      stage_lanes_reg <= blocked;
     end
   end
 
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      lane_kept_reg <= {PROBES{1'b0}};
+    end else begin
+      lane_kept_reg <= ~lane_take;
+    end
+  end
+
+  always @(posedge clk) begin : p_stage_take
+    integer p;
+    for (p = 0; p < PROBES; p = p + 1) begin
+      if (lane_take[p]) begin
+        stage_gen_reg[p*BOL_GEN_W+:BOL_GEN_W]  <= probe_gen[p*BOL_GEN_W+:BOL_GEN_W];
+        stage_first_reg[p*BUCKET_W+:BUCKET_W]  <= probe_first[p*BUCKET_W+:BUCKET_W];
+        stage_second_reg[p*BUCKET_W+:BUCKET_W] <= probe_second[p*BUCKET_W+:BUCKET_W];
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    taken_first_valid_reg <= read_first_valid;
+    taken_second_valid_reg <= read_second_valid;
+    taken_first_gens_reg <= read_first_gens;
+    taken_second_gens_reg <= read_second_gens;
+    kept_first_valid_reg <= merged_first_valid;
+    kept_second_valid_reg <= merged_second_valid;
+    kept_first_gens_reg <= merged_first_gens;
+    kept_second_gens_reg <= merged_second_gens;
+  end
+
   // Match this grant's writes with the rows of the next stage
-  // The next stage holds either this vector's buckets or the probe
+  // Each lane of the next stage holds either its own buckets or the probe
   // vector's, and each write goes to one of its lane's two buckets. All
   // compares are made from early signals, the grant's bucket choice selects
-  // among them, and the stage load, which settles last, picks one of the
-  // two finished results.
-  reg [PROBES*PROBES-1:0] load_first_hit;
-  reg [PROBES*PROBES-1:0] load_second_hit;
-  reg [PROBES*PROBES-1:0] keep_first_hit;
-  reg [PROBES*PROBES-1:0] keep_second_hit;
-  reg [  PROBES*WAYS-1:0] load_first_ways;
-  reg [  PROBES*WAYS-1:0] load_second_ways;
-  reg [  PROBES*WAYS-1:0] keep_first_ways;
-  reg [  PROBES*WAYS-1:0] keep_second_ways;
+  // among them, and the lane's choice picks the hits of one of the two.
+  reg [PROBES*PROBES-1:0] taken_first_hit;
+  reg [PROBES*PROBES-1:0] taken_second_hit;
+  reg [PROBES*PROBES-1:0] kept_first_hit;
+  reg [PROBES*PROBES-1:0] kept_second_hit;
+  reg [  PROBES*WAYS-1:0] taken_first_ways;
+  reg [  PROBES*WAYS-1:0] taken_second_ways;
+  reg [  PROBES*WAYS-1:0] kept_first_ways;
+  reg [  PROBES*WAYS-1:0] kept_second_ways;
 
   always @(*) begin : p_forward_hit
     integer p;
@@ -332,57 +398,92 @@ module bol_hash_set (
     reg [BUCKET_W-1:0] write_first;
     reg [BUCKET_W-1:0] write_second;
     reg [WAYS-1:0] way;
-    load_first_ways  = {PROBES * WAYS{1'b0}};
-    load_second_ways = {PROBES * WAYS{1'b0}};
-    keep_first_ways  = {PROBES * WAYS{1'b0}};
-    keep_second_ways = {PROBES * WAYS{1'b0}};
+    taken_first_ways  = {PROBES * WAYS{1'b0}};
+    taken_second_ways = {PROBES * WAYS{1'b0}};
+    kept_first_ways   = {PROBES * WAYS{1'b0}};
+    kept_second_ways  = {PROBES * WAYS{1'b0}};
     for (p = 0; p < PROBES; p = p + 1) begin
       for (q = 0; q < PROBES; q = q + 1) begin
         write_first = stage_first_reg[q*BUCKET_W+:BUCKET_W];
         write_second = stage_second_reg[q*BUCKET_W+:BUCKET_W];
         way = target_way[q*WAYS+:WAYS];
-        load_first_hit[p*PROBES+q] = added[q] && (take_second[q] ?
+        taken_first_hit[p*PROBES+q] = added[q] && (take_second[q] ?
             probe_first[p*BUCKET_W+:BUCKET_W] == write_second :
             probe_first[p*BUCKET_W+:BUCKET_W] == write_first);
-        load_second_hit[p*PROBES+q] = added[q] && (take_second[q] ?
+        taken_second_hit[p*PROBES+q] = added[q] && (take_second[q] ?
             probe_second[p*BUCKET_W+:BUCKET_W] == write_second :
             probe_second[p*BUCKET_W+:BUCKET_W] == write_first);
-        keep_first_hit[p*PROBES+q] = added[q] && (take_second[q] ?
+        kept_first_hit[p*PROBES+q] = added[q] && (take_second[q] ?
             stage_first_reg[p*BUCKET_W+:BUCKET_W] == write_second :
             stage_first_reg[p*BUCKET_W+:BUCKET_W] == write_first);
-        keep_second_hit[p*PROBES+q] = added[q] && (take_second[q] ?
+        kept_second_hit[p*PROBES+q] = added[q] && (take_second[q] ?
             stage_second_reg[p*BUCKET_W+:BUCKET_W] == write_second :
             stage_second_reg[p*BUCKET_W+:BUCKET_W] == write_first);
-        load_first_ways[p*WAYS+:WAYS] = load_first_ways[p*WAYS+:WAYS] |
-            ({WAYS{load_first_hit[p*PROBES+q]}} & way);
-        load_second_ways[p*WAYS+:WAYS] = load_second_ways[p*WAYS+:WAYS] |
-            ({WAYS{load_second_hit[p*PROBES+q]}} & way);
-        keep_first_ways[p*WAYS+:WAYS] = keep_first_ways[p*WAYS+:WAYS] |
-            ({WAYS{keep_first_hit[p*PROBES+q]}} & way);
-        keep_second_ways[p*WAYS+:WAYS] = keep_second_ways[p*WAYS+:WAYS] |
-            ({WAYS{keep_second_hit[p*PROBES+q]}} & way);
+        taken_first_ways[p*WAYS+:WAYS] = taken_first_ways[p*WAYS+:WAYS] |
+            ({WAYS{taken_first_hit[p*PROBES+q]}} & way);
+        taken_second_ways[p*WAYS+:WAYS] = taken_second_ways[p*WAYS+:WAYS] |
+            ({WAYS{taken_second_hit[p*PROBES+q]}} & way);
+        kept_first_ways[p*WAYS+:WAYS] = kept_first_ways[p*WAYS+:WAYS] |
+            ({WAYS{kept_first_hit[p*PROBES+q]}} & way);
+        kept_second_ways[p*WAYS+:WAYS] = kept_second_ways[p*WAYS+:WAYS] |
+            ({WAYS{kept_second_hit[p*PROBES+q]}} & way);
       end
     end
   end
 
-  wire [PROBES*PROBES-1:0] forward_first_hit = load ? load_first_hit : keep_first_hit;
-  wire [PROBES*PROBES-1:0] forward_second_hit = load ? load_second_hit : keep_second_hit;
-  wire [  PROBES*WAYS-1:0] forward_first_ways = load ? load_first_ways : keep_first_ways;
-  wire [  PROBES*WAYS-1:0] forward_second_ways = load ? load_second_ways : keep_second_ways;
+  // Pick each stage row's hits by its lane's choice
+  reg [PROBES*PROBES-1:0] forward_first_hit;
+  reg [PROBES*PROBES-1:0] forward_second_hit;
+
+  always @(*) begin : p_forward_pick
+    integer p;
+    for (p = 0; p < PROBES; p = p + 1) begin
+      if (lane_take[p]) begin
+        forward_first_hit[p*PROBES+:PROBES]  = taken_first_hit[p*PROBES+:PROBES];
+        forward_second_hit[p*PROBES+:PROBES] = taken_second_hit[p*PROBES+:PROBES];
+      end else begin
+        forward_first_hit[p*PROBES+:PROBES]  = kept_first_hit[p*PROBES+:PROBES];
+        forward_second_hit[p*PROBES+:PROBES] = kept_second_hit[p*PROBES+:PROBES];
+      end
+    end
+  end
+
+  // Match this grant's generators with those of the next stage
+  // Both matches are registered and the lane's flop picks one, so the
+  // lookup finds a forwarded generator without a compare of its own.
+  reg [PROBES*PROBES-1:0] taken_same;
+  reg [PROBES*PROBES-1:0] kept_same;
+
+  always @(*) begin : p_forward_same
+    integer p;
+    integer q;
+    reg [INDEX_W-1:0] write_gen;
+    for (p = 0; p < PROBES; p = p + 1) begin
+      for (q = 0; q < PROBES; q = q + 1) begin
+        write_gen = stage_gen_reg[q*BOL_GEN_W+:INDEX_W];
+        taken_same[p*PROBES+q] = probe_gen[p*BOL_GEN_W+:INDEX_W] == write_gen;
+        kept_same[p*PROBES+q] = stage_gen_reg[p*BOL_GEN_W+:INDEX_W] == write_gen;
+      end
+    end
+  end
 
   always @(posedge clk) begin
     if (!rst_n || clear) begin
       forward_valid_reg <= {PROBES{1'b0}};
       forward_first_hit_reg <= {PROBES * PROBES{1'b0}};
       forward_second_hit_reg <= {PROBES * PROBES{1'b0}};
-      forward_first_ways_reg <= {PROBES * WAYS{1'b0}};
-      forward_second_ways_reg <= {PROBES * WAYS{1'b0}};
+      taken_first_ways_reg <= {PROBES * WAYS{1'b0}};
+      taken_second_ways_reg <= {PROBES * WAYS{1'b0}};
+      kept_first_ways_reg <= {PROBES * WAYS{1'b0}};
+      kept_second_ways_reg <= {PROBES * WAYS{1'b0}};
     end else begin
       forward_valid_reg <= added;
       forward_first_hit_reg <= forward_first_hit;
       forward_second_hit_reg <= forward_second_hit;
-      forward_first_ways_reg <= forward_first_ways;
-      forward_second_ways_reg <= forward_second_ways;
+      taken_first_ways_reg <= taken_first_ways;
+      taken_second_ways_reg <= taken_second_ways;
+      kept_first_ways_reg <= kept_first_ways;
+      kept_second_ways_reg <= kept_second_ways;
     end
   end
 
@@ -392,6 +493,8 @@ module bol_hash_set (
       forward_gen_reg[p*INDEX_W+:INDEX_W] <= stage_gen_reg[p*BOL_GEN_W+:INDEX_W];
     end
     forward_way_reg <= target_way;
+    taken_same_reg  <= taken_same;
+    kept_same_reg   <= kept_same;
   end
 
   // Write the granted lanes, at most one per bucket

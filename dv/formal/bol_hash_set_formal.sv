@@ -316,6 +316,16 @@ module bol_hash_set_formal #(
         end
       end
     end
+
+    // The registered generator matches are the compares of the write's generator with the stage's
+    for (genvar p = 0; p < PROBES; p++) begin : g_same
+      always_ff @(posedge clk) begin
+        if (rst_n && !first_cycle && forward_valid[q]) begin
+          assert (u_set.forward_same[p*PROBES+q] ==
+                  (forward_gen[q*INDEX_W+:INDEX_W] == stage_gen[p*GenW+:INDEX_W]));
+        end
+      end
+    end
   end
 
   // The stage's lanes carry their own buckets and see the rows
@@ -331,12 +341,12 @@ module bol_hash_set_formal #(
         assert (u_set.merged_first_valid[p*Ways+:Ways] == rows_valid[first*Ways+:Ways]);
         assert (u_set.merged_second_valid[p*Ways+:Ways] == rows_valid[second*Ways+:Ways]);
         for (int w = 0; w < Ways; w++) begin
-          if (u_set.stage_first_valid_reg[p*Ways+w]) begin
-            assert (u_set.stage_first_gens_reg[(p*Ways+w)*INDEX_W+:INDEX_W] ==
+          if (u_set.stage_first_valid[p*Ways+w]) begin
+            assert (u_set.stage_first_gens[(p*Ways+w)*INDEX_W+:INDEX_W] ==
                     rows_gen[(first*Ways+w)*INDEX_W+:INDEX_W]);
           end
-          if (u_set.stage_second_valid_reg[p*Ways+w]) begin
-            assert (u_set.stage_second_gens_reg[(p*Ways+w)*INDEX_W+:INDEX_W] ==
+          if (u_set.stage_second_valid[p*Ways+w]) begin
+            assert (u_set.stage_second_gens[(p*Ways+w)*INDEX_W+:INDEX_W] ==
                     rows_gen[(second*Ways+w)*INDEX_W+:INDEX_W]);
           end
           if (u_set.merged_first_valid[p*Ways+w]) begin
@@ -349,7 +359,7 @@ module bol_hash_set_formal #(
           end
         end
         for (int q = 0; q < p; q++) begin
-          assert (u_set.stage_pair_same_reg[4*(p*(p-1)/2+q)+:4] == {
+          assert (u_set.stage_pair_same[4*(p*(p-1)/2+q)+:4] == {
                   second == stage_second[q*6+:6], second == stage_first[q*6+:6],
                   first == stage_second[q*6+:6], first == stage_first[q*6+:6]});
         end
@@ -373,8 +383,8 @@ module bol_hash_set_formal #(
 
     always_ff @(posedge clk) begin
       if (rst_n && !first_cycle) begin
-        assert (u_set.forward_first_ways_reg[p*Ways+:Ways] == first_ways);
-        assert (u_set.forward_second_ways_reg[p*Ways+:Ways] == second_ways);
+        assert (u_set.forward_first_ways[p*Ways+:Ways] == first_ways);
+        assert (u_set.forward_second_ways[p*Ways+:Ways] == second_ways);
       end
     end
   end

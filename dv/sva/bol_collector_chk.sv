@@ -513,3 +513,40 @@ bind bol_hash_set bol_hash_set_chk #(
     .gen_rows(gen_rows),
     .write_ways(write_ways)
 );
+
+// Walk checker
+
+module bol_collector_walk_chk #(
+    parameter integer WORDS = 32
+) (
+    input logic clk,
+    input logic rst_n,
+    input logic [WORDS-1:0] word_any,
+    input logic [WORDS-1:0] word_pick
+);
+
+  // Hold the checks off until reset has been seen
+  logic reset_seen;
+  initial reset_seen = 1'b0;
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      reset_seen <= 1'b1;
+    end
+  end
+
+  // The picked word is the lowest word that still holds a set bit
+  a_word_pick_lowest :
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
+      word_pick == (word_any & (~word_any + 1'b1)))
+  else $error("picked word mask %h is not the lowest word of %h", word_pick, word_any);
+
+endmodule
+
+bind bol_collector_walk bol_collector_walk_chk #(
+    .WORDS(WORDS)
+) u_walk_chk (
+    .clk(clk),
+    .rst_n(rst_n),
+    .word_any(word_any_reg),
+    .word_pick(word_pick_reg)
+);

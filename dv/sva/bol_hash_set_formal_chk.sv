@@ -41,6 +41,7 @@ module bol_hash_set_formal_chk #(
     input logic [PROBES*INDEX_W-1:0] forward_gen,
     input logic [PROBES*PROBES-1:0] forward_first_hit,
     input logic [PROBES*PROBES-1:0] forward_second_hit,
+    input logic [PROBES*PROBES-1:0] forward_same,
     input logic [PROBES*4-1:0] forward_first_ways,
     input logic [PROBES*4-1:0] forward_second_ways
 );
@@ -279,6 +280,17 @@ module bol_hash_set_formal_chk #(
     end
   end
 
+  // The registered generator matches are the compares of each write with the stage's lanes
+  for (genvar q = 0; q < PROBES; q++) begin : g_forward_same
+    for (genvar p = 0; p < PROBES; p++) begin : g_lane
+      a_forward_same :
+      assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
+          forward_valid[q] |->
+          forward_same[p*PROBES+q] == (forward_gen[q*INDEX_W+:INDEX_W] == stage_gen[p*GenW+:INDEX_W]))
+      else $error("%m: forwarded write %0d is matched wrongly with the generator of lane %0d", q, p);
+    end
+  end
+
   // The registered ways of each stage row are those of its hits
   for (genvar p = 0; p < PROBES; p++) begin : g_forward_ways
     logic [Ways-1:0] first_ways;
@@ -388,21 +400,22 @@ bind bol_hash_set bol_hash_set_formal_chk #(
     .write_ways(write_ways),
     .probe_first(probe_first),
     .probe_second(probe_second),
-    .stage_first_valid(stage_first_valid_reg),
-    .stage_second_valid(stage_second_valid_reg),
-    .stage_first_gens(stage_first_gens_reg),
-    .stage_second_gens(stage_second_gens_reg),
+    .stage_first_valid(stage_first_valid),
+    .stage_second_valid(stage_second_valid),
+    .stage_first_gens(stage_first_gens),
+    .stage_second_gens(stage_second_gens),
     .merged_first_valid(merged_first_valid),
     .merged_second_valid(merged_second_valid),
     .merged_first_gens(merged_first_gens),
     .merged_second_gens(merged_second_gens),
-    .stage_pair_same(stage_pair_same_reg),
+    .stage_pair_same(stage_pair_same),
     .forward_valid(forward_valid_reg),
     .target(target),
     .forward_way(forward_way_reg),
     .forward_gen(forward_gen_reg),
     .forward_first_hit(forward_first_hit_reg),
     .forward_second_hit(forward_second_hit_reg),
-    .forward_first_ways(forward_first_ways_reg),
-    .forward_second_ways(forward_second_ways_reg)
+    .forward_same(forward_same),
+    .forward_first_ways(forward_first_ways),
+    .forward_second_ways(forward_second_ways)
 );
