@@ -528,13 +528,19 @@ module bol_lane (
       wire check_busy;
       wire check_busy_next;
 
+      // Keep at least the guard in reserve
+      // An iteration that ends inside the guard would leave the status beat
+      // too little time to reach the port by the deadline.
+      localparam [BOL_CYCLES_W-1:0] RESERVE_MIN = BOL_DEADLINE_GUARD[BOL_CYCLES_W-1:0];
+      wire [BOL_CYCLES_W-1:0] round_reserve = round_params[BOL_PRM_BP_RESERVE_LSB+:BOL_CYCLES_W];
+
       // Hold the round's BP fields until BP starts
       always @(posedge clk) begin
         if (round_start && idle) begin
           iterations_reg <= round_params[BOL_PRM_BP_ITERS_LSB+:BOL_BP_ITERS_W];
           scale_reg <= round_params[BOL_PRM_BP_SCALE_LSB+:BOL_BP_SCALE_W];
           prior_reg <= round_params[BOL_PRM_BP_PRIOR_LSB+:BOL_BP_PRIOR_W];
-          reserve_reg <= round_params[BOL_PRM_BP_RESERVE_LSB+:BOL_CYCLES_W];
+          reserve_reg <= round_reserve < RESERVE_MIN ? RESERVE_MIN : round_reserve;
           deadline_reg <= round_limit;
         end
       end

@@ -379,7 +379,8 @@ class BlockModel:
             "iterations": min(params.get("bp_iterations", BP_ITERATIONS_RESET), bp.MAX_ITERATIONS),
             "scale": params.get("bp_scale", BP_SCALE_RESET) & 0xF,
             "prior": params.get("bp_prior", BP_PRIOR_RESET) & 0x7F,
-            "reserve": params.get("bp_reserve", BP_RESERVE_RESET) & DEADLINE_MASK,
+            # At least the guard is kept in reserve (SPEC-BP-5)
+            "reserve": max(params.get("bp_reserve", BP_RESERVE_RESET) & DEADLINE_MASK, self.guard),
         }
         beats = [int(beat) for beat in beats]
         kind = self.frame_kind(beats, tuser)

@@ -580,7 +580,7 @@ class WindowBlockModel(block.BlockModel):
             "iterations": min(params.get("bp_iterations", block.BP_ITERATIONS_RESET), bp.MAX_ITERATIONS),
             "scale": params.get("bp_scale", block.BP_SCALE_RESET) & 0xF,
             "prior": params.get("bp_prior", block.BP_PRIOR_RESET) & 0x7F,
-            "reserve": params.get("bp_reserve", block.BP_RESERVE_RESET) & block.DEADLINE_MASK,
+            "reserve": max(params.get("bp_reserve", block.BP_RESERVE_RESET) & block.DEADLINE_MASK, self.guard),
         }
         beats = [int(beat) for beat in beats]
         kind = self.frame_kind(beats, tuser)
