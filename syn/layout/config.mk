@@ -112,9 +112,23 @@ endif
 # The top's first routed layout missed hold by up to 26.7 ps at the slow
 # corner, from the X lane block into the readout decoder's registers, after
 # the last repair had left those paths positive, as the lane's own table
-# write paths did. Repair hold with the lane's margin.
+# write paths did. Repair hold with the lane's margin. A margin of 40 ps
+# made the repair stop at its buffer limit with the lanes' inputs still
+# 33 ps short at the fast corner, so the lane takes the rest (below).
 ifeq ($(DESIGN_NAME),bol_top)
 export HOLD_SLACK_MARGIN = 20
+endif
+
+# Lane block input hold
+# The border registers of the top drive the lane's inputs with no logic
+# between, and at the fast corner the top's tree clocks them up to about
+# 45 ps before the lane's own input registers, so the round syndrome and
+# credit inputs missed hold at the top by up to 7.5 ps after routing. The
+# lane therefore takes its inputs' minimum delay as 50 ps before its
+# reference register's clock instead of 50 ps after, and repairs hold on
+# those paths inside the block.
+ifeq ($(DESIGN_NAME),$(PNR_LANE_BLOCK))
+export PORT_MIN_INPUT_DELAY = -50
 endif
 
 # Port timing and the corner report

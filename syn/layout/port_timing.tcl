@@ -21,9 +21,18 @@ set reference_pin [lindex [lsort $pin_names] 0]
 puts "port timing: port delays counted from the clock at $reference_pin"
 
 # Count the data port delays from that register
+# PORT_MIN_INPUT_DELAY, where the settings give one, replaces the 50 ps
+# minimum on the data inputs.
+set min_input_delay 50
+if { [info exists ::env(PORT_MIN_INPUT_DELAY)] && $::env(PORT_MIN_INPUT_DELAY) != "" } {
+  set min_input_delay $::env(PORT_MIN_INPUT_DELAY)
+}
+puts "port timing: minimum input delay $min_input_delay ps"
 set data_inputs [delete_from_list [all_inputs] [get_ports {clk rst_n}]]
-foreach side {-max -min} value {500 50} {
+foreach side {-max -min} value [list 500 $min_input_delay] {
   set_input_delay $side $value -clock clk -reference_pin $reference_pin $data_inputs
+}
+foreach side {-max -min} value {500 50} {
   set_output_delay $side $value -clock clk -reference_pin $reference_pin [all_outputs]
 }
 
