@@ -116,6 +116,11 @@ test-case3-full:
 	BUILD_DIR=$(abspath $(BUILD))/tb BOL_CASE3_SHOTS=$(CASE3_SHOTS) $(PYTHON) dv/tb/run.py --module test_readout \
 	  --testcase test_case3_logical_outcomes
 
+# Lane border tests with their wider sweeps (outside CI)
+.PHONY: test-border-full
+test-border-full:
+	BUILD_DIR=$(abspath $(BUILD))/tb BOL_BORDER_SWEEP=full $(PYTHON) dv/tb/run.py --module test_border
+
 # Readout of the 196-operator code on the full-size BP build (outside CI)
 .PHONY: test-readout-196
 test-readout-196:
