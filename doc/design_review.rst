@@ -405,3 +405,59 @@ abort lands with a vector in flight.
        pops of that cycle.
      - ``test_random_epochs`` holds the dispatch in random ``adj_hold``
        bursts. How often the queue is full in those tests was not counted.
+
+Review of the lane borders
+--------------------------
+
+Each lane is laid out as a hard block, so every signal between a lane and
+the shared units was given a register on each side of the border. A review
+of that plan found two loops that close across the border and cannot be
+computed a cycle early.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 33 8 30 24
+
+   * - ID
+     - Failing case
+     - Severity
+     - Fix or reason for none
+     - Test or run
+   * - R19
+     - With the output FIFO's room sent flop to flop, a lane sees the room
+       of two cycles ago. Its FIFO has two free entries, it commits six
+       qubits (two beats) and reaches the flip cap, then pushes its status
+       while its own beats are still in the border registers. The status
+       goes into a full FIFO and is lost, ``tlast`` with it, and every
+       later round is misframed. A BP seed at a beat a cycle overruns by
+       more.
+     - Serious
+     - Each lane counts the free entries of its FIFO itself, taking one per
+       beat it sends and getting one back through the border registers per
+       beat that the FIFO releases, and the FIFO is deepened by the round
+       trip to 36 beats (SPEC-OUT-4). Commits, seeded qubits, status beats
+       and the idle flag use the count. ``bol_lane_border_chk`` asserts that
+       the count stays within the FIFO and that no beat is pushed without a
+       credit, and ``bol_fifo_chk`` that no FIFO is pushed while full.
+     - ``test_border::test_credits_at_commit``,
+       ``test_credits_release_offsets``, ``test_credits_inside_seed`` (the
+       FIFO one and two entries from full at a commit, inside a seed and at
+       a status), ``test_credits_stall_identical_beats``,
+       ``test_usecases::test_case2_streaming``,
+       ``test_corners::test_stall_identical_beats``.
+   * - R20
+     - The deadline crosses the border twice. The lane sees the round's
+       last syndrome beat two cycles after the ingest accepts it, and its
+       status reaches the FIFO two cycles after it stops, so a round run to
+       the 1,000-cycle deadline presents its status at about cycle 1,004.
+     - Serious
+     - The shared units add ``BOL_BORDER_IN`` to the round's elapsed cycles
+       before they send it, so the lane's counter starts ahead, and the
+       guard ``G`` includes ``BOL_BORDER_OUT`` (SPEC-RND-5, SPEC-RND-9).
+       The round's latency grows by the border's 4 cycles and no epoch
+       grows.
+     - ``test_border::test_deadline_cut_points``,
+       ``test_deadline_inside_sweep``,
+       ``test_deadline_inside_seed_at_ports`` and
+       ``test_deadline_after_bp_small_reserve``, each measuring the status
+       at the ports against the deadline.

@@ -97,9 +97,11 @@ table burst or round, and clears CODE_VALID. The tables, the Pauli frame and
 the syndromes are not reset. They are cleared by the next code load, which
 software must perform before any round can be decoded.
 
-From the first cycle after ``rst_n`` rises, every port may accept a
-transfer. A transfer offered in that cycle is accepted, possibly after some
-cycles with ready low, and handled normally.
+The lanes leave reset two cycles after ``rst_n`` rises and the shared units
+three cycles after. Every ready and valid output stays low until then, so
+from the fourth cycle after ``rst_n`` rises every port may accept a
+transfer. A transfer offered earlier is accepted once its ready rises, and
+handled normally. A reset of one cycle is enough.
 
 Registers
 ---------
@@ -744,10 +746,12 @@ between the Z status beat and the last parity beat.
 Backpressure
 ~~~~~~~~~~~~
 
-Each lane has a 32-beat output FIFO. A lane starts a commit only when its
-FIFO has room for the commit's beats and for its status beat, and seeds a
-qubit that starts a new beat only when the FIFO has room for that beat and
-the status beat. While the
+Each lane has a 36-beat output FIFO and counts its free entries itself: a
+beat takes an entry when the lane sends it and gives it back when it leaves
+the FIFO, four cycles later than the FIFO sees it, which the four extra
+entries cover. A lane starts a commit only when its count has room for the
+commit's beats and for its status beat, and seeds a qubit that starts a new
+beat only when it has room for that beat and the status beat. While the
 correction port is stalled the lanes therefore wait to commit, and the
 deadline keeps running. A stall never loses or reorders a beat and never
 changes which qubits are flipped, except that a round may reach its deadline
@@ -757,7 +761,9 @@ Timing
 ------
 
 The deadline counter of a round starts in the cycle after its ``tlast``
-beat is accepted, so time spent waiting in a buffer counts. Let ``D`` be the
+beat is accepted, so time spent waiting in a buffer counts, and so do the 2
+cycles that the round takes to reach the lanes and the 2 cycles that a beat
+takes to come back from them. Let ``D`` be the
 round's DEADLINE and ``G`` the guard given in FEATURES. A lane starts a
 commit only while fewer than ``D - G`` cycles have passed. Once ``D - G``
 cycles have passed, it discards any selection whose commit has not started,
@@ -770,7 +776,8 @@ any ``D >= G``.
 
 BP starts an iteration only if ``E + L + 11 <= D - R``, where ``E`` is the
 number of cycles since the round's last syndrome beat, ``L`` the lane's
-BP_BEATS field and ``R`` the round's BP_RESERVE, because an iteration takes
+BP_BEATS field and ``R`` the larger of the round's BP_RESERVE and the guard
+``G``, because an iteration takes
 ``L + 11`` cycles (``L`` beats, 8 beats of drain and 3 cycles of overhead).
 The iterations run are reported in the status beat.
 

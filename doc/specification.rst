@@ -306,8 +306,10 @@ sign of the posterior it replaced.
 and the lane's ``L`` is above zero. It runs after the zero test of
 SPEC-ALG-3 and stops after an iteration that converged, after
 BP_ITERATIONS iterations, or when the next iteration may not start. An
-iteration starts only if ``E + L + 11 <= DEADLINE - BP_RESERVE``, where ``E`` is the number of cycles since the round's last
-syndrome beat. The status beat reports the iterations run.
+iteration starts only if ``E + L + 11 <= DEADLINE - R``, where ``E`` is the
+number of cycles since the round's last syndrome beat and ``R`` is the
+larger of BP_RESERVE and the guard ``G``, so that an iteration never ends
+inside the guard. The status beat reports the iterations run.
 
 **SPEC-BP-6.** A schedule fault abandons BP at once. The lane applies no
 seed, runs no SSF and ends the round with stop code BP_FAULT, and ERRORS
@@ -366,6 +368,18 @@ the next except the frame.
 **SPEC-RND-8.** FRAME_CLEAR takes effect between rounds: after every round
 whose first beat was accepted before the command and before any later one.
 
+**SPEC-RND-9.** Each lane is a block of its own, and every signal between a
+lane and the shared units passes one register on each side of its border.
+A lane therefore sees a round ``BOL_BORDER_IN`` (2) cycles after the shared
+units start it, and its beats reach its output FIFO ``BOL_BORDER_OUT`` (2)
+cycles after it pushes them, so every round and every readout takes 4 cycles
+longer than a lane alone would. A round that waits in the round buffer
+while the lanes decode the one before starts 4 cycles after both lanes have
+finished, because the lanes' idle flags cross the border before the start
+does. The lane's deadline counter starts ``BOL_BORDER_IN`` cycles ahead,
+and the guard ``G`` includes ``BOL_BORDER_OUT``, so SPEC-RND-5 holds at the
+ports. No epoch of the decode is longer for the border.
+
 Output
 ------
 
@@ -382,6 +396,14 @@ and the last of them carries ``tlast`` (SPEC-RO-4).
 **SPEC-OUT-3.** A commit starts only when its lane's output FIFO has room
 for its beats and its status beat. A stall never loses, duplicates or
 reorders a beat.
+
+**SPEC-OUT-4.** Each lane counts the free entries of its own output FIFO,
+starting from the FIFO's depth after reset. A beat takes an entry when the
+lane pushes it, and an entry comes back to the count when the beat leaves
+the FIFO, a border round trip later, so the count never lets a beat reach a
+full FIFO. The FIFO holds ``BOL_COR_FIFO_DEPTH`` (36) beats, the 32 that it
+held before the border and 4 more for the entries still on their way back
+to the count.
 
 Host port
 ---------
@@ -400,16 +422,23 @@ Reset
 -----
 
 **SPEC-RST-1.** The block has one clock domain, so reset always applies to
-all of it. No port accepts a transfer while reset is asserted, and every
-valid output is low.
+all of it. No port accepts a transfer while reset is asserted or in the
+three cycles after it is released, and every valid output is low then.
 
 **SPEC-RST-2.** Reset returns control state and registers to their reset
 values, drops every transfer and round in flight, and clears CODE_VALID.
 Tables, frame and syndromes keep whatever they held and are cleared by the
 next load.
 
-**SPEC-RST-3.** From the first cycle after reset, every port may accept a
-transfer, which is then handled normally.
+**SPEC-RST-3.** From the fourth cycle after reset is released, every port
+may accept a transfer, which is then handled normally. A transfer offered
+earlier waits for its ready.
+
+**SPEC-RST-4.** Reset reaches each block through a register of that block.
+The lanes leave reset two cycles after ``rst_n`` rises and the shared units
+three cycles after, so every flag that crosses a lane border holds its reset
+value (a lane busy, no request, no room) when the shared units start. A
+reset of one cycle resets the whole block.
 
 Final readout
 -------------
@@ -432,11 +461,15 @@ The walk
 A real readout holds a random stabilizer, so about half the bits of ``d``
 are set. The walk therefore reads eight qubits per cycle whatever the data:
 row ``r`` of the eight banks of the qubit-to-check and logical-mask tables
-(bank ``q mod 8``) holds qubits ``8r`` to ``8r+7``. It takes ``ceil(n/8)``
-cycles, and the check toggles of each row (up to 64) reach the residual
-syndrome through a pipeline of ``P_WALK = 4`` cycles. The lanes therefore
-start the decode 204 cycles after the readout leaves its round buffer on the
-1,600-qubit code, and 260 cycles at 2,048 qubits.
+(bank ``q mod 8``) holds qubits ``8r`` to ``8r+7``. The frame is applied in
+the cycle after the readout leaves its round buffer, and the walk then takes
+``ceil(n/8)`` cycles. Each row's check lists come from the lane's
+qubit-to-check table across the lane border and back, and the check toggles
+of the row (up to 64) reach the residual syndrome through a pipeline of 9
+cycles, after which the round start takes 2 more cycles to reach the lanes,
+so ``P_WALK = 11``. The lanes therefore start the decode 211 cycles after
+the readout leaves its round buffer on the 1,600-qubit code, and 267 cycles
+at 2,048 qubits.
 
 The walk and the BP seed share the qubit-to-check banks. They never meet,
 since the walk runs while both lanes are idle.
@@ -452,7 +485,9 @@ the walk and any wait in the round buffer are part of them. The corrections
 of the decode are sent as correction beats, as in a round.
 
 Each lane passes the qubits of its frame toggles (a commit gives up to
-eight, a seeded qubit one) through a queue of eight toggles. The queue adds
+eight, a seeded qubit one) through a queue of twelve toggles, deep enough
+for the toggles still crossing the lane border when the queue shows no
+room. The queue adds
 the mask row of one qubit per mask bank per cycle, so a seeded qubit or a
 commit spread over the banks takes one cycle and a commit of eight qubits in
 one bank takes eight. While more than one toggle waits, the lane holds its
@@ -550,31 +585,3 @@ before the clear.
 the output within ``READOUT_LIMIT + R`` cycles of the readout's last beat,
 and a round whose last beat arrives ``READOUT_LIMIT + R + 1`` or more cycles
 after it starts with its whole deadline.
-
-Host port
----------
-
-**SPEC-HOST-1.** The registers, their reset values and access, and the
-commands behave as the interface document's register map says.
-
-**SPEC-HOST-2.** The error flags are sticky until written with one, and the
-interrupt is high while an enabled flag is set.
-
-**SPEC-HOST-3.** The counters count rounds, overruns, deadline stops per
-lane, framing errors, no-code rounds, readouts and readout-limit stops per
-lane, and are cleared together.
-
-Reset
------
-
-**SPEC-RST-1.** The block has one clock domain, so reset always applies to
-all of it. No port accepts a transfer while reset is asserted, and every
-valid output is low.
-
-**SPEC-RST-2.** Reset returns control state and registers to their reset
-values, drops every transfer and round in flight, and clears CODE_VALID.
-Tables, frame and syndromes keep whatever they held and are cleared by the
-next load.
-
-**SPEC-RST-3.** From the first cycle after reset, every port may accept a
-transfer, which is then handled normally.
