@@ -335,9 +335,10 @@ localparam integer BOL_STATUS_GUARD = 24;
 localparam integer BOL_DEADLINE_GUARD = BOL_STATUS_GUARD + BOL_BORDER_OUT;
 
 // Output FIFO depth per lane, in beats
-// Each lane counts the free entries of its FIFO itself, and a freed entry
-// reaches its count a border round trip after it leaves, so the FIFO holds
-// that many beats more than the room the lane works with.
+// Each lane counts the free entries of its FIFO itself, starting from the
+// depth, and a freed entry reaches its count a border round trip after it
+// leaves, so the FIFO is that many beats deeper than the 32 that keep an
+// unstalled output from holding a commit back.
 localparam integer BOL_COR_ROOM = 32;
 localparam integer BOL_COR_FIFO_DEPTH = BOL_COR_ROOM + BOL_BORDER_IN + BOL_BORDER_OUT;
 localparam integer BOL_COR_ROOM_W = 6;
