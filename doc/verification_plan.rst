@@ -43,6 +43,17 @@ frame whose measured syndrome equals the syndrome of the model's frame, is
 answered ZERO on both lanes only when the block's frame syndrome equals the
 model's. Several tests send one after a critical step.
 
+Each lane of ``bol_top`` is the hard block ``bol_lane_border``, which puts
+a register on every port of its ``bol_lane`` in both directions, resets the
+lane from a register of its own and counts the free entries of the lane's
+output FIFO as credits (SPEC-RND-9, SPEC-OUT-4, SPEC-RST-4). The top holds
+a ``bol_lane_link`` for each lane with the registers of the shared side. The
+shared units mask the lanes' flags for ``BOL_BORDER_SETTLE`` (4) cycles
+after a round start, a clear or a check, until the lanes' answer has come
+back. The lanes leave reset two cycles after ``rst_n`` rises and the shared
+units three cycles after it. The testbench's lane probes therefore reach
+each lane as ``u_x_lane.u_lane`` and ``u_z_lane.u_lane``.
+
 The tests of one module run in one simulation, one after another. A load of
 the 400-qubit code with its BP tables takes about 21,000 cycles, so a test
 that starts by loading exactly the tables of the simulation's last clean
@@ -190,8 +201,9 @@ are built once.
    * - top_bp
      - ``dv/tb/run.py --suite ci --only-build bp --exclude-module test_readout``
      - The top-level tests other than the readout tests that their modules
-       put on the ``bp`` build: the BP wiring smoke and ten of the twelve
-       ``test_bp`` tests (use case 4 at 100 patterns among them)
+       put on the ``bp`` build: the BP wiring smoke, eleven of the thirteen
+       ``test_bp`` tests (use case 4 at 100 patterns among them) and four
+       of the ``test_border`` tests
    * - top_readout
      - ``dv/tb/run.py --module test_readout --only-build bp``
      - The ``test_readout`` tests that their module puts on the ``bp`` build
@@ -432,13 +444,14 @@ more than twice the CPU time.
 Measured CI time
 ~~~~~~~~~~~~~~~~
 
-``.ci/run`` was run on the current RTL and tests in clean clones with an
-empty HOME and a cold ccache, on a six-core machine: once on all six, of
-commit de3b981, while other runs of the team (a formal task, two
-simulations at low priority and synthesis) shared the machine, and once on
-two cores (``taskset -c 0,1``), of commit 80d30d0, which differs from it
-only in a comment of ``tools/flow.mk``, while a synthesis run was kept on
-the other four.
+``.ci/run`` was run on the RTL and tests before the lane borders and
+``test_border`` were added, so the figures below are not those of the present
+tree. It ran in clean clones with an empty HOME and a cold ccache, on a
+six-core machine: once on all six, of commit de3b981, while other runs of the
+team (a formal task, two simulations at low priority and synthesis) shared the
+machine, and once on two cores (``taskset -c 0,1``), of commit 80d30d0, which
+differs from it only in a comment of ``tools/flow.mk``, while a synthesis run
+was kept on the other four.
 
 .. list-table::
    :header-rows: 1
@@ -735,6 +748,7 @@ Outside CI you run the configurations that ``make test`` leaves out:
    make test-case4-full
    make test-case3-full CASE3_SHOTS=50
    make test-readout-196
+   make test-border-full
    make mutants
 
 ``make test-case1-check`` runs ``test_case1_latency`` on the check seed set
@@ -755,15 +769,19 @@ readout of the 196-operator code, which needs ``MAX_LOGICALS`` 256. The
 ``full_bp`` build serves only these targets, so CI does not build it. These
 targets run ``dv/tb/run.py`` directly, so a known failure is reported
 there as a failure. For their measured figures, see the README's Measured results.
+``make test-border-full`` runs the ``test_border`` tests with their wider
+sweeps (``BOL_BORDER_SWEEP=full``, see "Lane borders").
 
 What is not run
 ~~~~~~~~~~~~~~~
 
 - A layout of the whole layout build that meets setup. ``make pnr`` lays
-  out one lane as a hard block and the top with two of them, and times the
-  ports between the lanes and the shared units on the top's clock tree,
-  but the top misses setup at the slow corner on paths across the lane
-  blocks' borders (see the README, Layout and Known issues).
+  out one lane block (``bol_lane_border``) as a hard block and the top with
+  two of them, and times the ports between the lanes and the shared units
+  on the top's clock tree. On the RTL before the lane borders the top
+  missed setup at the slow corner on paths across the lane blocks'
+  borders, which the border registers are meant to remove. For the layout
+  of the present RTL, see the README, Layout and Known issues.
 - A four-state gate-level run of the 400-qubit code. The start from X and
   the rounds of the 13-qubit code run in four states, and the rounds of the
   400-qubit code run on the simulator's compiled two-state model of the
@@ -783,6 +801,10 @@ What is not run
   units with four engines and their checkers.
 - The readout unit bench at full size in CI (``dv/unit/readout/run.py
   full``).
+- The wider sweeps of ``test_border`` in CI. They run by
+  ``make test-border-full``.
+- Sliding-window decoding in the RTL, which is not built. Only its model
+  is tested (see Model tests).
 - Line and branch coverage of the full-size models, and of the score
   engine, selector, hash set and RAM wrapper inside any top-level model
   (see Code coverage).
@@ -908,11 +930,11 @@ Corner cases (``test_corners``)
      - full
      - Rounds at 1, 2, 5 and 10% errors on the 1,600-qubit code. From 2% on,
        the unsatisfied checks of each lane touch at least 320 generators.
-       Every beat must match the model, so each generator is scored once.
-       The probe ``collector_overflow`` of each lane (``u_x_lane``,
-       ``u_z_lane``) must pulse exactly once, for one cycle, in the first
-       epoch of every lane that touches more than 256 generators, and never
-       before it. The test fails when a probe is missing.
+       Every beat must match the model, so each generator is scored once. The
+       probe ``collector_overflow`` of each lane (``u_x_lane.u_lane``,
+       ``u_z_lane.u_lane``) must pulse exactly once, for one cycle, in the
+       first epoch of every lane that touches more than 256 generators, and
+       never before it. The test fails when a probe is missing.
 
 Ports (``test_ports``)
 ~~~~~~~~~~~~~~~~~~~~~~
@@ -1084,15 +1106,15 @@ Output stalls (``test_output_stalls``)
    * - ``test_deadline_while_waiting_for_room``
      - test
      - The output is stalled for 8,000 cycles. A round of at least 24 X
-       commits on the 400-qubit code is sent without a deadline and fits
-       the 32-beat FIFO with its status beat. 1,500 cycles later a second
-       such round is sent with DEADLINE 600, so its commits find the FIFO
-       full and the deadline passes while the lane waits for room. A
-       frame one beat short follows at once, so its status beats find the
-       X FIFO full. The first round must not be cut, the second must stop
+       commits on the 400-qubit code is sent without a deadline and fits in 32
+       beats with its status beat, so it fits the 36-beat FIFO. 1,500 cycles
+       later a second such round is sent with DEADLINE 600, so its commits
+       find the FIFO full and the deadline passes while the lane waits for
+       room. A frame one beat short follows at once, so its status beats find
+       the X FIFO full. The first round must not be cut, the second must stop
        DEADLINE on X with fewer flips than planned and ZERO on Z, the short
-       frame must be answered FRAMING on both lanes, every beat must match
-       the model, and a probe round must be answered ZERO on both lanes.
+       frame must be answered FRAMING on both lanes, every beat must match the
+       model, and a probe round must be answered ZERO on both lanes.
 
 Sweep after a commit (``test_sweep_fallback``)
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -1175,7 +1197,158 @@ Reset (``test_reset``)
 
 Every input valid is held low during reset, as the AXI protocols ask of a
 master and the bound checkers require, so the reset tests check through the
-ready outputs that no port accepts a transfer in reset.
+ready outputs that no port accepts a transfer in reset. The three cycles
+after reset, in which the ports stay closed as well (SPEC-RST-1), are
+checked by the reset tests of ``test_border`` (see Lane borders).
+
+Lane borders (``test_border``)
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+These tests check at the ports what the lane borders change: where the
+deadline cuts a round, the output credits at a commit, a seed and a status
+beat, the resets, and commands that land right after a round. ``make test``
+runs them, the ten of the test-size build in the suite ``top`` and the four
+of the ``bp`` build in ``top_bp``. ``make test-border-full``
+(``BOL_BORDER_SWEEP=full``) runs them outside CI with the wider sweeps
+that the table names. ``G`` is the guard read from FEATURES (26).
+
+.. list-table::
+   :header-rows: 1
+   :widths: 32 8 60
+
+   * - Test
+     - Build
+     - What it checks
+   * - ``test_deadline_cut_points``
+     - test
+     - One round of the 225-qubit code with at least five flips per lane.
+       DEADLINE is swept 2 cycles either side of the cut point of each
+       lane's first three commits (every commit and 6 cycles either side
+       with ``make test-border-full``) and past the round's end. For
+       every deadline the beats must be the model's first ``k`` flips,
+       checked apart from the scoreboard, the scoreboard must
+       count each cut, the cycles used must be at least ``D - G``, both
+       status beats must come by ``D``, and a probe round must be answered
+       ZERO within 40 cycles. The flips must never fall as ``D`` grows,
+       every flip count must be a cut point, and every cut point must lie
+       ``G - 1`` or ``G`` cycles after its commit's start in both lanes.
+   * - ``test_deadline_inside_sweep``
+     - test
+     - The 512-qubit code of ``test_sweep_fallback``, where the overflow
+       probe confirms that the epoch after commit ``c`` sweeps. A deadline
+       inside that sweep must stop the X lane after ``c + 1`` flips, and
+       the Z lane must answer ZERO, with the checks of every deadline
+       above.
+   * - ``test_deadline_inside_seed_at_ports``
+     - bp
+     - One strong BP iteration that seeds at least 16 qubits per lane, with
+       BP_RESERVE equal to ``G`` and DEADLINE swept from before BP to past
+       the end of the seed. The seeded counts must never fall and must
+       follow slot order.
+   * - ``test_deadline_after_bp_small_reserve``
+     - bp
+     - BP_RESERVE 0, 4 and ``G``, with deadlines from the one at which one
+       iteration just fits to ``G`` cycles past it. The last status beat
+       must come by ``D``.
+   * - ``test_credits_at_commit``
+     - test
+     - The output is held from before the rounds. Short frames, also with
+       zero rounds or a heavy round ahead, fill each lane's FIFO to 0 to 3
+       free entries, then 0 to 2 beats are released (3 and 7 with a heavy
+       round ahead), and the deadline falls inside the stall. Each lane
+       must make exactly the flips that its room allows.
+   * - ``test_credits_release_offsets``
+     - test
+     - The same check with 1 or 2 beats released at every cycle offset of a
+       window around the start of the commit that waits one entry short
+       (49 cycles with ``make test-border-full``).
+   * - ``test_credits_inside_seed``
+     - bp
+     - The same scheme with the seed stopped at its first beats.
+   * - ``test_credits_stall_identical_beats``
+     - test
+     - Heavy rounds on both lanes mixed with short frames and zero rounds,
+       run with no stall, with a long hold and then one beat in nine, on
+       alternate cycles, at random with probability 0.2 and in bursts.
+       Every run's beats per lane, ``tlast`` included, must equal the
+       unstalled run's.
+   * - ``test_reset_ports_closed``
+     - test
+     - Resets of 1, 2 and 10 cycles. Every ready and valid output must be
+       low in reset and in the 3 cycles after it, a transfer offered on
+       every port from the first cycle after it must be taken within 8
+       cycles and answered normally, the registers must hold their reset
+       values and no stray beat may appear. A reload and rounds against a
+       fresh model follow, and each lane's room must equal its room before
+       the reset.
+   * - ``test_reset_mid_traffic_credits``
+     - test
+     - The same checks after a reset during rounds with both FIFOs full
+       behind a stalled output (a round decoding, one buffered and register
+       traffic), and after a reset during a table burst in load mode.
+   * - ``test_reset_pulse_mid_round``
+     - test
+     - A reset of one cycle at 6 offsets from a round's last beat (every third
+       cycle of the round with ``make test-border-full``), with the output
+       open and stalled in turn. No stray beat may appear and the next frame
+       must be answered correctly, then a reload must restore each lane's
+       room.
+   * - ``test_frame_clear_after_status``
+     - test
+     - FRAME_CLEAR written 0 to 5 cycles after a round's last beat, and from
+       the cycle in which a frame's first beat is taken. The round must see
+       the old frame and the next round the cleared frame.
+   * - ``test_load_request_after_round``
+     - test
+     - LOAD_REQUEST 0 and 2 cycles after a round's status and 0 and 3
+       cycles after its last input beat. The round must be answered on the
+       old code, and the reload must decode as a fresh model.
+   * - ``test_readout_after_clear_and_readout``
+     - bp
+     - A readout right after FRAME_CLEAR, a round, FRAME_CLEAR and then a
+       readout, two readouts back to back, and FRAME_CLEAR right after a
+       readout. Every readout must equal the model, parities included, and
+       a probe round follows.
+
+All 14 tests pass. They found two faults, one in the specification and one in
+the design. The three credit tests failed at first because the specification
+said that a lane starts from 32 credits, while it starts from the 36 entries
+of its FIFO, and the specification was corrected (SPEC-OUT-4).
+``test_deadline_after_bp_small_reserve`` found that with BP_RESERVE below
+about 13 the last status beat came after ``D``, on the RTL before the border
+as well. BP now keeps at least the guard ``G`` in reserve (SPEC-BP-5), in the
+RTL and in the model.
+
+The tests measured these figures:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 50 50
+
+   * - Figure
+     - Measured
+   * - Ready outputs after ``rst_n`` rises
+     - Every one rises after 4 cycles, and ``s_axi_wready`` after 5,
+       behind its address.
+   * - Cut point of a commit
+     - Its start plus 25 cycles (``G - 1``)
+   * - Zero syndrome on an idle block
+     - Answered in 12 cycles (limit 40)
+
+A comparison with the RTL before the border, made once on 60 rounds of the
+225-qubit code, found the status latency 4 cycles longer in every round, the
+cycles-used field 2 longer and every commit and epoch start 2 cycles later,
+so no epoch was longer, with the same flips and stops in every round. No
+test repeats it.
+
+The tests leave these gaps. The product codes never commit more than 4
+qubits, so a commit of two beats never meets short room at the top level.
+Each credit test accepts one entry more or less for the lane whose beat
+waits at the port. The cut-point offset is read from the lane's internal
+``commit_start`` probe. No cover point counts a commit or seed two entries
+short of its room. The tests' own counts found, in the X and Z lanes, 16
+and 15 commits one entry short and 1 and 2 two entries short, and 6 and 5
+seeded qubits one entry short and 1 and 2 two entries short.
 
 Use cases (``test_usecases``)
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -1198,7 +1371,8 @@ Use cases (``test_usecases``)
        cycles from the first epoch start to the first commit start, and how
        many epochs after a commit fell back to a sweep. These come from the
        lane probes ``commit_start``, ``epoch_start`` and
-       ``collector_overflow``. The figures are reported only, but a missing
+       ``collector_overflow`` of ``u_x_lane.u_lane`` and
+       ``u_z_lane.u_lane``. The figures are reported only, but a missing
        probe fails the test. The rounds' errors come from seed 1000 plus
        the run seed, and ``BOL_CASE1_SEED_SET=check`` (``make
        test-case1-check``) draws them from seed 83117 instead, with the
@@ -1215,17 +1389,17 @@ Use cases (``test_usecases``)
        load of the 400-qubit code. A zero round must be answered ZERO and 50
        rounds must match a fresh model.
 
-Use case 1 runs on two seed sets of errors. The tuning set (seed 1001 at
-the default run seed 1) is the one that CI runs and that the earlier
-latency figures were measured on. The check set (seed 83117) was fixed
-before any run on it and took no part in a design choice, so it shows
-whether the target holds on rounds that nothing was tuned to.
-``make test-case1-check`` runs it outside CI. Both sets gave the figures
-below on the current RTL, at run seed 1. The tuning figures were measured
-with the command of the ``top_full`` suite narrowed to this test
+Use case 1 runs on two seed sets of errors. The tuning set (seed 1001 at the
+default run seed 1) is the one that CI runs and that the earlier latency
+figures were measured on. The check set (seed 83117) was fixed before any run
+on it and took no part in a design choice, so it shows whether the target
+holds on rounds that nothing was tuned to. ``make test-case1-check`` runs it
+outside CI. Both sets gave the figures below at run seed 1 on the RTL before
+the lane borders, which add 4 cycles to the latency of every round
+(SPEC-RND-9). They are not figures of the present RTL. The tuning figures were
+measured with the command of the ``top_full`` suite narrowed to this test
 (``dv/tb/run.py --module test_usecases --testcase test_case1_latency``). A
-round counts as equal to the model when the scoreboard found no error in
-it.
+round counts as equal to the model when the scoreboard found no error in it.
 
 .. list-table::
    :header-rows: 1
@@ -1257,9 +1431,9 @@ it.
      - none of 4,737
      - none of 4,550
 
-Both sets meet every use case 1 target, with one round to spare on the
-check set and none on the tuning set. Either simulation took about 410 s,
-after a 311 s build of the full-size model on two jobs.
+On that RTL both sets met every use case 1 target, with one round to spare
+on the check set and none on the tuning set. Either simulation took about
+410 s, after a 311 s build of the full-size model on two jobs.
 
 Use case 3 is run by ``test_readout`` below. Use case 4 and use case 1 with
 BP are run at the top level by ``test_bp``, and their model figures are given
@@ -1404,12 +1578,20 @@ Readout testbench
 The readout unit testbench (``dv/unit/readout``) drives ``bol_readout`` with
 the code tables of two lanes, plays both lanes (idle, frame, frame toggles
 under the room output), and checks every readout against a model of its own
-in plain integers and sets. For every readout it requires the lane start
-exactly ``ceil(n/8) + P_WALK`` cycles after the take, the residual syndrome
-and the round inputs passed to the lanes, the elapsed count, the parity
-beats of both lanes, and the frame clear with the done event. The inputs
-are scrambled after the take, so a value read late fails. It runs on the
-small and layout configurations with ``bol_readout_chk``,
+in plain integers and sets. It models the lane border as the top has it.
+The walk's row requests reach the code tables through ``BOL_BORDER_IN``
+registers and the check lists come back through ``BOL_BORDER_OUT``, so a
+row's data arrives 5 cycles after its request. The played lanes see the
+room output ``BOL_BORDER_IN`` cycles late, and each frame toggle reaches the
+decoder ``BOL_BORDER_OUT`` cycles after the lane makes it. For every readout
+the bench requires the decoder's lane start exactly ``ceil(n/8) + 9`` cycles
+after the take, which is ``P_WALK`` less the 2 cycles that the start takes
+to reach the lanes. It also checks the residual syndrome and the round
+inputs passed to the lanes, the elapsed count, the parity beats of both
+lanes, and the frame clear with the done event. The data and round fields
+are scrambled from the cycle after the take, and the frame holds its true
+value only in that cycle, so a value read early or late fails. It runs on
+the small and layout configurations with ``bol_readout_chk``,
 ``bol_fifo_chk`` and ``bol_code_tables_chk`` bound.
 
 .. list-table::
@@ -1450,22 +1632,23 @@ scoreboard checks the BP fields of every status beat. The block model runs
 BP on the live syndrome, seeds in slot order, and runs SSF on the syndrome
 after the seed. A lane that reports ``k`` BP iterations where the model runs
 more is replayed with BP capped at ``k``. The cut is accepted only if ``k``
-iterations fit within ``DEADLINE - BP_RESERVE`` and ``k + 1`` would not,
-with the first iteration starting at most ``G`` cycles after the last
-syndrome beat on an idle block (or at most ``DEADLINE`` cycles after it
+iterations fit within ``DEADLINE - R``, where ``R`` is the larger of
+BP_RESERVE and ``G`` (SPEC-BP-5), and ``k + 1`` would not, with the first
+iteration starting at most ``G`` cycles after the last syndrome beat on an
+idle block (or at most ``DEADLINE`` cycles after it
 when the round waited behind another). A DEADLINE stop inside the seed must
 report the model's first seeded qubits, in slot order, and no SSF flip.
 
-At seed 1 the nine ``bp`` tests that came before
-``test_flip_cap_after_seed`` (``make test``, suite ``top_bp``) and both
-``full_bp`` tests (``make test-bp-full``) passed. For the current figures,
-see the README's Measured results. With the 49-beat schedules,
-use case 1 with BP had all 300 rounds within 800 cycles (99th percentile 334
-cycles, longest 456) and matched the model on every beat, and an iteration
-took 60 cycles in both lanes. Use case 4 at 2,000 patterns
-(``make test-case4-full``) matched the model on every beat on the final RTL,
-with no deadline stop, in about 31 minutes, its build included, on one core of a loaded machine. The nine ``bp`` tests
-also pass at seed 2.
+For the current figures, see the README's Measured results. The figures of
+this paragraph were measured on the RTL before the lane borders. At seed 1 the
+nine ``bp`` tests that came before ``test_flip_cap_after_seed`` (``make
+test``, suite ``top_bp``) and both ``full_bp`` tests (``make test-bp-full``)
+passed. With the 49-beat schedules, use case 1 with BP had all 300 rounds
+within 800 cycles (99th percentile 334 cycles, longest 456) and matched the
+model on every beat, and an iteration took 60 cycles in both lanes. Use case 4
+at 2,000 patterns (``make test-case4-full``) matched the model on every beat,
+with no deadline stop, in about 31 minutes, its build included, on one core of
+a loaded machine. The nine ``bp`` tests also passed at seed 2.
 
 .. list-table::
    :header-rows: 1
@@ -1487,11 +1670,11 @@ also pass at seed 2.
        none past 1,000.
    * - ``test_iteration_length_hgp32``
      - full_bp
-     - The gap between pulses of ``u_x_lane.bp_iteration_start`` and
-       ``u_z_lane.bp_iteration_start`` on dense syndromes of the 1,600-qubit
-       code. It must equal ``L + D`` plus ``BOL_BP_ITER_OVERHEAD`` (read from
-       the header) and be at most 60 cycles. At L = 49 it is 60 cycles in
-       both lanes.
+     - The gap between pulses of ``u_x_lane.u_lane.bp_iteration_start`` and
+       ``u_z_lane.u_lane.bp_iteration_start`` on dense syndromes of the
+       1,600-qubit code. It must equal ``L + D`` plus ``BOL_BP_ITER_OVERHEAD``
+       (read from the header) and be at most 60 cycles. At L = 49 it is 60
+       cycles in both lanes.
    * - ``test_reserve_cuts_bp``
      - bp
      - BP_RESERVE set so that 0 to 3 iterations fit, around each boundary,
@@ -1638,8 +1821,9 @@ rules of the interface document.
        ``test_set_fills_with_write_in_flight``,
        ``test_clear_with_probe_in_read_stage``, against a
        check-to-generator table and an epoch model of the testbench's own
-       (``collector_model.py``), with ``bol_collector_chk`` and
-       ``bol_hash_set_chk`` bound. See "Collector testbench" below.
+       (``collector_model.py``), with ``bol_collector_chk``,
+       ``bol_collector_walk_chk``, ``bol_hash_set_chk`` and
+       ``bol_hash_set_formal_chk`` bound. See "Collector testbench" below.
    * - Lane
      - ``test_lane``: ``test_single_error``, ``test_framing_and_no_code``,
        ``test_random_rounds``, ``test_flip_cap_then_fresh_error``,
@@ -1787,6 +1971,18 @@ the BP tests below.
 ``test_flip_statistics::test_flips_per_round_hgp32`` checks the invariants of
 every planned flip over 300 case 1 rounds and prints the flip counts against
 the 16-flip budget of the architecture, without failing on a miss.
+
+The sliding-window model (``dv/model/window.py``), with circuit-level and
+phenomenological noise from stim (``dv/model/noise.py``), has tests of its
+own, ``test_window`` and ``test_noise``, 34 tests that took 18 s. At
+``W = 1`` the window model runs beside the single-shot block model and must
+match it on every output bit, in rounds with cuts, framing and no-code
+rounds, reloads, readouts and rounds with BP. The window's order of flips
+is checked against an exhaustive search on small lanes.
+``make model-window`` runs the benefit study (``dv/model/window_study.py``)
+outside CI. Its target is not met: ``W = 2`` and ``W = 3`` fail on more
+shots than ``W = 1`` at every point, and the README gives the figures. The
+window is not built in the RTL.
 
 BP model and figures
 ~~~~~~~~~~~~~~~~~~~~
@@ -1955,11 +2151,17 @@ Bound checkers
      - ``axil_aw_held``, ``axil_w_held``, ``axil_b_held``, ``axil_ar_held``,
        ``axil_r_held``, ``axil_quiet_in_reset``, ``axil_known``,
        ``axil_b_after_aw_and_w``, ``axil_r_after_ar``,
-       ``lanes_start_together``, ``start_only_when_idle``,
+       ``lanes_start_together``, ``start_crosses_border`` (a start reaches
+       the lanes two cycles after the shared units issue it),
+       ``start_only_when_idle``,
        ``start_only_with_round``, ``lanes_leave_idle``, and
        ``bol_axis_chk`` on both streams (``valid_held``,
        ``payload_stable``, ``handshake_known``, ``payload_known``,
        ``no_valid_in_reset``, ``no_ready_in_reset``)
+   * - ``bol_lane_border_chk``
+     - ``credits_within_depth`` (a lane's credits never exceed the depth of
+       its FIFO), ``no_push_without_credit``, ``no_release_at_full`` (no
+       credit comes back while every entry is free)
    * - ``bol_table_loader_chk``
      - ``aw_held``, ``aw_stable``, ``w_held``, ``w_stable``,
        ``wlast_on_count``, ``b_held``, ``b_stable``, ``b_error_on_drop``,
@@ -1975,9 +2177,21 @@ Bound checkers
        ``a_read_dispatch``, ``a_dispatch_read``, ``a_distinct_banks``,
        ``a_dispatch_in_epoch``, ``a_dispatch_range``, ``a_dispatch_once``,
        ``a_dispatch_all``, ``a_done_in_epoch``
+   * - ``bol_collector_walk_chk``
+     - ``a_word_pick_lowest`` (the word that the walk keeps picked in
+       ``word_pick_reg`` is the lowest word that still holds a set bit)
    * - ``bol_hash_set_chk``
      - ``a_bucket_way_free``, ``a_bucket_one_write``, ``a_entry_bucket``,
        ``a_once_in_row``, ``a_once_in_set``
+   * - ``bol_hash_set_formal_chk``
+     - The hash set proof's properties and induction invariants (see
+       Formal proof): ``a_queued_once``, ``a_one_lane_per_gen``,
+       ``a_lookup_exact``, ``a_nothing_lost``, ``a_full_when_full``,
+       ``a_entries_queued``, ``a_entry_count``, ``a_rows_match``,
+       ``a_owed_pending``, ``a_fixed_home``, ``a_home_bucket``,
+       ``a_forward_in_rows``, ``a_forward_hit``, ``a_forward_same``,
+       ``a_forward_ways``, ``a_stage_view``, ``a_free_way``,
+       ``a_rows_in_order``
    * - ``bol_selector_chk``
      - ``a_no_update_in_selection``, ``a_done_follows_start``,
        ``a_done_has_start``, ``a_clear_empties``, ``a_empty_total``,
@@ -2007,13 +2221,28 @@ Bound checkers
        ``ro_valid_held``, ``ro_payload_stable``
    * - ``bol_readout_chk``, ``bol_readout_lane_chk``,
        ``bol_readout_tables_chk`` (builds with readout)
-     - ``a_take_when_idle``, ``a_walk_in_order``, ``a_walk_bounded``,
+     - ``a_take_when_idle``, ``a_fold_after_capture`` (the frame is
+       applied in the cycle after the capture), ``a_walk_after_fold``,
+       ``a_walk_in_order``, ``a_walk_bounded``,
        ``a_start_after_walk``, ``a_start_on_quiet_lanes``,
        ``a_lanes_leave_idle``, ``a_beats_after_lanes``, ``a_beat_held``,
        ``a_x_beats_first``, ``a_beats_counted``, ``a_clear_at_end``,
        ``a_clear_then_idle``, ``a_done_with_clear``, ``a_table_clear_idle``,
-       ``a_queue_no_overflow``, ``a_walk_or_drain``, ``a_capture_quiet``,
+       ``a_drain_one_per_bank``, ``a_drain_lowest_first``,
+       ``a_drain_within_last``, ``a_drain_progress`` (the toggle queue's
+       drain takes one slot per mask bank in a cycle, the lowest pending
+       one first, finishes each entry by its last planned round and never
+       idles with an entry in hand), ``a_queue_no_overflow``,
+       ``a_walk_or_drain``, ``a_capture_quiet``,
        ``a_no_read_writing``, ``a_walk_or_seed``, ``a_walk_not_loading``
+
+Every bound checker holds its checks off until it has seen its reset
+asserted (``reset_seen``). The resets of the lanes and of the shared units
+pass through registers, which hold arbitrary values before the first clock
+edges, so a checker that started at once could fail on a block that has not
+yet been reset. The checks that apply during reset, such as
+``no_valid_in_reset`` and ``axil_quiet_in_reset``, run from the first
+cycle.
 
 ``a_scored_once`` requires every generator next to a check that changed
 since the last selection to be scored exactly once before the next one,
@@ -2107,9 +2336,10 @@ Cover points
 ~~~~~~~~~~~~
 
 The cover points are ``cover property`` statements in
-``dv/sva/bol_cover_chk.sv``, bound in every top-level build, and
-``dv/sva/bol_bp_cover_chk.sv`` and ``dv/sva/bol_term_bp_cover_chk.sv``,
-bound in the builds with BP and readout. The BP unit testbench binds
+``dv/sva/bol_cover_chk.sv`` and ``dv/sva/bol_lane_border_chk.sv``, bound
+in every top-level build, and ``dv/sva/bol_bp_cover_chk.sv`` and
+``dv/sva/bol_term_bp_cover_chk.sv``, bound in the builds with BP and
+readout. The BP unit testbench binds
 ``bol_bp_cover_chk`` as well. With ``--coverage`` each one is counted,
 and each must be hit by the CI tests, at the top level or in a unit
 testbench.
@@ -2129,10 +2359,19 @@ testbench.
        ``cp_deadline_during_commit``, ``cp_converged_no_candidate``,
        ``cp_converged_after_commit``, ``cp_flip_cap_after_commit``,
        ``cp_commit_waits_for_room``, ``cp_status_waits_for_room``,
-       ``cp_framing_round``, ``cp_no_code_round``
+       ``cp_commit_at_exact_room`` (a commit starts with exactly the room
+       it needs), ``cp_commit_one_short`` (a commit waits one entry short
+       of its room), ``cp_status_at_last_entry`` (a status beat takes the
+       last free entry), ``cp_framing_round``, ``cp_no_code_round``
      - ``test_corners`` (zero syndrome, flip cap, deadline sweep, output
        stall, framing and no-code tests),
-       ``test_output_stalls::test_deadline_while_waiting_for_room``
+       ``test_output_stalls::test_deadline_while_waiting_for_room``.
+       ``test_border`` alone hits the three room points on the test-size
+       build, and ``cp_commit_one_short`` and ``cp_status_at_last_entry``
+       on the ``bp`` build as well.
+   * - ``bol_lane_border_chk``
+     - ``cp_credits_spent`` (a lane's credits reach zero)
+     - ``test_border``, on the test-size and ``bp`` builds
    * - ``bol_lane_cover_chk``
      - ``cp_hash_set_full``, ``cp_sweep_after_commit`` (the set fills in
        an epoch after a commit), ``cp_commit``
@@ -2242,6 +2481,7 @@ properties are ``checker.property``.
        ``test_load_request_in_load_mode`` (a known failure),
        ``test_reload_written_code_in_load_mode``,
        ``test_load_request_replaces_frame_clear``,
+       ``test_border::test_load_request_after_round``,
        ``bol_table_loader_chk.aw_closed_clearing``,
        ``bol_table_loader_chk.write_not_clearing``,
        ``bol_code_tables_chk.no_write_clearing``, loader
@@ -2293,7 +2533,11 @@ properties are ``checker.property``.
      - ``test_corners::test_deadline_sweep`` (prefix and probe after every
        cut), ``test_corners::test_r1_after_deadline``,
        ``test_corners::test_stall_identical_beats``,
-       ``test_output_stalls::test_deadline_while_waiting_for_room``, model
+       ``test_output_stalls::test_deadline_while_waiting_for_room``,
+       ``test_border::test_deadline_cut_points``,
+       ``test_deadline_inside_sweep`` and
+       ``test_deadline_inside_seed_at_ports`` (each cut a prefix of the
+       plan, checked apart from the scoreboard), model
        ``test_block::test_apply_cut_keeps_first_flips``,
        ``test_deadline_cut_rules``
      -
@@ -2344,12 +2588,11 @@ properties are ``checker.property``.
        after the set fills)
      - The lane proof holds 80 cycles, which hold the rescore after the
        second commit, under the narrowed inputs of SPEC-INV-2, and the
-       first epoch with every input free. The collector proof is bounded to 13 cycles, with
-       two generators in ``make formal`` and four in ``make formal-full``
-       (unfinished). The
-       share of epochs after a
-       commit that fall back to a sweep is reported by
-       ``test_usecases::test_case1_latency`` and not checked.
+       first epoch with every input free. The collector proof is bounded
+       to 13 cycles, with two generators in ``make formal`` and four in
+       ``make formal-full``. The share of epochs after a commit that fall
+       back to a sweep is reported by ``test_usecases::test_case1_latency``
+       and not checked.
    * - SPEC-RND-1
      - ``test_corners::test_framing_error_under_stall``,
        ``test_corners::test_no_code_rounds``,
@@ -2377,6 +2620,7 @@ properties are ``checker.property``.
      - The write against a first beat is tested with FLIP_CAP only.
    * - SPEC-RND-4
      - ``bol_top_chk.lanes_start_together``,
+       ``bol_top_chk.start_crosses_border``,
        ``bol_top_chk.start_only_when_idle``,
        ``bol_top_chk.lanes_leave_idle``, ``bol_lane_chk.a_start_when_idle``,
        ``bol_lane_chk.a_start_clean``
@@ -2386,11 +2630,16 @@ properties are ``checker.property``.
        ``test_corners::test_round_during_output_stall``,
        ``test_corners::test_r1_after_deadline``, the scoreboard's latency
        check in every unstalled round, ``test_usecases::test_case1_latency``
-       (no round past 1,000 cycles), lane ``test_lane::test_deadline``
+       (no round past 1,000 cycles),
+       ``test_border::test_deadline_cut_points``,
+       ``test_deadline_inside_sweep``, ``test_deadline_inside_seed_at_ports``
+       and ``test_deadline_after_bp_small_reserve`` (both status beats by
+       ``D`` at the ports), lane ``test_lane::test_deadline``
      -
    * - SPEC-RND-6
      - ``test_corners::test_zero_syndrome_latency``, the scoreboard in every
-       test, lane ``test_lane::test_single_error``
+       test, the probe rounds of the ``test_border`` deadline tests, lane
+       ``test_lane::test_single_error``
      -
    * - SPEC-RND-7
      - ``test_corners::test_r1_after_flip_cap``,
@@ -2406,10 +2655,21 @@ properties are ``checker.property``.
      - ``test_corners::test_frame_clear_in_flight``,
        ``test_corners::test_ingest_flow_rules``,
        ``test_ports::test_register_access``,
-       ``test_readout::test_load_and_frame_clear_around_readout``, host
+       ``test_readout::test_load_and_frame_clear_around_readout``,
+       ``test_border::test_frame_clear_after_status`` and
+       ``test_readout_after_clear_and_readout``, host
        registers ``test_host_regs::test_frame_clear``, tracker
        ``test_tracker::test_tracker_clear_in_flight``
      -
+   * - SPEC-RND-9
+     - ``test_border::test_deadline_cut_points`` (every cut point ``G - 1``
+       or ``G`` cycles after its commit's start, both status beats by
+       ``D`` at the ports), the other deadline tests of ``test_border``,
+       ``bol_top_chk.start_crosses_border``
+     - The 4 cycles that the border adds to a round, and that no epoch is
+       longer, were measured once against the RTL before the border (see
+       Lane borders) and are not checked by a test. The cut-point offset
+       is read from the lane's internal ``commit_start`` probe.
    * - SPEC-OUT-1
      - The scoreboard in every decoding test,
        ``test_corners::test_stall_identical_beats``, commit
@@ -2420,7 +2680,9 @@ properties are ``checker.property``.
    * - SPEC-OUT-2
      - The scoreboard in every test, correction output
        ``cor_output_tests::status_waits_for_other_lane``,
-       ``random_traffic``, model ``test_block::test_status_fields_and_beat``
+       ``random_traffic``, model ``test_block::test_status_fields_and_beat``,
+       ``test_border::test_credits_stall_identical_beats`` and the three
+       credit tests of ``test_border``
      - The cycles-used field is range-checked only in DEADLINE rounds at the
        top level, and in every round by the lane tests.
    * - SPEC-OUT-3
@@ -2432,8 +2694,23 @@ properties are ``checker.property``.
        ``test_ports::test_random_handshakes``,
        ``test_usecases::test_case2_streaming``, lane
        ``test_lane::test_output_stall``, correction output
-       ``cor_output_tests::random_traffic``, ``full_throughput``
+       ``cor_output_tests::random_traffic``, ``full_throughput``,
+       ``test_border::test_credits_stall_identical_beats`` and the three
+       credit tests of ``test_border``
      -
+   * - SPEC-OUT-4
+     - ``test_border::test_credits_at_commit``,
+       ``test_credits_release_offsets`` and ``test_credits_inside_seed``
+       (each lane makes exactly the flips and seeds that its room allows),
+       the room restored after reset in ``test_reset_ports_closed``,
+       ``test_reset_mid_traffic_credits`` and ``test_reset_pulse_mid_round``,
+       ``bol_lane_border_chk.credits_within_depth``,
+       ``no_push_without_credit`` and ``no_release_at_full``,
+       ``bol_fifo_chk.no_push_when_full``
+     - A commit of two beats never meets short room at the top level,
+       because the product codes commit at most 4 qubits. Each credit test
+       accepts one entry more or less for the lane whose beat waits at the
+       port, and no cover point counts a commit two entries short.
    * - SPEC-HOST-1
      - ``test_ports::test_register_reset_values``,
        ``test_ports::test_register_access``,
@@ -2468,8 +2745,12 @@ properties are ``checker.property``.
        ``bol_table_loader_chk.closed_in_reset``, ingest
        ``test_syn_ingest::test_reset_mid_frame``, correction output
        ``cor_output_tests::reset_in_traffic``, collector
-       ``test_collector::test_reset_mid_epoch``
-     -
+       ``test_collector::test_reset_mid_epoch``,
+       ``test_border::test_reset_ports_closed``,
+       ``test_reset_mid_traffic_credits`` and ``test_reset_pulse_mid_round``
+       (every ready and valid output low in reset and in the 3 cycles after)
+     - The bound checkers check the ports only while ``rst_n`` is low. The
+       3 cycles after it are checked by the three ``test_border`` tests.
    * - SPEC-RST-2
      - ``test_reset::test_reset_alone``, the four
        ``test_reset::test_reset_during_*`` tests,
@@ -2480,7 +2761,9 @@ properties are ``checker.property``.
        ``test_host_regs::test_reset_mid_transaction``, commit
        ``test_commit::reset_mid_commit``, selector
        ``test_selector::reset_mid_stream``, scoring engine
-       ``test_score_engine::reset_mid_stream``
+       ``test_score_engine::reset_mid_stream``,
+       ``test_border::test_reset_mid_traffic_credits`` and
+       ``test_reset_pulse_mid_round``
      - That tables, frame and syndromes keep their values through a reset
        cannot be seen at the ports, because no round decodes before the next
        load clears them.
@@ -2493,8 +2776,19 @@ properties are ``checker.property``.
        ``test_host_regs::test_reset_mid_transaction``, commit
        ``test_commit::reset_mid_commit``, collector
        ``test_collector::test_reset_mid_epoch`` (an epoch started in the
-       first cycle after reset)
+       first cycle after reset), ``test_border::test_reset_ports_closed``,
+       ``test_reset_mid_traffic_credits`` and ``test_reset_pulse_mid_round``
+       (a transfer offered on every port from the first cycle after reset
+       taken within 8 cycles and answered normally)
      -
+   * - SPEC-RST-4
+     - ``test_border::test_reset_ports_closed`` (resets of 1, 2 and 10
+       cycles), ``test_reset_mid_traffic_credits`` and
+       ``test_reset_pulse_mid_round`` (a reset of one cycle in mid-round),
+       each followed by a reload with every lane's room restored
+     - The order in which the blocks leave reset is seen only at the
+       ports, where every ready output rises 4 cycles after ``rst_n``
+       (``s_axi_wready`` 5).
    * - SPEC-CODE-6
      - loader ``test_loader::test_adjacency_order``
      - ADJ_ORDER is reported with its table and entry, and the entry is not
@@ -2516,8 +2810,8 @@ properties are ``checker.property``.
    * - SPEC-COL-1 to SPEC-COL-4
      - collector ``test_collector`` (every test),
        ``test_corners::test_hash_set_burst``,
-       ``test_usecases::test_case1_latency``, ``bol_collector_chk`` and
-       ``bol_lane_chk`` in every test
+       ``test_usecases::test_case1_latency``, ``bol_collector_chk``,
+       ``bol_collector_walk_chk`` and ``bol_lane_chk`` in every test
      - The collector testbench checks the dispatched generators of every
        epoch against its own table model, exactly once, with and without a
        full set, under abort, reset and adjacency holds.
@@ -2533,7 +2827,11 @@ properties are ``checker.property``.
        ``test_bp_off_by_register``, ``test_bp_off_in_one_lane_by_beats``,
        BP unit ``test_reserve_cut`` and
        ``test_iteration_length``, ``test_bp::test_iteration_length_hgp32``
-       (``make test-bp-full``)
+       (``make test-bp-full``),
+       ``test_border::test_deadline_after_bp_small_reserve`` (the guard
+       kept in reserve, so the last status beat comes by ``D`` at
+       BP_RESERVE 0, 4 and ``G``), the scoreboard's reserve cut rule in
+       every BP round
      - The iteration length on the 1,600-qubit code is measured only by the
        full-size run outside CI.
    * - SPEC-BP-6
@@ -2544,7 +2842,9 @@ properties are ``checker.property``.
      - ``test_bp::test_deadline_inside_seed`` and
        ``test_deadline_inside_seed_non_monotonic`` (with and without
        stalls), BP unit ``test_deadline_inside_seed`` and
-       ``test_non_monotonic_placement``, ``bol_bp_chk`` in every BP test
+       ``test_non_monotonic_placement``,
+       ``test_border::test_deadline_inside_seed_at_ports`` and
+       ``test_credits_inside_seed``, ``bol_bp_chk`` in every BP test
      -
    * - SPEC-BP-8
      - ``test_bp::test_flip_cap_after_seed`` (FLIP_CAP counts SSF commits
@@ -2556,20 +2856,26 @@ properties are ``checker.property``.
      -
    * - SPEC-RO-1
      - Readout unit ``test_readout`` (every test: the residual syndrome of
-       each lane at the lane start against the bench's model, inputs
-       scrambled after the take), ``test_readout::test_readout_matches_model``
+       each lane at the lane start against the bench's model, data
+       scrambled after the take and the frame true only in the cycle after
+       it), ``test_readout::test_readout_matches_model``
        (pad bits set), ``test_case3_logical_outcomes``,
        ``test_readout_of_196_operators``, the scoreboard in every readout
      - At the top level the residual is seen only through the beats of the
        decode and the parities.
    * - SPEC-RO-2
-     - Readout unit ``test_readout`` (the lane start exactly
-       ``ceil(n/8) + P_WALK`` cycles after the take in every readout),
-       ``bol_readout_chk.a_start_after_walk``, ``a_walk_in_order``,
+     - Readout unit ``test_readout`` (the decoder's lane start exactly
+       ``ceil(n/8) + 9`` cycles after the take in every readout, with the
+       walk's data crossing a modelled border, which is ``P_WALK`` less the
+       2 cycles that the start takes to reach the lanes),
+       ``bol_readout_chk.a_fold_after_capture``, ``a_walk_after_fold``,
+       ``a_start_after_walk``, ``a_walk_in_order``,
        ``a_walk_bounded``, ``test_readout::test_readout_matches_model`` (zero
        residuals from empty and dense data take the same cycles)
      - At the top level only the independence from the data is checked,
-       not the cycle count.
+       not the cycle count. The 2 cycles from the decoder's start to the
+       lanes are checked at the top level by
+       ``bol_top_chk.start_crosses_border``.
    * - SPEC-RO-3
      - ``test_readout::test_readout_limit_reached``,
        ``test_readout_limit_written_in_reception``,
@@ -2586,7 +2892,10 @@ properties are ``checker.property``.
        operators), ``test_small_codes``, ``test_toggle_bursts``, correction
        output ``cor_output_tests::readout_traffic`` and ``readout_order``,
        ``bol_cor_output_chk.parity_count`` and ``parity_lane_order``,
-       ``bol_readout_chk.a_x_beats_first`` and ``a_beats_counted``
+       ``bol_readout_chk.a_x_beats_first`` and ``a_beats_counted``,
+       ``bol_readout_lane_chk.a_queue_no_overflow``,
+       ``a_drain_one_per_bank``, ``a_drain_lowest_first``,
+       ``a_drain_within_last`` and ``a_drain_progress``
      -
    * - SPEC-RO-5
      - ``test_readout::test_loader_logical_masks``,
@@ -2601,7 +2910,8 @@ properties are ``checker.property``.
        ``test_readout::test_readout_under_output_stall`` (rounds sent right
        behind the readout), ``test_load_and_frame_clear_around_readout``,
        ``bol_readout_chk.a_clear_at_end``, ``a_clear_then_idle``,
-       ``a_done_with_clear``, readout unit ``test_readout`` (every test)
+       ``a_done_with_clear``, readout unit ``test_readout`` (every test),
+       ``test_border::test_readout_after_clear_and_readout``
      -
    * - SPEC-RO-7
      - The scoreboard's tail bound in every unstalled readout whose lanes
@@ -2670,9 +2980,9 @@ bounded one, and its depth is given below.
    * - ``bol_readout_lane``
      - The toggle queue never overflows (``queue_no_overflow``)
      - PDR, unbounded
-     - ``MAX_QUBITS`` 16, ``MAX_GENS`` 8. Assumes that at most six toggles
-       reach the queue after the last cycle in which room was shown (see
-       below).
+     - ``MAX_QUBITS`` 16, ``MAX_GENS`` 8, a queue of twelve toggles.
+       Assumes that at most ten toggles reach the queue after the last
+       cycle in which room was shown (see below).
      - ``make formal``
    * - ``bol_cor_output`` ``prove`` and ``cover``
      - Every correction beat of a lane leaves before its status beat, the X
@@ -2721,7 +3031,7 @@ bounded one, and its depth is given below.
      - ``make formal``
    * - ``bol_collector`` ``prove_full``
      - As ``prove``
-     - BMC, 13 cycles
+     - BMC on Bitwuzla, 13 cycles
      - ``MAX_GENS`` 4 (four probes), otherwise as above.
      - ``make formal-full``
    * - ``bol_collector`` ``cover_full``
@@ -2876,7 +3186,8 @@ guarantees:
      - A frame clear takes effect between rounds (SPEC-RND-8) and never
        meets a round start.
    * - ``room_fits``
-     - The output FIFO never reports more room than its 32 entries.
+     - The lane's room count never exceeds the 36 entries of its output
+       FIFO (SPEC-OUT-4).
    * - ``no_table_write``
      - A code load waits for an idle block, so the tables do not change
        while the lane decodes. The harness preloads the tables instead.
@@ -2970,10 +3281,10 @@ assumes that each generator keeps one pair of candidate buckets, which the
 hash functions of the specification give. The lane proof assumes the
 interface rules in the table below and, in its deep tasks, the narrowed
 inputs described next. The hash set and tracker proofs have no bound. The
-lane proof runs to 80 cycles in ``parts_prove`` (165 s) and
-``parts_room_prove`` (869 s), and to 27 cycles in ``parts_free_prove``
-(74 s). The depths and run times of the engine, selector and commit proofs
-are given with their tasks.
+lane proof runs to 80 cycles in ``parts_prove`` and
+``parts_room_prove``, and to 27 cycles in ``parts_free_prove``. The depths
+of the engine, selector and commit proofs are given with their tasks, and
+the run times of every task under Results.
 
 The lane proof still cannot leave every input free to that depth. With
 the hash set stand-in free in every grant, or the output room free in every
@@ -3042,10 +3353,14 @@ the properties, the invariants that the set keeps between any two cycles:
 - Every forwarded write is in the rows, on one way, with its generator, and
   no two forwarded writes share a bucket.
 - While the grant stage holds a vector, each lane carries its generator's
-  own two buckets, the stage rows agree with the set at every way that they
-  show valid, the stage rows merged with the forwarded writes are exactly
-  the set's rows of those buckets, and the stored bucket comparisons of
-  every pair of lanes match the buckets.
+  own two buckets, the stage rows, which each lane takes late from a read
+  and a kept copy, agree with the set at every way that they show valid,
+  and the stage rows merged with the forwarded writes are exactly the set's
+  rows of those buckets. The pair bucket comparisons are made in the grant
+  cycle from the stage's bucket flops.
+- For every valid forwarded write, the registered match of its generator
+  with each stage lane's generator equals the compare of the two generators
+  (``a_forward_same``).
 - Before a fill, every inserted generator is either queued or waiting in
   an insert vector of the grant stage, and every such waiting generator was
   inserted (``owed_pending``, ``pending_owed``).
@@ -3055,10 +3370,16 @@ a copy of the set whose grant no longer holds back a lane whose bucket an
 earlier lane fills. Its induction failed on four of the assertions, so the
 task did not pass.
 
-The toggle queue proof of ``bol_readout_lane`` assumes that at most six
-toggles reach the queue after the last cycle in which it showed room. This
-is read from the lane's handling of seeds and commits and is not proved on
-the lane. With twelve such toggles the proof fails.
+The toggle queue proof of ``bol_readout_lane`` assumes that at most ten
+toggles reach the queue of twelve after the last cycle in which it showed
+room. Six of them come from the lane's handling of seeds and commits: a
+correction beat of up to four seeded qubits after the room test, and two
+toggles in flight behind it. This is read from the lane's RTL and is not
+proved on the lane. The other four come from the border, because the room
+reaches the lane ``BOL_BORDER_IN`` cycles late and each toggle comes back
+``BOL_BORDER_OUT`` cycles late, at most one per cycle. That a larger count
+makes the proof fail was shown only on the earlier queue of eight, which
+failed with twelve such toggles.
 
 Each property is also a concurrent assertion in a bound checker, so it runs
 in every simulation: the invariants in ``bol_lane_chk``, progress in
@@ -3070,8 +3391,8 @@ hash set's in
 ``a_nothing_lost``, ``a_full_when_full``, ``a_entries_queued``,
 ``a_entry_count``, ``a_free_way``, and the induction invariants as
 ``a_rows_match``, ``a_owed_pending``, ``a_home_bucket``,
-``a_forward_in_rows`` and ``a_stage_view``), the output order in
-``bol_cor_output_formal_chk``, and the queue in ``bol_readout_chk``
+``a_forward_in_rows``, ``a_forward_same`` and ``a_stage_view``), the
+output order in ``bol_cor_output_formal_chk``, and the queue in ``bol_readout_chk``
 (``a_queue_no_overflow``). Only ``frame_syndrome_is_code`` has no bound
 form, because it needs the code. The tracker test ``test_tracker_random``
 checks it instead. In simulation the hash set's buckets come from the
@@ -3188,14 +3509,91 @@ result, so the gain is positive.
 Results
 ~~~~~~~
 
-The last runs gave these results. ``make formal`` was run on two cores
+Since the lane borders were added, the tasks of ``make formal`` have been
+run in parts, and ``make formal`` has not been run as a whole. Eight of its
+fourteen tasks were run with ``scripts/run_formal.py``, two at a time, on
+the RTL with the borders but before the walk kept its next word in
+``word_pick_reg`` and the hash set took its stage rows by a late choice per
+lane ("borders" in the table). They passed in 381 s. The collector and hash
+set tasks were then run again on the present RTL with SymbiYosys, two at a
+time, and the toggle queue proof alone on the present files of the readout
+lane ("present"). Every task passed.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 20 30 20
+
+   * - Task
+     - RTL
+     - Result
+     - Run time
+   * - ``bol_tracker``
+     - borders
+     - proved (k-induction)
+     - 9 s
+   * - ``bol_lane`` ``parts_prove``
+     - borders
+     - 80 cycles, no assertion fails
+     - 218 s
+   * - ``bol_lane`` ``parts_free_prove``
+     - borders
+     - 27 cycles, no assertion fails
+     - 130 s
+   * - ``bol_commit`` ``prove``
+     - borders
+     - proved (k-induction)
+     - 194 s
+   * - ``bol_selector`` ``prove``
+     - borders
+     - 8 cycles, no assertion fails
+     - 74 s
+   * - ``bol_cor_output`` ``prove``
+     - borders
+     - 12 cycles, no assertion fails
+     - 36 s
+   * - ``bol_cor_output`` ``cover``
+     - borders
+     - a round close at step 5
+     - 1 s
+   * - ``bol_hash_set`` ``prove``
+     - borders
+     - proved (k-induction)
+     - 52 s
+   * - ``bol_hash_set`` ``prove``
+     - present
+     - proved (k-induction), ``a_forward_same`` included
+     - 35 s
+   * - ``bol_hash_set`` ``cover``
+     - present
+     - lookup answer and replay at step 3, set fill at step 7
+     - 5 s
+   * - ``bol_collector`` ``prove``
+     - present
+     - 13 cycles, no assertion fails
+     - 36 s
+   * - ``bol_collector`` ``cover``
+     - present
+     - walk end at step 10, sweep end at step 12
+     - 13 s
+   * - ``bol_readout_lane``
+     - present
+     - proved (PDR), queue of twelve, ten toggles assumed
+     - 3 s
+
+The lane tasks read the walk, which has changed since their run, so no lane
+task has been run on the present RTL. The commit's and the selector's
+covers, and the tasks of ``make formal-full`` other than the four-generator
+collector tasks, were not run on the RTL with the borders.
+
+The table below gives the runs made before the lane borders, except the
+four-generator collector tasks, which were run on the RTL with the borders
+before the walk's change, two at a time. ``make formal`` was run on two cores
 (``taskset -c 5,6``, ``FORMAL_JOBS=2``) of an eight-core machine shared with
-other jobs (load average about 27), and the four-generator collector tasks
-alone, one core each. Run times are wall-clock times under that load. The
-lane tasks were run one at a time with ``scripts/run_formal.py --task``,
-``cover_commits`` with SymbiYosys directly, with up to three of them at
-once on the shared eight-core machine (load average about 15). The solver
-times are the model checker's own figures.
+other jobs (load average about 27). Run times are wall-clock times under that
+load. The lane tasks were run one at a time with
+``scripts/run_formal.py --task``, ``cover_commits`` with SymbiYosys directly,
+with up to three of them at once on the shared eight-core machine (load
+average about 15). The solver times are the model checker's own figures.
 
 .. list-table::
    :header-rows: 1
@@ -3239,10 +3637,9 @@ times are the model checker's own figures.
      - 10 s
    * - ``bol_collector`` ``prove_full``
      - 13 cycles
-     - not finished: no assertion fails in steps 0 to 11, reached after
-       1,099 s of solver time; step 12 was still open 20 minutes later,
-       when the run was stopped
-     - 39 minutes, stopped
+     - no assertion fails (Bitwuzla)
+     - 527 s, of which 6.7 minutes for step 12 (load average about 11);
+       410 s on a lightly loaded machine
    * - ``bol_collector`` ``cover_full``
      - 13 cycles
      - walk end at step 10, sweep end at step 12
@@ -3331,20 +3728,23 @@ caught it (below).
 
 The hash set proof has no bound, so it holds across the first fill (step 7
 from reset in the cover) and every later one. The collector's bounds reach
-their events. At two generators the first walk epoch that dispatches a
-generator ends at step 12 and the first epoch that falls back to a sweep
-ends at step 14, both inside the 15 cycles of the CI proof. At four
-generators on the present RTL the same events come at steps 12 and 14 as
-well (a cover run to 14 cycles did not reach the sweep), so the
-four-generator tasks also run to 15 cycles. The four-generator proof has
-not been run to its end: the AIG engine finished step 12 after 9 minutes
-and had not finished step 13 after 9 more, when the run was stopped, so
-its run time is not known. Earlier runs of the
-four-generator proof with the SMT solver reached a 600 s time-out in step
-11 of 14, which is why CI runs the two-generator build with the AIG
-engine. Beyond these bounds the collector
-is checked only in simulation, and no epoch is proved that needs a second
-probe vector for its sweep.
+their events. At two and at four generators the first walk epoch that
+dispatches a generator ends at step 10 and the first epoch that falls back
+to a sweep ends at step 12, both inside the 13 cycles of the proofs, as the
+cover tasks show. The four-generator proof holds ``dispatch_in_epoch``,
+``dispatch_once``, ``dispatch_in_range``, ``dispatch_expected``,
+``done_in_epoch`` and ``dispatch_all`` for every check-to-generator table,
+geometry of up to four generators and checks and input sequence, with the
+same hash-set stand-in as the two-generator proof. It runs on the Bitwuzla
+solver through SymbiYosys's SMT flow, because the AIG engine had not
+finished step 12 after 20 minutes, Boolector took 2.7 minutes for step 10
+alone, and PDR gave no unbounded result in 25 minutes. Each step costs
+about four times the one before, so 14 cycles were not tried. Two
+deliberate faults on copies of the walk (the sweep leaving out the highest
+generator, and generator 1) failed the Bitwuzla proof at steps 9 and 10.
+The proofs do not cover an epoch that ends past step 12, a second fill
+within one round, or a sweep that needs a second probe vector. Beyond
+these bounds the collector is checked only in simulation.
 
 In the lane, the first selection starts at step 22, the first commit
 completes at step 31, the second at step 56, and the selection after it,
@@ -3560,9 +3960,13 @@ difference. The run was stopped, the script is not committed, and the row
 stays waived.
 
 Three rows are proved equivalent by eqy at the test-size build: M21, M24
-and M39 (below). The fingerprints recorded in ``proved.tsv`` match the
-committed files. M24 was proved again after the host registers and the
-table loader were split into smaller modules, because its script reads
+and M39 (below). Their fingerprints in ``proved.tsv`` were recorded before
+the lane borders, and none of them matches the present files. Each proof
+reads ``rtl/bol_defs.vh``, which the borders changed, and the proof of M39
+also reads the walk and the hash set, which changed after the borders.
+Until ``make mutants-prove`` is run again and its record committed,
+``make mutants-ci`` counts the three rows as survivors and fails. M24 was
+proved again after the host registers and the table loader were split into smaller modules, because its script reads
 their files. M39 was run again alone in full mode after the two-stage
 hash-set probe and the split of the collector (``python3
 scripts/run_mutants.py --ids M39 --record``). Its test did not kill it and
@@ -3608,11 +4012,14 @@ Results
 
 ``dv/mutants/results.tsv`` holds the latest recorded result of every row,
 written by the script. The whole table of 42 rows was last run in CI mode
-(test-size build, seed 1, budget 5,400 s). In that run 38 rows were killed,
+(test-size build, seed 1, budget 5,400 s) on the RTL before the lane
+borders. In that run 38 rows were killed,
 M21, M24 and M39 were equivalent by their recorded proofs, and M46 was
 waived. None survived or was undecided, and every baseline run passed. The
 run took 1,290 seconds of wall time with two mutants at once, on a machine
-shared with other jobs.
+shared with other jobs. A lookup of every row's line in the present RTL,
+without a run, found 13 rows moved, which the runner follows, and none
+gone.
 
 The table loader, host registers, BP check processor and collector were
 then split into smaller files. The rows on those files were moved to their
