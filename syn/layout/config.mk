@@ -70,9 +70,12 @@ endif
 # column-to-generator RAM macros placed side by side at the die's top edge,
 # and global routing stopped there with 1,815 nets to take across an edge
 # of 1,377 tracks. A wider halo keeps the macros further apart and further
-# from the edge.
+# from the edge. With 5 um, the lane with its border registers placed two
+# qubit-to-check RAM macros so that an M5 supply stripe jogged between
+# them and left a VDD and a VSS piece too close, the one DRC violation of
+# that layout, so the halo is 6 um.
 ifeq ($(DESIGN_NAME),$(PNR_LANE_BLOCK))
-export MACRO_PLACE_HALO = 5 5
+export MACRO_PLACE_HALO = 6 6
 endif
 
 # Lane block hold margin
