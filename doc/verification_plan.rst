@@ -444,46 +444,50 @@ more than twice the CPU time.
 Measured CI time
 ~~~~~~~~~~~~~~~~
 
-``.ci/run`` was run on the RTL and tests before the lane borders and
-``test_border`` were added, so the figures below are not those of the present
-tree. It ran in clean clones with an empty HOME and a cold ccache, on a
-six-core machine: once on all six, of commit de3b981, while other runs of the
-team (a formal task, two simulations at low priority and synthesis) shared the
-machine, and once on two cores (``taskset -c 0,1``), of commit 80d30d0, which
-differs from it only in a comment of ``tools/flow.mk``, while a synthesis run
-was kept on the other four.
+``.ci/run`` was run on the present tree (commit 97b7fcf, whose later commits
+change only documents, layout settings and the tools notes) in a clean
+clone with an empty HOME and a cold ccache, on an eight-core machine that
+also ran two layouts, an equivalence check and full-size simulations, so
+its times are longer than on an idle machine. Every target passed: 583
+tests, coverage 98.1% of lines and 99.0% of branches with 40 of 40 cover
+points, 14 formal tasks, and the mutant table with 38 killed, 3 proved
+equivalent and 1 waived. A two-core run of this tree was not made. The last
+two-core run, before the lane borders, took 2,063 s, and the lane border
+tests and the window model's tests add about 180 s of one core's time to
+``make test``.
 
 .. list-table::
    :header-rows: 1
    :widths: 40 30 30
 
    * - Target
-     - Two cores (s)
-     - Six cores (s)
+     - Two cores, before the lane borders (s)
+     - Eight cores, loaded, present tree (s)
    * - ``make lint``
      - 86
-     - 45
+     - 101
    * - ``make test``
      - 1,353
-     - 585
+     - 1,203
    * - ``make elab``
      - 4
-     - 5
+     - 10
    * - ``make coverage``
      - 1
-     - 1
+     - 2
    * - ``make formal``
      - 196
-     - 103
+     - 196
    * - ``make mutants-ci``
      - 421
-     - 244
+     - 526
    * - ``.ci/run`` in all
      - 2,063 (34 minutes)
-     - 984 (16 minutes)
+     - 2,043 (34 minutes)
 
-Both runs passed every target. ``make test`` passed 535 tests with none
-failed (2,652 s of CPU over its suites in the two-core run), ``make
+The runs before the lane borders passed every target too. ``make test``
+passed 535 tests with none failed (2,652 s of CPU over its suites in the
+two-core run), ``make
 coverage`` counted 2,028 of 2,070 lines (98.0%), 1,006 of 1,016 branches
 (99.0%) and 36 of 36 cover points, ``make formal`` passed its 14 tasks,
 and ``make mutants-ci`` killed 38 rows, found 3 proved equivalent (M21,
