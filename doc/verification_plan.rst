@@ -3643,7 +3643,10 @@ average about 15). The solver times are the model checker's own figures.
      - 13 cycles
      - no assertion fails (Bitwuzla)
      - 527 s, of which 6.7 minutes for step 12 (load average about 11);
-       410 s on a lightly loaded machine
+       410 s on a lightly loaded machine; on the present RTL, with the
+       walk's picked word in a register, 416 s on a loaded machine, and
+       ``cover_full`` reached the walk end at step 10 and the sweep end at
+       step 12 in 37 s
    * - ``bol_collector`` ``cover_full``
      - 13 cycles
      - walk end at step 10, sweep end at step 12

@@ -138,9 +138,9 @@ Layout and Measured results). `make test-case3-full` and
 `make test-readout-196` were run on the border RTL before the collector's
 two cuts and BP's reserve floor. Not run on the current RTL:
 `make test-case4-full`, `make synth-cells`, `make pnr-unit`,
-`make formal-full` beyond the 14 tasks of `make formal` (the
-four-generator collector proof passed on the border RTL before the
-collector's cuts, see the verification plan), `make model-figures` (the
+`make formal-full` beyond the 14 tasks of `make formal` and the
+four-generator collector proof (416 s), `make gate-sim-four-state`,
+`make model-figures` (the
 model's BP figures use a reserve of 300, which the reserve floor does not
 touch) and a two-core CI run.
 
@@ -243,14 +243,14 @@ test module names the model of each of its tests.
 | BP pre-decoder alone (2,048 qubits), slow corner | no negative slack | +21 ps (estimate), 488,666 cells, no endpoint with negative slack in the whole-netlist timing | `make synth-units` |
 | Readout decoder alone (2,048 qubits, 256 operators), slow corner | no negative slack | +60 ps (estimate), 357,245 cells, no endpoint with negative slack in the whole-netlist timing (35 endpoints at up to -64.8 ps before the toggle queue planned its drain at the push) | `make synth-units` |
 | Mutant table (42 one-line faults, deliberate test bugs on copies of the RTL) | every row killed, or proved equivalent, at most two waived | 38 killed, 3 proved equivalent (M21, M24 and M39, proved again on the current RTL by `make mutants-prove` in 1,544, 884 and 921 s), 1 waived (M46), none survived or undecided; 526 s on eight loaded cores | `make mutants-ci` |
-| Synthesized layout build (the lane's netlist, 484,914 cells, for both lanes and the top's, 368,265, as `make pnr` synthesizes them), reset from unknown state in the simulator with the kit's cell models, four states | every control output known after reset | the 11 valid, ready and `irq` outputs known at the end of 16 reset cycles and in each of the 8 cycles after it (only `irq` is unknown before the first edge), 23 s of simulation | `make gate-sim` (`test_reset_from_x`) |
-| Synthesized layout build, three decoded rounds with BP of the 400-qubit code hgp16, compiled two-state model of the netlists with the kit's cell models, every flop drawn at random before reset | bit for bit with the model | 3 rounds checked, 0 mismatches, in 24,324 cycles (the code load took 20,933 of them, as in RTL simulation), 43 s of simulation at 565 cycles per second, after a model build of 42 s with a peak of 8.9 GB | `make gate-sim` (`test_gate_rounds`, hgp16) |
-| Synthesized layout build, three decoded rounds with BP of the 13-qubit code surface3, compiled two-state model | bit for bit with the model | 3 rounds checked, 0 mismatches, in 2,781 cycles (2,581 of them to the end of the code load), 4 s of simulation | `make gate-sim` (`test_gate_rounds`, surface3) |
-| Synthesized layout build, three decoded rounds of surface3, four states | bit for bit with the model | 3 rounds checked, 0 mismatches, in 2,780 cycles, 948 s of simulation at 2.9 cycles per second, 968 s in all with a peak of about 8.4 GB | `make gate-sim-four-state` |
+| Synthesized layout build (the lane block's netlist, 487,430 cells, for both lanes and the top's, 381,691, as `make pnr` synthesizes them), reset from unknown state in the simulator with the kit's cell models, four states | every control output known after reset | no control output unknown at the end of 16 reset cycles or in any of the 8 cycles after it | `make gate-sim` (`test_reset_from_x`) |
+| Synthesized layout build, three decoded rounds with BP of the 400-qubit code hgp16, compiled two-state model of the netlists with the kit's cell models, every flop drawn at random before reset | bit for bit with the model | 3 rounds checked, 0 mismatches, 83 s of simulation after a model build of 52 s with a peak of 9.1 GB | `make gate-sim` (`test_gate_rounds`, hgp16) |
+| Synthesized layout build, three decoded rounds with BP of the 13-qubit code surface3, compiled two-state model | bit for bit with the model | 3 rounds checked, 0 mismatches, 12 s of simulation | `make gate-sim` (`test_gate_rounds`, surface3) |
+| Synthesized layout build, three decoded rounds of surface3, four states | bit for bit with the model | on the netlists before the lane borders: 3 rounds checked, 0 mismatches, in 2,780 cycles, 968 s in all; not run on the current netlists | `make gate-sim-four-state` |
 | CI time, `.ci/run` in a clean clone with an empty HOME | 90 minutes on two cores, about 30 on eight | 2,043 s (34 minutes) on eight cores shared with two layouts, an equivalence check and full-size simulations, every target passed (583 tests); a two-core run of this tree was not made, and the last one, before the lane borders, took 2,063 s; targets in the verification plan, Measured CI time | `.ci/run` |
 | Line and branch coverage of the shipped RTL over the CI tests, unit benches and top level | 90% of lines and of branches, every cover point hit | 2,174 of 2,216 lines (98.1%) and 1,030 of 1,040 branches (99.0%), with the exclusions and their reasons in `dv/cover/exclusions.tsv`; 40 of 40 cover points hit, `cp_bp_off_by_register` in the BP unit testbench only; the full-size models are not instrumented | `make coverage` (after `make test`, 583 tests passed) |
 | Formal proofs in CI (`make formal`, 14 tasks) | proved, depth stated, every cover reached | SPEC-INV-1 on the tracker, the readout toggle queue and the hash set (no generator twice, no bucket past four, forwarded rows) proved without a bound; collector exactly once bounded to 13 cycles at two generators, with its first dispatching epoch (step 10) and first sweep fallback (step 12) inside the bound; output order bounded to 12 cycles; a commit toggles exactly its subset's frame bits and covered checks, with the tracker, proved without a bound; the selector names the best entry since the last clear, bounded to 8 cycles; every cover reached within its proof's depth; the lane's invariants by parts (below); all 14 tasks passed on the current RTL in CI's run (195 s on eight loaded cores) | `make formal` |
-| Scoring engine's best subset, rank and gain for any weight-4 adjacency entry (16 checks) | proved, depth stated | proved without a bound (k-induction, depth 8), 637 s; the selector on two generators bounded to 10 cycles, 110 s | `make formal-full` |
+| Scoring engine's best subset, rank and gain for any weight-4 adjacency entry (16 checks) | proved, depth stated | proved without a bound (k-induction, depth 8), 637 s; the selector on two generators bounded to 10 cycles, 110 s; both on the RTL before the lane borders; the four-generator collector proof passes its 13 cycles on the current RTL (Bitwuzla, 416 s) | `make formal-full` |
 | Lane invariants and progress by parts (one six-qubit CSS code with weight-4 generators, one engine; the scoring engine, selector and hash set replaced by stand-ins that keep the rules of their own proofs) | proved, depth stated | no assertion fails to 80 cycles in one round from reset with one fill or held-back lane of the hash set (102 s) or with one stretch of short output room (578 s), and to 27 cycles with every input free (51 s), the lane's registered `idle` flag equal to its clean state among the assertions; the covers reach a deadline stop (step 6), a sweep fallback (12), the first selection (22), the first commit (31), the second commit (56) and the selection after it (70) in 348 s; with the real engine and selector a guided round reaches the commits at steps 32 and 56 and the selection after the second at 70 (244 s) | `make formal` (`parts_prove`, `parts_free_prove`), `make formal-full` |
 
 The clock result of the full build is the timing of the whole netlist
@@ -473,7 +473,7 @@ each must fail with, so that `make test` counts them apart from new failures.
 | A buffered round starts 4 cycles after the lanes finish | The lanes' idle flags cross the border before the next start does, so a round waiting in the round buffer starts 4 cycles after both lanes are done, where it started in the same cycle before the borders (SPEC-RND-9). No target is affected: use case 2 streams at 533 cycles with no overrun, and use case 1 sends each round after the last status |
 | Unit layouts not taken on the current RTL | `make pnr-unit` was not run on the current RTL, and the figures of release 1.0 were taken out (see Layout, Unit by unit) |
 | Cells by unit from the RTL before the lane borders | `make synth-cells` was not run again (see Cells by unit) |
-| Gate-level rounds of the 400-qubit code in two states only | The rounds tests of `make gate-sim` run on a compiled two-state model of the netlists, so an unknown value that reaches an output during a round cannot show there. The reset check and `make gate-sim-four-state`, the 13-qubit rounds, run in four states. The four-state simulator took about 2.9 cycles per second on this netlist, so the 400-qubit rounds (24,324 cycles) would take about 2.3 hours in it and were not run |
+| Gate-level rounds of the 400-qubit code in two states only | The rounds tests of `make gate-sim` run on a compiled two-state model of the netlists, so an unknown value that reaches an output during a round cannot show there. The reset check and `make gate-sim-four-state`, the 13-qubit rounds, run in four states; the reset check passed on the current netlists, and `make gate-sim-four-state` was last run on the netlists before the lane borders. The four-state simulator took about 2.9 cycles per second on that netlist, so the 400-qubit rounds (24,324 cycles) would take about 2.3 hours in it and were not run |
 | Lane proof of SPEC-INV-2 and SPEC-INV-3 narrowed | The lane proof by parts holds the second commit and the rescore after it (80 cycles) only for one round from reset, with at most one fill or held-back lane of the hash set or one stretch of short output room, never both. With every input free it reaches 27 cycles, which hold the first selection but no commit. Either choice left free in every cycle made each step cost about twice the one before. The proof rests on the rules of the scoring engine and selector, which their own proofs show on the real units, is on one fixed code, and uses the hash-set stand-in, whose rules the unbounded hash set proof shows the real set keeps. |
 | Readout toggle queue proof rests on an assumption | The proof that the twelve-entry queue never overflows assumes that at most ten toggles reach it after the last cycle in which it showed room (six from the lane's handling of seeds and commits, four for the border's round trip), which is read from the lane and the border and is not proved on the lane. A bound assertion checks the queue in every test |
 | Output credits of a two-beat commit not reached at the top level | The codes of the top-level tests never commit more than four qubits, so the border tests reach a commit one and two entries short of its room, a seed and a status, but never a commit that needs two beats and its status |
