@@ -321,6 +321,10 @@ tool-gate-rounds-four-state: tool-gate-inputs
 EQ_DIR = $(PNR_DIR)/eq
 EQ_WALL_S ?= 1800
 EQ_LIBS = $(ASAP7_SLOW_LIBS) $(ASAP7_MACRO_LIBS)
+# The top's units take their reset from registers behind rst_n, so its
+# check holds rst_n low for the first cycles, in which those registers load
+# the reset (eqcheck left the job without it at no answer, exit 2).
+EQ_RESET_bol_top = rst_n
 
 .PHONY: tool-eq
 tool-eq:
@@ -348,6 +352,7 @@ tool-eq:
 	  echo "coarse_cells: true"; \
 	  echo "clock: ['clk']"; \
 	  echo "hints: ['in/stages']"; \
+	  if [ -n "$(EQ_RESET_$(PNR_UNIT))" ]; then echo "reset: {$(EQ_RESET_$(PNR_UNIT)): 0}"; echo "reset_cycles: 4"; fi; \
 	  echo "report_json: 'report.json'"; \
 	  echo "budget_wall_s: $(EQ_WALL_S)"; \
 	  echo "threads: $(PNR_THREADS)"; } > $(EQ_DIR)/job.yaml
