@@ -340,7 +340,7 @@ the last column.
 | Block | Cells | Area (um2) | Setup WNS/TNS, WC | Hold WNS/TNS, WC | Setup WNS/TNS, BC | Hold WNS/TNS, BC | DRC, unrouted nets | Equivalence |
 |---|---|---|---|---|---|---|---|---|
 | `bol_lane_border` (MAX_QUBITS 512, MAX_GENS 256, NUM_ENGINES 2, HAS_BP 1, HAS_READOUT 1, 154 RAM macros, 6 um macro halo), as `bol_lane_border__900e30309eb211e1` | 639,961 | 113,709.2 | +155.8 / 0 ps | +61.6 / 0 ps | +920.2 / 0 ps | +7.4 / 0 ps | 0, 0 | equivalent |
-| `bol_top` (`PARAMS_layout`, two lane blocks) | 560,502 | 648,539.8 | +244.8 / 0 ps | +43.9 / 0 ps | +587.1 / 0 ps | +9.0 / 0 ps | 0, 0 | @@EQ_TOP@@ |
+| `bol_top` (`PARAMS_layout`, two lane blocks) | 560,502 | 648,539.8 | +244.8 / 0 ps | +43.9 / 0 ps | +587.1 / 0 ps | +9.0 / 0 ps | 0, 0 | not proved: no answer (exit 2) in two attempts |
 
 Cells and area count every placed cell but taps and fillers, after repair
 and clock tree synthesis, and include the RAM macros (and, at the top, the
@@ -375,7 +375,12 @@ lanes as boxes. Laid out with the lane block of the row above, its clock
 tree reaches the top's flops and the lane blocks' clock pins between 400.2
 and 923.6 ps (skew 523.5 ps), and the repairs put in 89,737 hold buffers
 after the tree and 55,755 after global routing. Its layout steps took
-10 minutes on six threads, with a peak of 7.7 GB in a step.
+10 minutes on six threads, with a peak of 7.7 GB in a step. `make eq`'s
+check of the top (`make tool-eq PNR_UNIT=bol_top`) ended with no answer
+(exit 2) twice: first with 1,426 registers left without a partner, and
+then with `rst_n` held low for the first four cycles, because the top's
+units take their reset from registers behind the port. The routed lane is
+proved equal to its RTL, the routed top is not.
 
 Every signal between a lane and the shared units now leaves a register and
 enters one, so the paths across the border hold no logic, and the reset
@@ -467,7 +472,7 @@ each must fail with, so that `make test` counts them apart from new failures.
 
 | Item | Reason |
 |---|---|
-| Whole-block layout run outside CI, its figures taken step by step | `make pnr` and `make eq` were not run as one command on the current RTL: their steps were run as make targets in separate build folders, and the top's GDS merge was run again after the disk filled during it (see Layout). The earlier whole-block miss at the slow corner is closed by the border registers |
+| Routed top not proved equal to its RTL | The equivalence check of the routed top with the lanes as black boxes ended with no answer (exit 2) in both attempts on the current RTL, the second with the reset held for four cycles. Before the border registers the same check proved the top equal over 1,937 compare points in about 2 minutes. The routed lane block is proved equal. `make pnr` and `make eq` were not run as one command: their steps were run as make targets in separate build folders, and the top's GDS merge was run again after the disk filled during it (see Layout) |
 | Sliding-window decoding not built | The first of the later work. The RTL has none of it: no window register, layers, measurement flips or window beat. Its reference model (`dv/model/window.py`, at `W = 1` equal to the single-shot model on every output bit), circuit-level noise from stim and a benefit study are in `dv/model`. The study (`make model-window`, 2,000 shots a point, 400-qubit code, shots of 10 rounds and a readout) misses the plan's target at every point: with BP off `W = 1` failed 1,683, 1,995 and 2,000 shots at `p` = 0.05%, 0.1% and 0.2%, against 1,893, 2,000, 2,000 at `W = 2` and 1,912, 2,000, 2,000 at `W = 3`; with BP on 1,097, 1,838, 2,000 at `W = 1` against 1,866, 1,997, 2,000 and 1,887, 1,997, 2,000. The circuit noise as the plan states it gives about 9, 17 and 31 detection events per lane per round, so single shot already fails most shots, and in the window a measurement error can leave its events in layers that no one candidate joins, so SSF stops with a residual that a single-shot decode would have cleared. The plan's window order is not yet shown to help under this noise |
 | Full build meets the clock with little margin (`make synth`) | Two runs on the current RTL list no endpoint with negative slack and meet the estimate by 9 ps. Unrelated changes have moved paths across the clock before: the border registers, which touched no collector logic, put 14 collector endpoints at up to -64.0 ps until the collector's two cuts |
 | A buffered round starts 4 cycles after the lanes finish | The lanes' idle flags cross the border before the next start does, so a round waiting in the round buffer starts 4 cycles after both lanes are done, where it started in the same cycle before the borders (SPEC-RND-9). No target is affected: use case 2 streams at 533 cycles with no overrun, and use case 1 sends each round after the last status |
