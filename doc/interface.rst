@@ -29,6 +29,8 @@ Parameter           Values      Meaning
 ``HAS_BP``          0, 1        BP pre-decoder present. ``MAX_QUBITS`` must
                                 then be a multiple of 128.
 ``HAS_READOUT``     0, 1        Readout decoder present
+``HAS_WINDOW``      0, 1        Window decoding present, so that WINDOW
+                                accepts ``W = 2``
 ``MAX_LOGICALS``    64, 128,    Largest ``k`` the logical mask table holds
                     192, 256    (used only with ``HAS_READOUT``)
 ``AXI_ID_W``        1 to 8      Width of the AXI4 ID signals
@@ -123,7 +125,8 @@ Address   Name                 Access  Reset         Fields
 ========  ===================  ======  ============  ===============================
 0x00      ID                   RO      0x424F4C01    Build identifier
 0x04      FEATURES             RO      build         Bit 0 BP present, bit 1 readout
-                                                     present, bits 6:4 engines per
+                                                     present, bit 2 window present,
+                                                     bits 6:4 engines per
                                                      lane, bits 15:8 deadline guard
                                                      ``G`` in cycles, bits 24:16
                                                      ``MAX_LOGICALS`` (0 without
@@ -167,6 +170,9 @@ Address   Name                 Access  Reset         Fields
                                                      lane
 0x70      ERRORS               RW1C    0             Sticky error flags, see below
 0x74      IRQ_ENABLE           RW      0             Bits 8:0, one per ERRORS bit
+0x78      WINDOW               RW      0x00010001    Bits 1:0 pending ``W``, bits
+                                                     17:16 effective ``W``, see
+                                                     below
 ========  ===================  ======  ============  ===============================
 
 The counters are 32 bits wide and wrap. COUNTER_CLEAR zeroes all seven in
@@ -317,6 +323,50 @@ Bit  Name               Event
                         can take an interrupt per readout.
 8    READOUT_LIMIT      A lane stopped a readout at the readout limit
 ===  =================  ========================================================
+
+WINDOW
+~~~~~~
+
+WINDOW sets ``W``, the number of rounds over which the lanes decode
+(specification, section "Window decoding"). ``W = 1`` is single-shot
+decoding, and ``W = 2`` decodes each round together with the last decoded
+round.
+
+=====  =========  ==============================================================
+Bits   Name       Meaning
+=====  =========  ==============================================================
+1:0    PENDING    The last ``W`` accepted, 1 or 2
+17:16  EFFECTIVE  The ``W`` that the lanes decode with, 1 or 2. Read-only.
+=====  =========  ==============================================================
+
+A write with byte strobe 0 set takes PENDING from bits 1:0 and ignores the
+other bits. The value 1, and the value 2 in a build with the window
+(FEATURES bit 2), are accepted with OKAY. Any other value, and 2 in a build
+without the window, is answered with SLVERR and leaves the register
+unchanged. A write without byte strobe 0 changes nothing and is answered
+with OKAY. Reset sets both fields to 1.
+
+A written ``W`` stays pending until the next frame clear, which is one of
+the following:
+
+- the clear of a code load,
+- the FRAME_CLEAR command,
+- the clear at the end of a decoded final readout.
+
+The clear copies PENDING to EFFECTIVE, and every round that starts after
+it is decoded by both lanes with the new ``W``. Rounds that start before it
+keep the old one, so a new ``W`` never applies to part of a shot. A final
+readout is always decoded with ``W = 1``, whatever EFFECTIVE shows.
+
+A frame answered with FRAMING or NO_CODE clears nothing, even when it
+carries the final-readout flag. The pending ``W`` then stays pending, and
+the lanes keep their frame and the syndromes of their last rounds. When the
+readout frame of a shot is refused in this way, you should end the shot
+with FRAME_CLEAR, which also applies the pending ``W``.
+
+To change ``W`` between shots, write WINDOW before the shot's final readout
+ends or before you write FRAME_CLEAR, and read EFFECTIVE to see that it has
+been applied.
 
 Loading a code
 --------------
@@ -858,6 +908,14 @@ readout                                     has sent its parity beats and
 Round against a readout ahead of it         The round waits in its buffer
                                             until the readout has cleared the
                                             frame. Its deadline keeps running.
+WINDOW write against a frame clear          The clear applies the value
+                                            pending before its cycle. A write
+                                            that takes effect in the cycle of
+                                            the clear stays pending until the
+                                            next clear. A WINDOW write
+                                            answered before FRAME_CLEAR is
+                                            written is always applied by that
+                                            clear.
 Reset against any traffic                   Everything in flight is dropped,
                                             see "Reset".
 ==========================================  ===================================
@@ -871,4 +929,5 @@ lanes are idle, the Pauli frame and the frame syndrome of both lanes are
 zeroed in one cycle, FRAME_CLEAR_BUSY falls and frames are accepted again.
 Rounds accepted before the command therefore see the old frame, and rounds
 after it the cleared frame. A final readout clears the frame in the same
-way when it ends (section "Final readout").
+way when it ends (section "Final readout"). Every frame clear also applies
+the pending ``W`` (section "WINDOW").

@@ -205,6 +205,7 @@ localparam [7:0] BOL_REG_READOUTS = 8'h64;
 localparam [7:0] BOL_REG_READOUT_LIMIT_STOPS = 8'h68;
 localparam [7:0] BOL_REG_ERRORS = 8'h70;
 localparam [7:0] BOL_REG_IRQ_ENABLE = 8'h74;
+localparam [7:0] BOL_REG_WINDOW = 8'h78;
 
 localparam [31:0] BOL_BUILD_ID = 32'h424F_4C01;
 
@@ -235,6 +236,12 @@ localparam integer BOL_STS_IDLE = 6;
 localparam integer BOL_STS_UNWRITTEN = 7;
 localparam integer BOL_STS_BAD_GEOMETRY = 8;
 localparam integer BOL_STS_VIOLATION = 9;
+
+// WINDOW register: pending W in the low field, effective W at bit 16
+localparam integer BOL_WINDOW_W = 2;
+localparam integer BOL_WINDOW_EFFECTIVE_LSB = 16;
+localparam [1:0] BOL_WINDOW_SINGLE = 2'd1;
+localparam [1:0] BOL_WINDOW_TWO_LAYERS = 2'd2;
 
 // ERRORS bits, sticky, write one to clear
 localparam integer BOL_ERR_OVERRUN = 0;

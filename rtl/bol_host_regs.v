@@ -51,6 +51,8 @@ module bol_host_regs (
     ev_readout_done,
     ev_readout_limit_x,
     ev_readout_limit_z,
+    window_pending,
+    window_active,
     irq
 );
 
@@ -60,6 +62,7 @@ module bol_host_regs (
   parameter integer HAS_BP = 0;
   parameter integer HAS_READOUT = 0;
   parameter integer MAX_LOGICALS = 256;
+  parameter integer HAS_WINDOW = 1;
 
   // The shared header holds the constants of every unit, so most of them
   // are unused here.
@@ -117,6 +120,8 @@ module bol_host_regs (
   input wire ev_readout_done;
   input wire ev_readout_limit_x;
   input wire ev_readout_limit_z;
+  output wire window_pending;
+  input wire window_active;
   output wire irq;
 
   localparam integer COUNTER_W = 32;
@@ -132,6 +137,7 @@ module bol_host_regs (
 
   // Control and status
   wire geometry_writable;
+  wire window_value_ok;
   wire counter_clear;
   wire refuse_event;
   wire [STATUS_W-1:0] status_value;
@@ -168,6 +174,7 @@ module bol_host_regs (
       .s_axil_rvalid(s_axil_rvalid),
       .s_axil_rready(s_axil_rready),
       .geometry_writable(geometry_writable),
+      .window_value_ok(window_value_ok),
       .read_data(read_data),
       .read_resp(read_resp),
       .write_fire(write_fire),
@@ -182,7 +189,8 @@ module bol_host_regs (
       .NUM_ENGINES(NUM_ENGINES),
       .HAS_BP(HAS_BP),
       .HAS_READOUT(HAS_READOUT),
-      .MAX_LOGICALS(MAX_LOGICALS)
+      .MAX_LOGICALS(MAX_LOGICALS),
+      .HAS_WINDOW(HAS_WINDOW)
   ) u_file (
       .clk(clk),
       .rst_n(rst_n),
@@ -212,7 +220,10 @@ module bol_host_regs (
       .z_gens(z_gens),
       .num_logicals(num_logicals),
       .x_bp_beats(x_bp_beats),
-      .z_bp_beats(z_bp_beats)
+      .z_bp_beats(z_bp_beats),
+      .window_value_ok(window_value_ok),
+      .window_pending(window_pending),
+      .window_active(window_active)
   );
 
   bol_host_regs_control #(

@@ -20,6 +20,7 @@ module bol_host_regs_access (
     s_axil_rvalid,
     s_axil_rready,
     geometry_writable,
+    window_value_ok,
     read_data,
     read_resp,
     write_fire,
@@ -55,6 +56,7 @@ module bol_host_regs_access (
   output wire s_axil_rvalid;
   input wire s_axil_rready;
   input wire geometry_writable;
+  input wire window_value_ok;
   input wire [DATA_W-1:0] read_data;
   input wire [2-1:0] read_resp;
   output wire write_fire;
@@ -133,6 +135,9 @@ module bol_host_regs_access (
         BOL_REG_NUM_LOGICALS, BOL_REG_NUM_QUBITS, BOL_REG_X_GENS, BOL_REG_Z_GENS,
         BOL_REG_BP_BEATS: begin
           bresp_next = geometry_writable ? RESP_OKAY : RESP_SLVERR;
+        end
+        BOL_REG_WINDOW: begin
+          bresp_next = window_value_ok ? RESP_OKAY : RESP_SLVERR;
         end
         default: begin
           bresp_next = RESP_SLVERR;

@@ -29,7 +29,10 @@ module bol_host_regs_file (
     z_gens,
     num_logicals,
     x_bp_beats,
-    z_bp_beats
+    z_bp_beats,
+    window_value_ok,
+    window_pending,
+    window_active
 );
 
   parameter integer MAX_QUBITS = 2048;
@@ -38,6 +41,7 @@ module bol_host_regs_file (
   parameter integer HAS_BP = 0;
   parameter integer HAS_READOUT = 0;
   parameter integer MAX_LOGICALS = 256;
+  parameter integer HAS_WINDOW = 1;
 
   /* verilator lint_off UNUSEDPARAM */
   `include "bol_defs.vh"
@@ -84,6 +88,9 @@ module bol_host_regs_file (
   output wire [BOL_LOGICALS_W-1:0] num_logicals;
   output wire [BOL_BP_BEATS_W-1:0] x_bp_beats;
   output wire [BOL_BP_BEATS_W-1:0] z_bp_beats;
+  output wire window_value_ok;
+  output wire window_pending;
+  input wire window_active;
 
   // Bus responses
   localparam [1:0] RESP_OKAY = 2'b00;
@@ -93,8 +100,8 @@ module bol_host_regs_file (
   localparam integer FEATURES_LOGICALS_LSB = 16;
   localparam [DATA_W-1:0] FEATURES_VALUE =
       ((HAS_READOUT != 0) ? MAX_LOGICALS * (2 ** FEATURES_LOGICALS_LSB) : 0) +
-      BOL_DEADLINE_GUARD * 256 + NUM_ENGINES * 16 + ((HAS_READOUT != 0) ? 2 : 0) +
-      ((HAS_BP != 0) ? 1 : 0);
+      BOL_DEADLINE_GUARD * 256 + NUM_ENGINES * 16 + ((HAS_WINDOW != 0) ? 4 : 0) +
+      ((HAS_READOUT != 0) ? 2 : 0) + ((HAS_BP != 0) ? 1 : 0);
   localparam [DATA_W-1:0] SIZE_VALUE = MAX_GENS * 65536 + MAX_QUBITS;
 
   // Per-round parameters
@@ -131,6 +138,13 @@ module bol_host_regs_file (
   reg [BOL_ERR_W-1:0] irq_enable_reg;
   reg [BOL_ERR_W-1:0] irq_enable_next;
 
+  // Pending window, 1 for two layers
+  reg window_pending_reg;
+  reg window_pending_next;
+  wire [BOL_WINDOW_W-1:0] window_written;
+  wire [BOL_WINDOW_W-1:0] window_pending_value;
+  wire [BOL_WINDOW_W-1:0] window_active_value;
+
   wire [WRITE_W-1:0] merge_mask;
   // No writable field reaches the top byte.
   /* verilator lint_off UNUSEDSIGNAL */
@@ -147,6 +161,13 @@ module bol_host_regs_file (
   // Clear written error bits
   assign errors_cleared = (write_fire && write_addr == BOL_REG_ERRORS) ?
       data_bits[BOL_ERR_W-1:0] : {BOL_ERR_W{1'b0}};
+
+  // Check a written window
+  // Only byte 0 holds the value, so a write without its strobe changes
+  // nothing and is answered with OKAY.
+  assign window_written = write_data[BOL_WINDOW_W-1:0];
+  assign window_value_ok = ~write_strb[0] | (window_written == BOL_WINDOW_SINGLE) |
+      ((HAS_WINDOW != 0) & (window_written == BOL_WINDOW_TWO_LAYERS));
 
   // Merge written bytes
   assign bp_iters_written = (bp_iters_reg & ~merge_mask[BOL_BP_ITERS_W-1:0]) |
@@ -167,6 +188,7 @@ module bol_host_regs_file (
     x_bp_beats_next = x_bp_beats_reg;
     z_bp_beats_next = z_bp_beats_reg;
     irq_enable_next = irq_enable_reg;
+    window_pending_next = window_pending_reg;
 
     if (write_fire) begin
       case (write_addr)
@@ -230,6 +252,11 @@ module bol_host_regs_file (
           irq_enable_next = (irq_enable_reg & ~merge_mask[BOL_ERR_W-1:0]) |
               data_bits[BOL_ERR_W-1:0];
         end
+        BOL_REG_WINDOW: begin
+          if (write_strb[0] & window_value_ok) begin
+            window_pending_next = window_written == BOL_WINDOW_TWO_LAYERS;
+          end
+        end
         default: begin
         end
       endcase
@@ -252,6 +279,7 @@ module bol_host_regs_file (
       x_bp_beats_reg <= {BOL_BP_BEATS_W{1'b0}};
       z_bp_beats_reg <= {BOL_BP_BEATS_W{1'b0}};
       irq_enable_reg <= {BOL_ERR_W{1'b0}};
+      window_pending_reg <= 1'b0;
     end else begin
       flip_cap_reg <= flip_cap_next;
       deadline_reg <= deadline_next;
@@ -267,8 +295,13 @@ module bol_host_regs_file (
       x_bp_beats_reg <= x_bp_beats_next;
       z_bp_beats_reg <= z_bp_beats_next;
       irq_enable_reg <= irq_enable_next;
+      window_pending_reg <= window_pending_next;
     end
   end
+
+  // Window fields as read
+  assign window_pending_value = window_pending_reg ? BOL_WINDOW_TWO_LAYERS : BOL_WINDOW_SINGLE;
+  assign window_active_value  = window_active ? BOL_WINDOW_TWO_LAYERS : BOL_WINDOW_SINGLE;
 
   // Read multiplexer
   always @* begin
@@ -305,6 +338,10 @@ module bol_host_regs_file (
       BOL_REG_READOUT_LIMIT_STOPS: read_data = readout_limit_stops;
       BOL_REG_ERRORS: read_data[BOL_ERR_W-1:0] = errors;
       BOL_REG_IRQ_ENABLE: read_data[BOL_ERR_W-1:0] = irq_enable_reg;
+      BOL_REG_WINDOW: begin
+        read_data[0+:BOL_WINDOW_W] = window_pending_value;
+        read_data[BOL_WINDOW_EFFECTIVE_LSB+:BOL_WINDOW_W] = window_active_value;
+      end
       default: read_resp = RESP_SLVERR;
     endcase
   end
@@ -324,5 +361,6 @@ module bol_host_regs_file (
   assign x_bp_beats = x_bp_beats_reg;
   assign z_bp_beats = z_bp_beats_reg;
   assign irq_enable = irq_enable_reg;
+  assign window_pending = window_pending_reg;
 
 endmodule

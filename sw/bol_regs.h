@@ -33,12 +33,14 @@
 #define BOL_REG_READOUT_LIMIT_STOPS 0x68u
 #define BOL_REG_ERRORS 0x70u
 #define BOL_REG_IRQ_ENABLE 0x74u
+#define BOL_REG_WINDOW 0x78u
 
 #define BOL_ID_VALUE 0x424F4C01u
 
 /* FEATURES fields */
 #define BOL_FEATURES_BP (1u << 0)
 #define BOL_FEATURES_READOUT (1u << 1)
+#define BOL_FEATURES_WINDOW (1u << 2)
 #define BOL_FEATURES_ENGINES(v) (((v) >> 4) & 0x7u)
 #define BOL_FEATURES_GUARD(v) (((v) >> 8) & 0xFFu)
 #define BOL_FEATURES_LOGICALS(v) (((v) >> 16) & 0x1FFu)
@@ -52,6 +54,13 @@
 #define BOL_BP_BEATS_X(v) ((v) & 0x1FFu)
 #define BOL_BP_BEATS_Z(v) (((v) >> 16) & 0x1FFu)
 #define BOL_BP_MAX_BEATS 256u
+
+/* WINDOW fields: W written in bits 1:0, pending and effective W as read */
+#define BOL_WINDOW_SINGLE 1u
+#define BOL_WINDOW_TWO_LAYERS 2u
+#define BOL_WINDOW_VALUE(w) ((uint32_t)(w) & 0x3u)
+#define BOL_WINDOW_PENDING(v) ((v) & 0x3u)
+#define BOL_WINDOW_EFFECTIVE(v) (((v) >> 16) & 0x3u)
 
 /* CONTROL commands */
 #define BOL_CONTROL_LOAD_REQUEST (1u << 0)

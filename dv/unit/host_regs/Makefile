@@ -2,7 +2,7 @@
 
 BENCH_DIR := $(dir $(lastword $(MAKEFILE_LIST)))
 BUILD_DIR ?= $(abspath $(BENCH_DIR)../../../build/unit)
-CONFIGS ?= full small readout
+CONFIGS ?= full small readout nowindow
 
 .PHONY: all
 all:

@@ -15,15 +15,17 @@ TOPLEVEL = "bol_host_regs"
 HOST_REGS_FILES = ("bol_host_regs_access", "bol_host_regs_file", "bol_host_regs_control", "bol_host_regs_events",
                    "bol_host_regs")
 
-# Full size without and with the optional units, and a layout-sized build
-# with them
+# Full size without and with the optional units, a layout-sized build with
+# them, and the same without the window logic
 CONFIGS = {
     "full": {"MAX_QUBITS": 2048, "MAX_GENS": 1024, "NUM_ENGINES": 4, "HAS_BP": 0, "HAS_READOUT": 0,
-             "MAX_LOGICALS": 256},
+             "MAX_LOGICALS": 256, "HAS_WINDOW": 1},
     "small": {"MAX_QUBITS": 400, "MAX_GENS": 192, "NUM_ENGINES": 2, "HAS_BP": 1, "HAS_READOUT": 1,
-              "MAX_LOGICALS": 64},
+              "MAX_LOGICALS": 64, "HAS_WINDOW": 1},
     "readout": {"MAX_QUBITS": 2048, "MAX_GENS": 1024, "NUM_ENGINES": 4, "HAS_BP": 1, "HAS_READOUT": 1,
-                "MAX_LOGICALS": 256},
+                "MAX_LOGICALS": 256, "HAS_WINDOW": 1},
+    "nowindow": {"MAX_QUBITS": 400, "MAX_GENS": 192, "NUM_ENGINES": 2, "HAS_BP": 1, "HAS_READOUT": 1,
+                 "MAX_LOGICALS": 64, "HAS_WINDOW": 0},
 }
 
 # Build jobs and extra Verilator flags (coverage) from dv/run_tests.py

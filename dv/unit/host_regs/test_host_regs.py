@@ -19,6 +19,7 @@ NUM_ENGINES = int(os.environ.get("HOST_REGS_NUM_ENGINES", "4"))
 HAS_BP = int(os.environ.get("HOST_REGS_HAS_BP", "0"))
 HAS_READOUT = int(os.environ.get("HOST_REGS_HAS_READOUT", "0"))
 MAX_LOGICALS = int(os.environ.get("HOST_REGS_MAX_LOGICALS", "256"))
+HAS_WINDOW = int(os.environ.get("HOST_REGS_HAS_WINDOW", "1"))
 DEFS_FILE = Path(__file__).resolve().parents[3] / "rtl" / "bol_defs.vh"
 
 
@@ -62,6 +63,7 @@ READOUTS = 0x64
 READOUT_LIMIT_STOPS = 0x68
 ERRORS = 0x70
 IRQ_ENABLE = 0x74
+WINDOW = 0x78
 
 # Writable fields: mask and reset value
 RW_FIELDS = {
@@ -78,7 +80,7 @@ GEOMETRY_FIELDS = {NUM_QUBITS: 0xFFF, X_GENERATORS: 0x7FF, Z_GENERATORS: 0x7FF, 
                    NUM_LOGICALS: 0x1FF}
 COUNTERS = [ROUNDS, OVERRUNS, DEADLINE_STOPS, FRAMING_ERRORS, NO_CODE_ROUNDS, READOUTS, READOUT_LIMIT_STOPS]
 READ_ONLY = [ID, FEATURES, SIZE, STATUS, VIOLATION] + COUNTERS
-MAPPED = sorted(set(READ_ONLY + [CONTROL, ERRORS] + list(RW_FIELDS) + list(GEOMETRY_FIELDS)))
+MAPPED = sorted(set(READ_ONLY + [CONTROL, ERRORS, WINDOW] + list(RW_FIELDS) + list(GEOMETRY_FIELDS)))
 UNMAPPED = [address for address in range(0, 256) if address not in MAPPED]
 
 # Parameter bundle fields: register, width
@@ -122,9 +124,14 @@ ERR_READOUT_DONE = 1 << 7
 ERR_READOUT_LIMIT = 1 << 8
 ERR_ALL = (1 << 9) - 1
 
+# WINDOW values and the field of the effective W
+WINDOW_SINGLE = 1
+WINDOW_TWO_LAYERS = 2
+WINDOW_EFFECTIVE_LSB = 16
+
 ID_VALUE = 0x424F4C01
 FEATURES_VALUE = ((MAX_LOGICALS if HAS_READOUT else 0) << 16) | (DEFS["BOL_DEADLINE_GUARD"] << 8) | \
-    (NUM_ENGINES << 4) | (HAS_READOUT << 1) | HAS_BP
+    (NUM_ENGINES << 4) | (HAS_WINDOW << 2) | (HAS_READOUT << 1) | HAS_BP
 SIZE_VALUE = (MAX_GENS << 16) | MAX_QUBITS
 
 EVENT_SIGNALS = ["ev_round", "ev_overrun", "ev_framing", "ev_no_code", "ev_deadline_x", "ev_deadline_z",
@@ -148,6 +155,12 @@ class RegisterModel:
     def reset(self):
         self.values = {address: reset for address, (_, reset) in RW_FIELDS.items()}
         self.values.update({address: 0 for address in GEOMETRY_FIELDS})
+        self.window_pending = WINDOW_SINGLE
+        self.window_effective = WINDOW_SINGLE
+        self.update_window()
+
+    def update_window(self):
+        self.values[WINDOW] = self.window_effective << WINDOW_EFFECTIVE_LSB | self.window_pending
 
     def write(self, address, data, strobes, geometry_writable):
         """Apply a write; return the expected response."""
@@ -165,6 +178,15 @@ class RegisterModel:
             field_mask = GEOMETRY_FIELDS[address]
             self.values[address] = (self.values[address] & ~bytes_mask | data & bytes_mask) & field_mask
             return RESP_OKAY
+        if address == WINDOW:
+            if not strobes & 1:
+                return RESP_OKAY
+            value = data & 0x3
+            if value == WINDOW_SINGLE or (value == WINDOW_TWO_LAYERS and HAS_WINDOW):
+                self.window_pending = value
+                self.update_window()
+                return RESP_OKAY
+            return RESP_SLVERR
         if address in READ_ONLY or address in (CONTROL, ERRORS):
             return RESP_OKAY
         return RESP_SLVERR
@@ -301,6 +323,7 @@ class Bench:
         dut.commit_unwritten.value = 0
         dut.violation_valid.value = 0
         dut.violation.value = 0
+        dut.window_active.value = 0
         for name in EVENT_SIGNALS:
             getattr(dut, name).value = 0
         cocotb.start_soon(self.env.run())
@@ -386,6 +409,7 @@ async def test_reset_values(dut):
         BP_BEATS: 0,
         NUM_LOGICALS: 0,
         ERRORS: 0,
+        WINDOW: WINDOW_SINGLE << WINDOW_EFFECTIVE_LSB | WINDOW_SINGLE,
     }
     expected.update({address: reset for address, (_, reset) in RW_FIELDS.items()})
     expected.update({address: 0 for address in COUNTERS})
@@ -400,7 +424,7 @@ async def test_reset_values(dut):
     dut.quiet.value = 1
     await bench.cycles(2)
     assert await bench.status() == ST_IDLE
-    for name, value in [("code_valid", 0), ("load_mode", 0), ("ingest_hold", 0), ("irq", 0)]:
+    for name, value in [("code_valid", 0), ("load_mode", 0), ("ingest_hold", 0), ("irq", 0), ("window_pending", 0)]:
         assert await bench.signal(name) == value, f"{name} after reset"
     await bench.check_params()
     bench.finish()
@@ -791,7 +815,7 @@ async def test_random_access(dut):
     await bench.start()
     rng = bench.rng
     model = bench.model
-    writable = list(RW_FIELDS) + list(GEOMETRY_FIELDS) + READ_ONLY
+    writable = list(RW_FIELDS) + list(GEOMETRY_FIELDS) + READ_ONLY + [WINDOW]
     constants = {ID: ID_VALUE, FEATURES: FEATURES_VALUE, SIZE: SIZE_VALUE, CONTROL: 0, VIOLATION: 0}
     for index in range(400):
         bench.axil.ready_probability = rng.choice([0.1, 0.5, 1.0])
@@ -1292,4 +1316,163 @@ async def test_readout_limit_timing(dut):
                   {f"{address:#04x}": sorted(offsets) for address, offsets in effects.items()})
     assert effects[READOUT_LIMIT] == effects[FLIP_CAP] and len(effects[FLIP_CAP]) == 1
     await bench.check_params()
+    bench.finish()
+
+
+async def window_state(bench):
+    """Read WINDOW and sample window_pending; return (register value, output)."""
+    value = await bench.read(WINDOW)
+    pending = await bench.signal("window_pending")
+    return value, pending
+
+
+async def check_window(bench, pending, effective, note):
+    value, output = await window_state(bench)
+    expected = effective << WINDOW_EFFECTIVE_LSB | pending
+    assert value == expected, f"{note}: WINDOW reads {value:#010x}, expected {expected:#010x}"
+    assert output == int(pending == WINDOW_TWO_LAYERS), f"{note}: window_pending {output} with pending W {pending}"
+
+
+@cocotb.test()
+async def test_window_register(dut):
+    """WINDOW: reset value, accepted and refused values, strobes, read back and the effective field."""
+    bench = Bench(dut, SEED + 18)
+    await bench.start()
+    await check_window(bench, WINDOW_SINGLE, WINDOW_SINGLE, "after reset")
+
+    # Accepted values, with the bits above the field ignored
+    two = WINDOW_TWO_LAYERS if HAS_WINDOW else WINDOW_SINGLE
+    two_resp = RESP_OKAY if HAS_WINDOW else RESP_SLVERR
+    for data, resp, pending in [
+        (WINDOW_TWO_LAYERS, two_resp, two),
+        (WINDOW_SINGLE, RESP_OKAY, WINDOW_SINGLE),
+        (0x00010002, two_resp, two),
+        (0xABCD0001, RESP_OKAY, WINDOW_SINGLE),
+        (0xFFFFFFFE, two_resp, two),
+    ]:
+        await bench.write(WINDOW, data, expect_resp=resp)
+        await check_window(bench, pending, WINDOW_SINGLE, f"write {data:#x}")
+    dut._log.info("WINDOW accepts 1%s", " and 2" if HAS_WINDOW else " and refuses 2")
+
+    # Refused values change nothing, from either pending value
+    for start in (WINDOW_SINGLE, WINDOW_TWO_LAYERS):
+        if start == WINDOW_TWO_LAYERS and not HAS_WINDOW:
+            continue
+        await bench.write(WINDOW, start)
+        for data in (0, 3, 0xFFFFFFFC, 0x00020003):
+            await bench.write(WINDOW, data, expect_resp=RESP_SLVERR)
+            await check_window(bench, start, WINDOW_SINGLE, f"refused {data:#x} over {start}")
+    dut._log.info("WINDOW refuses 0 and 3 and keeps its value")
+
+    # Strobes: only byte 0 holds the value
+    await bench.write(WINDOW, WINDOW_SINGLE)
+    for data, strobes, resp, pending in [
+        (3, 0x0, RESP_OKAY, WINDOW_SINGLE),
+        (0, 0xE, RESP_OKAY, WINDOW_SINGLE),
+        (WINDOW_TWO_LAYERS, 0xE, RESP_OKAY, WINDOW_SINGLE),
+        (WINDOW_TWO_LAYERS, 0x1, two_resp, two),
+        (0, 0x1, RESP_SLVERR, two),
+        (WINDOW_SINGLE, 0x3, RESP_OKAY, WINDOW_SINGLE),
+    ]:
+        await bench.write(WINDOW, data, strobes, expect_resp=resp)
+        await check_window(bench, pending, WINDOW_SINGLE, f"write {data:#x} with strobes {strobes:#x}")
+    dut._log.info("WINDOW strobes checked")
+
+    # The effective field shows window_active, whatever is pending
+    await bench.write(WINDOW, WINDOW_TWO_LAYERS, expect_resp=two_resp)
+    for active in (1, 0, 1):
+        dut.window_active.value = active
+        effective = WINDOW_TWO_LAYERS if active else WINDOW_SINGLE
+        await check_window(bench, two, effective, f"window_active {active}")
+    await bench.write(WINDOW, WINDOW_SINGLE)
+    await check_window(bench, WINDOW_SINGLE, WINDOW_TWO_LAYERS, "pending 1 under effective 2")
+    dut.window_active.value = 0
+
+    # Refused writes leave the other registers alone
+    await bench.write(WINDOW, 3, expect_resp=RESP_SLVERR)
+    await bench.check_params()
+    assert await bench.read(FLIP_CAP) == RW_FIELDS[FLIP_CAP][1]
+    bench.finish()
+
+
+@cocotb.test()
+async def test_window_across_clears(dut):
+    """The pending W survives frame clears and loads, which the register does not apply itself; reset sets it to 1."""
+    bench = Bench(dut, SEED + 19)
+    await bench.start()
+    env = bench.env
+    two = WINDOW_TWO_LAYERS if HAS_WINDOW else WINDOW_SINGLE
+    await bench.write(WINDOW, WINDOW_TWO_LAYERS, expect_resp=RESP_OKAY if HAS_WINDOW else RESP_SLVERR)
+
+    # Frame clear
+    await bench.write(CONTROL, FRAME_CLEAR)
+    await bench.wait_status(ST_FRAME_CLEAR_BUSY, 0)
+    assert len(env.pulses["frame_clear"]) == 1
+    await check_window(bench, two, WINDOW_SINGLE, "after a frame clear")
+
+    # Load clear and commit, and a write during load mode
+    await bench.commit_code()
+    assert len(env.pulses["frame_clear"]) == 2
+    await check_window(bench, two, WINDOW_SINGLE, "after a load")
+    await bench.enter_load_mode()
+    await bench.write(WINDOW, WINDOW_SINGLE)
+    await check_window(bench, WINDOW_SINGLE, WINDOW_SINGLE, "written in load mode")
+    await bench.write(WINDOW, WINDOW_TWO_LAYERS, expect_resp=RESP_OKAY if HAS_WINDOW else RESP_SLVERR)
+    dut._log.info("pending W kept across %d frame clears", len(env.pulses["frame_clear"]))
+
+    # Reset
+    dut.rst_n.value = 0
+    await bench.cycles(2)
+    dut.rst_n.value = 1
+    await bench.cycles(1)
+    await check_window(bench, WINDOW_SINGLE, WINDOW_SINGLE, "after reset")
+    bench.finish()
+
+
+@cocotb.test()
+async def test_window_timing(dut):
+    """window_pending changes in the cycle that a write takes effect, like the parameter bundle, and never for a refused write."""
+    bench = Bench(dut, SEED + 20)
+    await bench.start()
+    bench.axil.ready_probability = 1.0
+    flip_cap_lsb = DEFS["BOL_PRM_FLIP_CAP_LSB"]
+    history = []
+
+    async def watch():
+        while True:
+            await RisingEdge(dut.clk)
+            await ReadOnly()
+            history.append((bench.env.cycle, int(dut.window_pending.value), int(dut.params.value) >> flip_cap_lsb & 0x7FF))
+
+    def changes(start, field):
+        seen = [(entry[0], entry[field]) for entry in history[start:]]
+        return [cycle for (cycle, value), (_, before) in zip(seen[1:], seen) if value != before]
+
+    watcher = cocotb.start_soon(watch())
+    start = len(history)
+    base, _ = await aligned_write(bench, FLIP_CAP, 77)
+    await bench.cycles(2)
+    flip_cap_changes = changes(start, 2)
+    assert len(flip_cap_changes) == 1
+    reference = flip_cap_changes[0] - 1 - base
+
+    # A refused write leaves the output alone
+    start = len(history)
+    for data in (0, 3) if HAS_WINDOW else (0, 3, WINDOW_TWO_LAYERS):
+        await bench.write(WINDOW, data, expect_resp=RESP_SLVERR)
+    await bench.cycles(2)
+    assert not changes(start, 1), "window_pending changed for a refused write"
+
+    if HAS_WINDOW:
+        offsets = set()
+        for data in (WINDOW_TWO_LAYERS, WINDOW_SINGLE, WINDOW_TWO_LAYERS):
+            start = len(history)
+            base, _ = await aligned_write(bench, WINDOW, data)
+            await bench.cycles(2)
+            seen = changes(start, 1)
+            assert len(seen) == 1, f"window_pending changed at cycles {seen} for a write of {data}"
+            offsets.add(seen[0] - 1 - base)
+        dut._log.info("window_pending changes %s cycles after the write starts, the bundle %d", sorted(offsets), reference)
+        assert offsets == {reference}, f"window_pending offsets {offsets}, parameter bundle {reference}"
+    watcher.kill()
     bench.finish()
