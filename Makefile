@@ -7,19 +7,23 @@ FULL_LIST := rtl/bol_full.f
 SIM_LIST := rtl/bol_sim.f
 LINT_WAIVERS := rtl/bol_lint.vlt
 
-# Shipped builds, their top-level parameters and file lists
+# Shipped builds, their top-level parameters and file lists, and the layout
+# build without the window logic, which is linted and elaborated beside them
 # The lean list leaves the BP and readout files out, which is enough while
-# HAS_BP and HAS_READOUT are 0.
-BUILDS := lean layout full
+# HAS_BP and HAS_READOUT are 0. The shipped builds keep the default
+# HAS_WINDOW of 1.
+BUILDS := lean layout full nowindow
 PARAMS_lean := -GMAX_QUBITS=2048 -GMAX_GENS=1024 -GNUM_ENGINES=4
 PARAMS_layout := -GMAX_QUBITS=512 -GMAX_GENS=256 -GNUM_ENGINES=2 -GHAS_BP=1 -GHAS_READOUT=1 \
   -GMAX_LOGICALS=64
 PARAMS_full := -GMAX_QUBITS=2048 -GMAX_GENS=1024 -GNUM_ENGINES=4 -GHAS_BP=1 -GHAS_READOUT=1 \
   -GMAX_LOGICALS=256
+PARAMS_nowindow := $(PARAMS_layout) -GHAS_WINDOW=0
 LIST_lean := $(RTL_LIST)
 LIST_layout := $(FULL_LIST)
 LIST_full := $(FULL_LIST)
-export PARAMS_lean PARAMS_layout PARAMS_full LIST_lean LIST_layout LIST_full
+LIST_nowindow := $(FULL_LIST)
+export PARAMS_lean PARAMS_layout PARAMS_full PARAMS_nowindow LIST_lean LIST_layout LIST_full LIST_nowindow
 SYNTH_BUILD := full
 
 # Layout units
@@ -232,11 +236,12 @@ rank-table:
 model-figures:
 	BUILD_DIR=$(abspath $(BUILD)) $(PYTHON) dv/model/figures.py
 
-# Window benefit study of the sliding-window model, circuit-level noise on
-# the 400-qubit code (outside CI, about 26 minutes on two processes)
+# Window benefit study of the two-layer window model, circuit-level noise on
+# the 400-qubit code (outside CI, about 40 minutes on three processes)
 WINDOW_SHOTS ?= 2000
+WINDOW_PROCESSES ?= 3
 model-window:
-	$(PYTHON) dv/model/window_study.py --shots $(WINDOW_SHOTS) --processes $(CORES) \
+	nice $(PYTHON) dv/model/window_study.py --shots $(WINDOW_SHOTS) --processes $(WINDOW_PROCESSES) \
 	  --cache $(abspath $(BUILD))/window-cache
 
 clean:

@@ -55,6 +55,7 @@ module bol_top (
   parameter integer HAS_BP = 0;
   parameter integer HAS_READOUT = 0;
   parameter integer MAX_LOGICALS = 256;
+  parameter integer HAS_WINDOW = 1;
   parameter integer AXI_ID_W = 4;
 
   // The shared header holds the constants of every unit, so most of them
@@ -136,6 +137,7 @@ module bol_top (
   wire [32-1:0] violation;
   wire code_valid;
   wire frame_clear;
+  wire window_pending;
 
   // Table write bus
   wire [2-1:0] tbl_wr_valid;
@@ -217,6 +219,7 @@ module bol_top (
   wire [BOL_CYCLES_W-1:0] lane_elapsed;
   wire [MAX_GENS-1:0] x_lane_syndrome;
   wire [MAX_GENS-1:0] z_lane_syndrome;
+  wire lane_window;
   wire lane_frame_clear;
 
   // Readout decoder
@@ -342,6 +345,22 @@ module bol_top (
   assign lane_frame_clear = frame_clear | ro_frame_clear;
   assign clear_busy = x_clear_busy | z_clear_busy | ro_clear_busy;
 
+  // Apply the pending window at each frame clear
+  // No round starts in the cycle of a clear, and the clear masks the idle
+  // flags for the next BOL_BORDER_SETTLE cycles, so the first round after a
+  // clear already carries the loaded value. A readout is decoded single shot.
+  reg window_reg;
+
+  always @(posedge clk) begin
+    if (!top_rst_n) begin
+      window_reg <= 1'b0;
+    end else if (lane_frame_clear) begin
+      window_reg <= window_pending & (HAS_WINDOW != 0);
+    end
+  end
+
+  assign lane_window = window_reg & (lane_kind == BOL_ROUND_DECODE);
+
   // Parity beats per lane
   // Only the word bits of the rounded-up operator count matter.
   /* verilator lint_off UNUSEDSIGNAL */
@@ -374,7 +393,8 @@ module bol_top (
       .NUM_ENGINES(NUM_ENGINES),
       .HAS_BP(HAS_BP),
       .HAS_READOUT(HAS_READOUT),
-      .MAX_LOGICALS(MAX_LOGICALS)
+      .MAX_LOGICALS(MAX_LOGICALS),
+      .HAS_WINDOW(HAS_WINDOW)
   ) u_host_regs (
       .clk(clk),
       .rst_n(top_rst_n),
@@ -426,6 +446,8 @@ module bol_top (
       .ev_readout_done(ev_readout_done),
       .ev_readout_limit_x(x_readout_limit),
       .ev_readout_limit_z(z_readout_limit),
+      .window_pending(window_pending),
+      .window_active(window_reg),
       .irq(irq)
   );
 
@@ -536,6 +558,7 @@ module bol_top (
   wire x_lane_frame_clear;
   wire x_lane_round_start;
   wire [2-1:0] x_lane_round_kind;
+  wire x_lane_round_window;
   wire [BOL_ROUND_W-1:0] x_lane_round_number;
   wire [BOL_PARAMS_W-1:0] x_lane_round_params;
   wire [BOL_CYCLES_W-1:0] x_lane_round_elapsed;
@@ -573,7 +596,8 @@ module bol_top (
       .MAX_QUBITS (MAX_QUBITS),
       .MAX_GENS   (MAX_GENS),
       .HAS_BP     (HAS_BP),
-      .HAS_READOUT(HAS_READOUT)
+      .HAS_READOUT(HAS_READOUT),
+      .HAS_WINDOW (HAS_WINDOW)
   ) u_x_link (
       .clk                      (clk),
       .rst_n                    (top_rst_n),
@@ -590,6 +614,7 @@ module bol_top (
       .frame_clear              (lane_frame_clear),
       .round_start              (lane_start),
       .round_kind               (lane_kind),
+      .round_window             (lane_window),
       .round_number             (lane_number),
       .round_params             (lane_params),
       .round_elapsed            (lane_elapsed),
@@ -635,6 +660,7 @@ module bol_top (
       .lane_frame_clear         (x_lane_frame_clear),
       .lane_round_start         (x_lane_round_start),
       .lane_round_kind          (x_lane_round_kind),
+      .lane_round_window        (x_lane_round_window),
       .lane_round_number        (x_lane_round_number),
       .lane_round_params        (x_lane_round_params),
       .lane_round_elapsed       (x_lane_round_elapsed),
@@ -674,7 +700,8 @@ module bol_top (
       .MAX_GENS   (MAX_GENS),
       .NUM_ENGINES(NUM_ENGINES),
       .HAS_BP     (HAS_BP),
-      .HAS_READOUT(HAS_READOUT)
+      .HAS_READOUT(HAS_READOUT),
+      .HAS_WINDOW (HAS_WINDOW)
   ) u_x_lane (
       .clk                 (clk),
       .rst_n               (x_lane_rst_n),
@@ -690,6 +717,7 @@ module bol_top (
       .frame_clear         (x_lane_frame_clear),
       .round_start         (x_lane_round_start),
       .round_kind          (x_lane_round_kind),
+      .round_window        (x_lane_round_window),
       .round_number        (x_lane_round_number),
       .round_params        (x_lane_round_params),
       .round_elapsed       (x_lane_round_elapsed),
@@ -738,6 +766,7 @@ module bol_top (
   wire z_lane_frame_clear;
   wire z_lane_round_start;
   wire [2-1:0] z_lane_round_kind;
+  wire z_lane_round_window;
   wire [BOL_ROUND_W-1:0] z_lane_round_number;
   wire [BOL_PARAMS_W-1:0] z_lane_round_params;
   wire [BOL_CYCLES_W-1:0] z_lane_round_elapsed;
@@ -775,7 +804,8 @@ module bol_top (
       .MAX_QUBITS (MAX_QUBITS),
       .MAX_GENS   (MAX_GENS),
       .HAS_BP     (HAS_BP),
-      .HAS_READOUT(HAS_READOUT)
+      .HAS_READOUT(HAS_READOUT),
+      .HAS_WINDOW (HAS_WINDOW)
   ) u_z_link (
       .clk                      (clk),
       .rst_n                    (top_rst_n),
@@ -792,6 +822,7 @@ module bol_top (
       .frame_clear              (lane_frame_clear),
       .round_start              (lane_start),
       .round_kind               (lane_kind),
+      .round_window             (lane_window),
       .round_number             (lane_number),
       .round_params             (lane_params),
       .round_elapsed            (lane_elapsed),
@@ -837,6 +868,7 @@ module bol_top (
       .lane_frame_clear         (z_lane_frame_clear),
       .lane_round_start         (z_lane_round_start),
       .lane_round_kind          (z_lane_round_kind),
+      .lane_round_window        (z_lane_round_window),
       .lane_round_number        (z_lane_round_number),
       .lane_round_params        (z_lane_round_params),
       .lane_round_elapsed       (z_lane_round_elapsed),
@@ -876,7 +908,8 @@ module bol_top (
       .MAX_GENS   (MAX_GENS),
       .NUM_ENGINES(NUM_ENGINES),
       .HAS_BP     (HAS_BP),
-      .HAS_READOUT(HAS_READOUT)
+      .HAS_READOUT(HAS_READOUT),
+      .HAS_WINDOW (HAS_WINDOW)
   ) u_z_lane (
       .clk                 (clk),
       .rst_n               (z_lane_rst_n),
@@ -892,6 +925,7 @@ module bol_top (
       .frame_clear         (z_lane_frame_clear),
       .round_start         (z_lane_round_start),
       .round_kind          (z_lane_round_kind),
+      .round_window        (z_lane_round_window),
       .round_number        (z_lane_round_number),
       .round_params        (z_lane_round_params),
       .round_elapsed       (z_lane_round_elapsed),

@@ -45,8 +45,19 @@ module bol_top_chk #(
     input logic x_round_start,
     input logic z_round_start,
     input logic x_idle,
-    input logic z_idle
+    input logic z_idle,
+
+    input logic top_rst_n,
+    input logic lane_frame_clear,
+    input logic [1:0] lane_kind,
+    input logic lane_window,
+    input logic window_pending,
+    input logic window_reg,
+    input logic x_round_window,
+    input logic z_round_window
 );
+
+  localparam logic [1:0] ROUND_DECODE = 2'd0;
 
   // Hold the checks off until reset has been seen
   // The block's resets pass through registers, which hold arbitrary values
@@ -200,6 +211,46 @@ module bol_top_chk #(
   assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) lane_start |=> !x_idle && !z_idle)
   else $error("%m: a lane was still idle in the cycle after a round start");
 
+  // Carry one window to both lanes with each start
+  lanes_same_window :
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
+      x_round_start |-> x_round_window == z_round_window)
+  else $error("%m: the lanes started a round with different windows");
+
+  window_crosses_border :
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
+      lane_start |-> ##2 x_round_window == $past(
+      lane_window, 2
+  ))
+  else $error("%m: a round reached the lanes with another window than it was started with");
+
+  start_carries_window :
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
+      lane_start |-> lane_window == (window_reg && lane_kind == ROUND_DECODE))
+  else $error("%m: a round started with a window other than the effective one");
+
+  // Change the effective window only at a frame clear
+  // The shared units leave reset after the port, so these use their reset.
+  window_only_at_clear :
+  assert property (@(posedge clk) disable iff (!top_rst_n || !reset_seen)
+      !lane_frame_clear |=> $stable(
+      window_reg
+  ))
+  else $error("%m: the effective window changed without a frame clear");
+
+  window_loads_pending :
+  assert property (@(posedge clk) disable iff (!top_rst_n || !reset_seen)
+      lane_frame_clear |=> window_reg == $past(
+      window_pending
+  ))
+  else $error("%m: a frame clear did not apply the pending window");
+
+  // Keep every start clear of a frame clear, so it sees the loaded window
+  no_start_at_clear :
+  assert property (@(posedge clk) disable iff (!top_rst_n || !reset_seen)
+      lane_frame_clear |-> !lane_start)
+  else $error("%m: a round started in the cycle of a frame clear");
+
 endmodule
 
 bind bol_top bol_top_chk #(
@@ -243,5 +294,13 @@ bind bol_top bol_top_chk #(
     .x_round_start(u_x_lane.u_lane.round_start),
     .z_round_start(u_z_lane.u_lane.round_start),
     .x_idle(x_idle),
-    .z_idle(z_idle)
+    .z_idle(z_idle),
+    .top_rst_n(top_rst_n),
+    .lane_frame_clear(lane_frame_clear),
+    .lane_kind(lane_kind),
+    .lane_window(lane_window),
+    .window_pending(window_pending),
+    .window_reg(window_reg),
+    .x_round_window(u_x_lane.u_lane.round_window),
+    .z_round_window(u_z_lane.u_lane.round_window)
 );
