@@ -7,7 +7,8 @@ module bol_score_engine (
     in_gen,
     in_tag,
     in_adj,
-    live,
+    score_pos,
+    score_neg,
     out_valid,
     out_gen,
     out_tag,
@@ -16,6 +17,7 @@ module bol_score_engine (
 );
 
   parameter integer MAX_GENS = 1024;
+  parameter integer HAS_WINDOW = 1;
 
   // The shared header holds the constants of every unit, so most of them
   // are unused here.
@@ -30,7 +32,12 @@ module bol_score_engine (
   input wire [BOL_GEN_W-1:0] in_gen;
   input wire [BOL_EPOCH_TAG_W-1:0] in_tag;
   input wire [BOL_ADJ_W-1:0] in_adj;
-  input wire [MAX_GENS-1:0] live;
+  input wire [MAX_GENS-1:0] score_pos;
+  // Not read when the window is built out, since every check then scores +1
+  // or -1
+  /* verilator lint_off UNUSEDSIGNAL */
+  input wire [MAX_GENS-1:0] score_neg;
+  /* verilator lint_on UNUSEDSIGNAL */
   output wire out_valid;
   output wire [BOL_GEN_W-1:0] out_gen;
   output wire [BOL_EPOCH_TAG_W-1:0] out_tag;
@@ -153,23 +160,23 @@ module bol_score_engine (
     count_weight_reg  <= half_weight_reg;
   end
 
-  // Gather adjacent live bits (stage 1)
+  // Gather adjacent scores (stage 1)
 
-  // Pad the live vector so that any check index selects a defined bit
-  wire [CHECK_SPACE-1:0] live_padded;
+  // Pad the +1 vector so that any check index selects a defined bit
+  wire [CHECK_SPACE-1:0] pos_padded;
 
   generate
     if (MAX_GENS < CHECK_SPACE) begin : g_live_pad
-      assign live_padded = {{(CHECK_SPACE - MAX_GENS) {1'b0}}, live};
+      assign pos_padded = {{(CHECK_SPACE - MAX_GENS) {1'b0}}, score_pos};
     end else begin : g_live_full
-      assign live_padded = live[CHECK_SPACE-1:0];
+      assign pos_padded = score_pos[CHECK_SPACE-1:0];
     end
   endgenerate
 
   wire [BOL_ADJ_COUNT_W-1:0] in_count = in_adj[BOL_ADJ_COUNT_LSB+:BOL_ADJ_COUNT_W];
-  wire [SLOTS-1:0] gather_live_next;
+  wire [SLOTS-1:0] gather_pos_next;
   wire [SLOTS*BOL_MASK_W-1:0] gather_mask_next;
-  reg [SLOTS-1:0] gather_live_reg;
+  reg [SLOTS-1:0] gather_pos_reg;
   reg [SLOTS*BOL_MASK_W-1:0] gather_mask_reg;
 
   genvar slot;
@@ -180,19 +187,62 @@ module bol_score_engine (
       wire [BOL_MASK_W-1:0] mask = entry[BOL_CHECK_W+:BOL_MASK_W];
       wire present = in_count > slot;
 
-      assign gather_live_next[slot] = present & live_padded[check];
+      assign gather_pos_next[slot] = present & pos_padded[check];
       assign gather_mask_next[slot*BOL_MASK_W+:BOL_MASK_W] = present ? mask : {BOL_MASK_W{1'b0}};
     end
   endgenerate
 
   always @(posedge clk) begin
-    gather_live_reg <= gather_live_next;
+    gather_pos_reg  <= gather_pos_next;
     gather_mask_reg <= gather_mask_next;
   end
 
+  // Gather the -1 bits and mark the checks that score +1 or -1
+  wire [SLOTS-1:0] slot_care;
+
+  generate
+    if (HAS_WINDOW != 0) begin : g_window
+      wire [CHECK_SPACE-1:0] neg_padded;
+      wire [SLOTS-1:0] gather_neg_next;
+      reg [SLOTS-1:0] gather_neg_reg;
+
+      if (MAX_GENS < CHECK_SPACE) begin : g_neg_pad
+        assign neg_padded = {{(CHECK_SPACE - MAX_GENS) {1'b0}}, score_neg};
+      end else begin : g_neg_full
+        assign neg_padded = score_neg[CHECK_SPACE-1:0];
+      end
+
+      for (slot = 0; slot < SLOTS; slot = slot + 1) begin : g_neg
+        wire [BOL_CHECK_W-1:0] check = in_adj[BOL_ADJ_SLOT_LSB+slot*BOL_ADJ_SLOT_W+:BOL_CHECK_W];
+        wire present = in_count > slot;
+
+        assign gather_neg_next[slot] = present & neg_padded[check];
+      end
+
+      always @(posedge clk) begin
+        gather_neg_reg <= gather_neg_next;
+      end
+
+      assign slot_care = gather_pos_reg | gather_neg_reg;
+    end else begin : g_single
+      assign slot_care = {SLOTS{1'b1}};
+    end
+  endgenerate
+
   // Build half-subset syndromes (stage 2)
 
-  // Fold the live bits into the low halves to leave one XOR per subset
+  // Drop the masks of checks with score 0, so that a toggle of such a check
+  // neither adds to nor takes from the new local weight
+  wire [SLOTS*BOL_MASK_W-1:0] scored_mask;
+
+  generate
+    for (slot = 0; slot < SLOTS; slot = slot + 1) begin : g_care
+      assign scored_mask[slot*BOL_MASK_W+:BOL_MASK_W] =
+          gather_mask_reg[slot*BOL_MASK_W+:BOL_MASK_W] & {BOL_MASK_W{slot_care[slot]}};
+    end
+  endgenerate
+
+  // Fold the +1 bits into the low halves to leave one XOR per subset
   wire [HALVES*SLOTS-1:0] low_syndrome_next;
   wire [HALVES*SLOTS-1:0] high_change_next;
   reg [HALVES*SLOTS-1:0] low_syndrome_reg;
@@ -203,11 +253,11 @@ module bol_score_engine (
   generate
     for (half = 0; half < HALVES; half = half + 1) begin : g_half
       for (slot = 0; slot < SLOTS; slot = slot + 1) begin : g_slot
-        wire [HALF_W-1:0] low_mask = gather_mask_reg[slot*BOL_MASK_W+:HALF_W];
-        wire [HALF_W-1:0] high_mask = gather_mask_reg[slot*BOL_MASK_W+HALF_W+:HALF_W];
+        wire [HALF_W-1:0] low_mask = scored_mask[slot*BOL_MASK_W+:HALF_W];
+        wire [HALF_W-1:0] high_mask = scored_mask[slot*BOL_MASK_W+HALF_W+:HALF_W];
         wire [HALF_W-1:0] half_subset = half;
 
-        assign low_syndrome_next[half*SLOTS+slot] = gather_live_reg[slot] ^ (^(low_mask & half_subset));
+        assign low_syndrome_next[half*SLOTS+slot] = gather_pos_reg[slot] ^ (^(low_mask & half_subset));
         assign high_change_next[half*SLOTS+slot] = ^(high_mask & half_subset);
       end
     end
@@ -216,7 +266,7 @@ module bol_score_engine (
   always @(posedge clk) begin
     low_syndrome_reg <= low_syndrome_next;
     high_change_reg <= high_change_next;
-    half_old_weight_reg <= count_ones(gather_live_reg);
+    half_old_weight_reg <= count_ones(gather_pos_reg);
   end
 
   // Count new local weights (stage 3)

@@ -1,4 +1,5 @@
-# Scoring engine, best subset and its rank for any weight-4 entry
+# Scoring engine, best subset and its rank for any weight-4 entry and any
+# score bits
 [tasks]
 prove
 cover

@@ -2,7 +2,7 @@
 
 // Same ports and latency as the scoring engine, for generators of weight 4.
 // The result is worked out in the cycle of the input, from the adjacency
-// entry and the live bits of that cycle, and then delayed to the engine's
+// entry and the score bits of that cycle, and then delayed to the engine's
 // latency. The engine's own proof shows that the real engine gives the same
 // result for every such entry.
 module bol_score_engine (
@@ -12,7 +12,8 @@ module bol_score_engine (
     in_gen,
     in_tag,
     in_adj,
-    live,
+    score_pos,
+    score_neg,
     out_valid,
     out_gen,
     out_tag,
@@ -21,6 +22,7 @@ module bol_score_engine (
 );
 
   parameter integer MAX_GENS = 1024;
+  parameter integer HAS_WINDOW = 1;
 
   /* verilator lint_off UNUSEDPARAM */
   `include "bol_defs.vh"
@@ -33,7 +35,8 @@ module bol_score_engine (
   input logic [BOL_GEN_W-1:0] in_gen;
   input logic [BOL_EPOCH_TAG_W-1:0] in_tag;
   input logic [BOL_ADJ_W-1:0] in_adj;
-  input logic [MAX_GENS-1:0] live;
+  input logic [MAX_GENS-1:0] score_pos;
+  input logic [MAX_GENS-1:0] score_neg;
   output logic out_valid;
   output logic [BOL_GEN_W-1:0] out_gen;
   output logic [BOL_EPOCH_TAG_W-1:0] out_tag;
@@ -45,8 +48,10 @@ module bol_score_engine (
   localparam integer SUBSETS = 1 << WEIGHT;
   localparam integer ResultW = BOL_RANK_W + BOL_MASK_W;
 
-  // Live bit and mask of every adjacent check
-  logic [BOL_MAX_ADJ-1:0] slot_live;
+  // Score bits and mask of every adjacent check
+  // A check at both +1 and -1 counts as +1, as in the engine.
+  logic [BOL_MAX_ADJ-1:0] slot_pos;
+  logic [BOL_MAX_ADJ-1:0] slot_neg;
   logic [BOL_MAX_ADJ*WEIGHT-1:0] slot_mask;
   logic mask_in_weight;
 
@@ -59,7 +64,8 @@ module bol_score_engine (
       check = in_adj[BOL_ADJ_SLOT_LSB+slot*BOL_ADJ_SLOT_W+:BOL_CHECK_W];
       mask = in_adj[BOL_ADJ_SLOT_LSB+slot*BOL_ADJ_SLOT_W+BOL_CHECK_W+:BOL_MASK_W];
       present = in_adj[BOL_ADJ_COUNT_LSB+:BOL_ADJ_COUNT_W] > BOL_ADJ_COUNT_W'(slot);
-      slot_live[slot] = present && int'(check) < MAX_GENS && live[check];
+      slot_pos[slot] = present && int'(check) < MAX_GENS && score_pos[check];
+      slot_neg[slot] = present && (HAS_WINDOW == 0 || (int'(check) < MAX_GENS && score_neg[check]));
       slot_mask[slot*WEIGHT+:WEIGHT] = present ? mask[WEIGHT-1:0] : '0;
       if (present && mask[BOL_MASK_W-1:WEIGHT] != '0) begin
         mask_in_weight = 1'b0;
@@ -80,7 +86,11 @@ module bol_score_engine (
       gain = '0;
       for (int slot = 0; slot < BOL_MAX_ADJ; slot++) begin
         if (^(slot_mask[slot*WEIGHT+:WEIGHT] & WEIGHT'(subset))) begin
-          gain = slot_live[slot] ? gain + 7'sd1 : gain - 7'sd1;
+          if (slot_pos[slot]) begin
+            gain = gain + 7'sd1;
+          end else if (slot_neg[slot]) begin
+            gain = gain - 7'sd1;
+          end
         end
       end
       rank = gain > 0 ? bol_rank(BOL_GAIN_W'(gain), BOL_SIZE_W'($countones(subset))) : '0;

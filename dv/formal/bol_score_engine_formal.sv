@@ -1,7 +1,8 @@
 // Scoring engine proof harness
 
 module bol_score_engine_formal #(
-    parameter integer MAX_GENS = 16
+    parameter integer MAX_GENS   = 16,
+    parameter integer HAS_WINDOW = 1
 ) (
     input logic clk,
     input logic rst_n,
@@ -11,7 +12,8 @@ module bol_score_engine_formal #(
     input logic [4:0] adj_count,
     input logic [16*4-1:0] adj_checks,
     input logic [16*4-1:0] adj_masks,
-    input logic [MAX_GENS-1:0] live,
+    input logic [MAX_GENS-1:0] score_pos,
+    input logic [MAX_GENS-1:0] score_neg,
     input logic [4:0] pair_gain_a,
     input logic [3:0] pair_size_a,
     input logic [4:0] pair_gain_b,
@@ -51,7 +53,8 @@ module bol_score_engine_formal #(
   logic [BOL_MASK_W-1:0] out_mask;
 
   bol_score_engine #(
-      .MAX_GENS(MAX_GENS)
+      .MAX_GENS  (MAX_GENS),
+      .HAS_WINDOW(HAS_WINDOW)
   ) u_engine (
       .clk      (clk),
       .rst_n    (rst_n),
@@ -59,7 +62,8 @@ module bol_score_engine_formal #(
       .in_gen   (in_gen),
       .in_tag   (in_tag),
       .in_adj   (in_adj),
-      .live     (live),
+      .score_pos(score_pos),
+      .score_neg(score_neg),
       .out_valid(out_valid),
       .out_gen  (out_gen),
       .out_tag  (out_tag),
@@ -102,20 +106,54 @@ module bol_score_engine_formal #(
     end
   endfunction
 
-  // Drop in the weight of the adjacent checks when a subset is flipped
-  function automatic logic signed [5:0] weight_drop(input logic [Weight-1:0] subset);
-    logic [4:0] old_weight;
-    logic [4:0] new_weight;
-    old_weight = '0;
-    new_weight = '0;
+  // Score of a check: +1, -1 or 0, and without the window +1 or -1
+  // The scores are left free, so a check can be set in both vectors,
+  // which the tracker never does. The +1 then stands, so that the result
+  // is still defined and the proof needs no assumption on the pair.
+  function automatic logic signed [1:0] check_score(input logic [CheckW-1:0] check);
+    if (score_pos[check]) begin
+      return 2'sd1;
+    end else if (HAS_WINDOW == 0 || score_neg[check]) begin
+      return -2'sd1;
+    end else begin
+      return 2'sd0;
+    end
+  endfunction
+
+  // Share of one present check in the gain of a subset: its score if the
+  // subset toggles it, else 0
+  function automatic logic signed [1:0] slot_share(input int slot, input logic [Weight-1:0] subset);
+    if (^(adj_masks[slot*Weight+:Weight] & subset)) begin
+      return check_score(adj_checks[slot*CheckW+:CheckW]);
+    end else begin
+      return 2'sd0;
+    end
+  endfunction
+
+  // Drop of one present check in the count of checks at +1
+  function automatic logic signed [1:0] slot_drop(input int slot, input logic [Weight-1:0] subset);
+    logic [CheckW-1:0] check;
+    logic after;
+    check = adj_checks[slot*CheckW+:CheckW];
+    after = check_score(check) != 2'sd0 &&
+        (score_pos[check] ^ (^(adj_masks[slot*Weight+:Weight] & subset)));
+    return $signed({1'b0, score_pos[check]}) - $signed({1'b0, after});
+  endfunction
+
+  // Checks at +1 after a subset is flipped
+  // A flip toggles a check in both layers, so +1 and -1 swap places and a
+  // check at 0 stays at 0.
+  function automatic logic [4:0] pos_after(input logic [Weight-1:0] subset);
+    pos_after = '0;
     for (int slot = 0; slot < Slots; slot++) begin
       if (5'(slot) < adj_count) begin
-        old_weight = old_weight + 5'(live[adj_checks[slot*CheckW+:CheckW]]);
-        new_weight = new_weight + 5'(live[adj_checks[slot*CheckW+:CheckW]] ^
-                           (^(adj_masks[slot*Weight+:Weight] & subset)));
+        logic [CheckW-1:0] check;
+        check = adj_checks[slot*CheckW+:CheckW];
+        if (check_score(check) != 2'sd0) begin
+          pos_after = pos_after + 5'(score_pos[check] ^ (^(adj_masks[slot*Weight+:Weight] & subset)));
+        end
       end
     end
-    weight_drop = $signed({1'b0, old_weight}) - $signed({1'b0, new_weight});
   endfunction
 
   // Rank of a (gain, size) pair: one above the count of feasible pairs that
@@ -196,33 +234,70 @@ module bol_score_engine_formal #(
     end
   end
 
+  // Score bits of the present checks, and the count that the engine keeps
+  // for every subset: the checks at +1 after the flip
+  logic [Slots-1:0] present_pos;
+  logic [Slots-1:0] present_neg;
+  logic [4:0] pos_count;
+  logic [Subsets*5-1:0] new_weights;
+
+  always_comb begin
+    present_pos = '0;
+    present_neg = '0;
+    for (int slot = 0; slot < Slots; slot++) begin
+      present_pos[slot] = 5'(slot) < adj_count && score_pos[adj_checks[slot*CheckW+:CheckW]];
+      present_neg[slot] = 5'(slot) < adj_count && score_neg[adj_checks[slot*CheckW+:CheckW]];
+    end
+    pos_count   = 5'($countones(present_pos));
+    new_weights = '0;
+    for (int subset = 1; subset < Subsets; subset++) begin
+      new_weights[subset*5+:5] = pos_after(Weight'(subset));
+    end
+  end
+
   // Best subset by enumeration
-  // Every subset with a positive drop is feasible under the loader's rules.
+  // The gain of each subset is taken as the drop in the count of checks at
+  // +1, which is near the engine's own form. Bitwuzla did not finish in 5
+  // minutes a proof that this drop equals the sum of the scores over all
+  // 16 checks at once, so gain_is_score_sum checks it check by check, and
+  // the two sums agree because their terms do.
+  // Every subset with a positive gain is feasible under the loader's rules.
   // Each is compared with the best so far in ascending mask order and
   // replaces it only when its rank is higher, so ties keep the lower mask.
-  logic [Subsets*6-1:0] drops;
+  logic [Subsets*6-1:0] gains;
   logic [Subsets*BOL_RANK_W-1:0] subset_ranks;
   logic all_feasible;
+  logic gains_are_sums;
   logic [Weight-1:0] best_mask;
   logic [BOL_RANK_W-1:0] best_rank;
 
   always_comb begin
-    drops = '0;
+    gains = '0;
     subset_ranks = '0;
     all_feasible = 1'b1;
+    gains_are_sums = 1'b1;
     best_mask = '0;
     best_rank = '0;
     for (int subset = 1; subset < Subsets; subset++) begin
-      logic signed [5:0] drop;
+      logic signed [5:0] gain;
       logic [3:0] size;
       logic [BOL_RANK_W-1:0] rank;
-      drop = weight_drop(Weight'(subset));
+      gain = $signed({1'b0, pos_count}) - $signed({1'b0, pos_after(Weight'(subset))});
       size = 4'($countones(Weight'(subset)));
-      rank = drop > 0 ? pair_rank(drop[4:0], size) : '0;
-      drops[subset*6+:6] = drop;
+      rank = gain > 0 ? pair_rank(gain[4:0], size) : '0;
+      gains[subset*6+:6] = gain;
       subset_ranks[subset*BOL_RANK_W+:BOL_RANK_W] = rank;
-      if (drop > 0 && !feasible(drop[4:0], size)) begin
+      if (gain > 0 && !feasible(gain[4:0], size)) begin
         all_feasible = 1'b0;
+      end
+      for (int slot = 0; slot < Slots; slot++) begin
+        if (5'(slot) < adj_count && slot_drop(
+                slot, Weight'(subset)
+            ) != slot_share(
+                slot, Weight'(subset)
+            )) begin
+          gains_are_sums = 1'b0;
+        end
       end
       if (rank > best_rank) begin
         best_mask = Weight'(subset);
@@ -233,23 +308,7 @@ module bol_score_engine_formal #(
 
   always_comb begin
     drops_feasible : assert (all_feasible);
-  end
-
-  // Live bits of the present checks, and the weights of every subset
-  logic [Slots-1:0] present_live;
-  logic [4:0] live_count;
-  logic [Subsets*5-1:0] new_weights;
-
-  always_comb begin
-    present_live = '0;
-    for (int slot = 0; slot < Slots; slot++) begin
-      present_live[slot] = 5'(slot) < adj_count && live[adj_checks[slot*CheckW+:CheckW]];
-    end
-    live_count  = 5'($countones(present_live));
-    new_weights = '0;
-    for (int subset = 1; subset < Subsets; subset++) begin
-      new_weights[subset*5+:5] = live_count - drops[subset*6+:5];
-    end
+    gain_is_score_sum : assert (gains_are_sums);
   end
 
   // Expected results, delayed by the engine's latency
@@ -258,9 +317,10 @@ module bol_score_engine_formal #(
   logic [Latency*BOL_EPOCH_TAG_W-1:0] tag_pipe;
   logic [Latency*Weight-1:0] mask_pipe;
   logic [Latency*BOL_RANK_W-1:0] best_rank_pipe;
-  logic [Latency*Subsets*6-1:0] drops_pipe;
+  logic [Latency*Subsets*6-1:0] gains_pipe;
   logic [Latency*Slots-1:0] present_pipe;
-  logic [Latency*5-1:0] live_count_pipe;
+  logic [Slots-1:0] present_neg_reg;
+  logic [Latency*5-1:0] pos_count_pipe;
   logic [Latency*Subsets*5-1:0] new_weight_pipe;
   logic [Latency*Subsets*BOL_RANK_W-1:0] rank_pipe;
   logic [3:0] filled;
@@ -275,9 +335,10 @@ module bol_score_engine_formal #(
     tag_pipe <= {tag_pipe[(Latency-1)*BOL_EPOCH_TAG_W-1:0], in_tag};
     mask_pipe <= {mask_pipe[(Latency-1)*Weight-1:0], best_mask};
     best_rank_pipe <= {best_rank_pipe[(Latency-1)*BOL_RANK_W-1:0], best_rank};
-    drops_pipe <= {drops_pipe[(Latency-1)*Subsets*6-1:0], drops};
-    present_pipe <= {present_pipe[(Latency-1)*Slots-1:0], present_live};
-    live_count_pipe <= {live_count_pipe[(Latency-1)*5-1:0], live_count};
+    gains_pipe <= {gains_pipe[(Latency-1)*Subsets*6-1:0], gains};
+    present_pipe <= {present_pipe[(Latency-1)*Slots-1:0], present_pos};
+    present_neg_reg <= present_neg;
+    pos_count_pipe <= {pos_count_pipe[(Latency-1)*5-1:0], pos_count};
     new_weight_pipe <= {new_weight_pipe[(Latency-1)*Subsets*5-1:0], new_weights};
     rank_pipe <= {rank_pipe[(Latency-1)*Subsets*BOL_RANK_W-1:0], subset_ranks};
   end
@@ -294,13 +355,13 @@ module bol_score_engine_formal #(
   wire settled = !first_cycle && filled == 4'(Latency);
   wire [Weight-1:0] expected_mask = mask_pipe[(Latency-1)*Weight+:Weight];
   wire [BOL_RANK_W-1:0] expected_rank = best_rank_pipe[(Latency-1)*BOL_RANK_W+:BOL_RANK_W];
-  wire [Subsets*6-1:0] result_drops = drops_pipe[(Latency-1)*Subsets*6+:Subsets*6];
-  wire [5:0] named_drop = result_drops[out_mask[Weight-1:0]*6+:6];
+  wire [Subsets*6-1:0] result_gains = gains_pipe[(Latency-1)*Subsets*6+:Subsets*6];
+  wire [5:0] named_gain = result_gains[out_mask[Weight-1:0]*6+:6];
 
   // Stage values on the way, which split the proof into smaller steps
-  // The engine gathers the live bits in its first stage, counts the new
-  // weight of every subset in its third and ranks every subset in its
-  // fourth. Subsets past the weight rank 0.
+  // The engine gathers the score bits in its first stage, counts the
+  // changed checks at +1 of every subset in its third and ranks every
+  // subset in its fourth. Subsets past the weight rank 0.
   logic ranks_match;
 
   always_comb begin
@@ -315,11 +376,14 @@ module bol_score_engine_formal #(
 
   always_ff @(posedge clk) begin
     if (!first_cycle && filled >= 4'd1) begin
-      gathered : assert (u_engine.gather_live_reg == present_pipe[0+:Slots]);
+      gathered : assert (u_engine.gather_pos_reg == present_pipe[0+:Slots]);
+    end
+    if (!first_cycle && filled >= 4'd1 && HAS_WINDOW != 0) begin
+      gathered_neg : assert (u_engine.g_window.gather_neg_reg == present_neg_reg);
     end
     if (!first_cycle && filled >= 4'd3) begin
       counted :
-      assert (u_engine.count_old_weight_reg == live_count_pipe[2*5+:5] &&
+      assert (u_engine.count_old_weight_reg == pos_count_pipe[2*5+:5] &&
               u_engine.new_weight_reg[Subsets*5-1:5] == new_weight_pipe[2*Subsets*5+5+:(Subsets-1)*5]);
     end
     if (!first_cycle && filled >= 4'd4) begin
@@ -343,7 +407,7 @@ module bol_score_engine_formal #(
       result_gain_is_drop :
       assert (out_mask[BOL_MASK_W-1:Weight] == '0 && out_mask != 0 && 6'(bol_rank_gain(
           out_rank
-      )) == named_drop && 4'(bol_rank_size(
+      )) == named_gain && 4'(bol_rank_size(
           out_rank
       )) == 4'($countones(
           out_mask

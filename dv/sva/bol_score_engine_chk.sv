@@ -1,8 +1,9 @@
 // Scoring engine checker
 
 module bol_score_engine_chk #(
-    parameter integer MAX_GENS = 1024,
-    parameter integer LATENCY  = 6
+    parameter integer MAX_GENS   = 1024,
+    parameter integer HAS_WINDOW = 1,
+    parameter integer LATENCY    = 6
 ) (
     input logic clk,
     input logic rst_n,
@@ -10,7 +11,8 @@ module bol_score_engine_chk #(
     input logic [9:0] in_gen,
     input logic [1:0] in_tag,
     input logic [296:0] in_adj,
-    input logic [MAX_GENS-1:0] live,
+    input logic [MAX_GENS-1:0] score_pos,
+    input logic [MAX_GENS-1:0] score_neg,
     input logic out_valid,
     input logic [9:0] out_gen,
     input logic [1:0] out_tag,
@@ -52,8 +54,14 @@ module bol_score_engine_chk #(
     return in_adj[BOL_ADJ_SLOT_LSB+slot*BOL_ADJ_SLOT_W+BOL_CHECK_W+:BOL_MASK_W];
   endfunction
 
-  function automatic bit live_of(int unsigned check);
-    return check < MAX_GENS && live[check];
+  // Score of a check: +1, -1 or 0, and without the window +1 or -1
+  // A check index past the vectors reads as neither +1 nor -1.
+  function automatic int score_of(int unsigned check);
+    bit pos = check < MAX_GENS && score_pos[check];
+    bit neg = check < MAX_GENS && score_neg[check];
+    if (pos) return 1;
+    if (HAS_WINDOW == 0 || neg) return -1;
+    return 0;
   endfunction
 
   // Entry that the loader accepts
@@ -79,15 +87,13 @@ module bol_score_engine_chk #(
     return 1;
   endfunction
 
-  // Drop in the weight of the adjacent checks when a subset is flipped
-  function automatic int weight_drop(int subset);
-    int drop = 0;
+  // Gain of a subset: the sum of the scores of the checks it toggles
+  function automatic int subset_gain(int subset);
+    int gain = 0;
     for (int slot = 0; slot < int'(count_of()); slot++) begin
-      bit old_bit = live_of(check_of(slot));
-      bit new_bit = old_bit ^ (^(mask_of(slot) & 8'(subset)));
-      drop += int'(old_bit) - int'(new_bit);
+      if (^(mask_of(slot) & 8'(subset))) gain += score_of(check_of(slot));
     end
-    return drop;
+    return gain;
   endfunction
 
   // Rank of a (gain, size) pair: one above the count of feasible pairs that
@@ -116,37 +122,37 @@ module bol_score_engine_chk #(
   logic [LATENCY*2-1:0] tag_pipe;
   logic [LATENCY*8-1:0] mask_pipe;
   logic [LATENCY*7-1:0] rank_pipe;
-  logic [LATENCY*Subsets*6-1:0] drop_pipe;
+  logic [LATENCY*Subsets*6-1:0] gain_pipe;
 
   always_ff @(posedge clk) begin
     logic legal;
     int best_mask;
     int best_gain;
     int best_size;
-    logic [Subsets*6-1:0] drops;
+    logic [Subsets*6-1:0] gains;
     legal = 1'b0;
     best_mask = 0;
     best_gain = 0;
     best_size = 0;
-    drops = '0;
+    gains = '0;
     if (in_valid) begin
       legal = entry_legal();
       for (int subset = 1; subset < Subsets; subset++) begin
-        int drop;
+        int gain;
         int size;
         bit better;
         if ((subset >> weight_of()) != 0) continue;
-        drop = weight_drop(subset);
+        gain = subset_gain(subset);
         size = $countones(subset);
-        drops[subset*6+:6] = 6'(drop);
-        if (drop <= 0) continue;
+        gains[subset*6+:6] = 6'(gain);
+        if (gain <= 0) continue;
         if (best_gain == 0) better = 1;
-        else if (drop * best_size != best_gain * size) better = drop * best_size > best_gain * size;
-        else if (drop != best_gain) better = drop > best_gain;
+        else if (gain * best_size != best_gain * size) better = gain * best_size > best_gain * size;
+        else if (gain != best_gain) better = gain > best_gain;
         else better = size < best_size;
         if (better) begin
           best_mask = subset;
-          best_gain = drop;
+          best_gain = gain;
           best_size = size;
         end
       end
@@ -156,13 +162,19 @@ module bol_score_engine_chk #(
     tag_pipe   <= {tag_pipe[(LATENCY-1)*2-1:0], in_tag};
     mask_pipe  <= {mask_pipe[(LATENCY-1)*8-1:0], 8'(best_mask)};
     rank_pipe  <= {rank_pipe[(LATENCY-1)*7-1:0], 7'(order_rank(best_gain, best_size))};
-    drop_pipe  <= {drop_pipe[(LATENCY-1)*Subsets*6-1:0], drops};
+    gain_pipe  <= {gain_pipe[(LATENCY-1)*Subsets*6-1:0], gains};
   end
 
   wire expected_legal = legal_pipe[LATENCY-1];
   wire [6:0] expected_rank = rank_pipe[(LATENCY-1)*7+:7];
   wire [7:0] expected_mask = mask_pipe[(LATENCY-1)*8+:8];
-  wire [5:0] named_drop = drop_pipe[((LATENCY-1)*Subsets+int'(out_mask))*6+:6];
+  wire [5:0] named_gain = gain_pipe[((LATENCY-1)*Subsets+int'(out_mask))*6+:6];
+
+  // No check scores both +1 and -1
+  a_scores_disjoint :
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) in_valid && HAS_WINDOW != 0 |->
+      (score_pos & score_neg) == '0)
+  else $error("%m: a check of generator %0d scores both +1 and -1", in_gen);
 
   // Results at the full latency
   a_result_latency :
@@ -170,7 +182,9 @@ module bol_score_engine_chk #(
   else $error("%m: no result %0d cycles after an input", LATENCY);
 
   a_result_has_input :
-  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) out_valid |-> $past(in_valid, LATENCY))
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) out_valid |-> $past(
+      in_valid, LATENCY
+  ))
   else $error("%m: result without an input %0d cycles before", LATENCY);
 
   a_result_names_input :
@@ -178,7 +192,7 @@ module bol_score_engine_chk #(
       out_gen == gen_pipe[(LATENCY-1)*10+:10] && out_tag == tag_pipe[(LATENCY-1)*2+:2])
   else $error("%m: result for generator %0d tag %0d names another input", out_gen, out_tag);
 
-  // Best subset, its rank, and a gain equal to the drop in weight
+  // Best subset, its rank, and a rank gain equal to the subset gain
   a_result_rank :
   assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) out_valid && expected_legal |->
       out_rank == expected_rank)
@@ -193,18 +207,18 @@ module bol_score_engine_chk #(
   assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) out_valid && expected_legal &&
       out_rank != 0 |-> out_mask != 0 && 6'(bol_rank_gain(
       out_rank
-  )) == named_drop && 4'(bol_rank_size(
+  )) == named_gain && 4'(bol_rank_size(
       out_rank
   )) == 4'($countones(
       out_mask
   )))
   else
     $error(
-        "%m: generator %0d rank %0d does not give the drop %0d of subset %02x",
+        "%m: generator %0d rank %0d does not give the gain %0d of subset %02x",
         out_gen,
         out_rank,
         $signed(
-            named_drop
+            named_gain
         ),
         out_mask
     );
@@ -212,8 +226,9 @@ module bol_score_engine_chk #(
 endmodule
 
 bind bol_score_engine bol_score_engine_chk #(
-    .MAX_GENS(MAX_GENS),
-    .LATENCY (LATENCY)
+    .MAX_GENS  (MAX_GENS),
+    .HAS_WINDOW(HAS_WINDOW),
+    .LATENCY   (LATENCY)
 ) u_score_engine_chk (
     .clk(clk),
     .rst_n(rst_n),
@@ -221,7 +236,8 @@ bind bol_score_engine bol_score_engine_chk #(
     .in_gen(in_gen),
     .in_tag(in_tag),
     .in_adj(in_adj),
-    .live(live),
+    .score_pos(score_pos),
+    .score_neg(score_neg),
     .out_valid(out_valid),
     .out_gen(out_gen),
     .out_tag(out_tag),

@@ -5,6 +5,7 @@ SVA_DIR := $(abspath $(CURDIR)/../../sva)
 BENCH_DIR := $(dir $(lastword $(MAKEFILE_LIST)))
 BUILD_DIR ?= $(abspath $(BENCH_DIR)../../../build/unit)
 MAX_GENS ?= 1024
+HAS_WINDOW ?= 1
 
 SIM ?= verilator
 TOPLEVEL_LANG = verilog
@@ -14,7 +15,7 @@ COCOTB_TOPLEVEL = bol_score_engine
 COCOTB_TEST_MODULES = test_score_engine
 SIM_BUILD = $(BUILD_DIR)/score_engine_sim
 COCOTB_RESULTS_FILE = $(SIM_BUILD)/results.xml
-COMPILE_ARGS += -GMAX_GENS=$(MAX_GENS) --assert
+COMPILE_ARGS += -GMAX_GENS=$(MAX_GENS) -GHAS_WINDOW=$(HAS_WINDOW) --assert
 CUSTOM_COMPILE_DEPS = $(RTL_DIR)/bol_defs.vh $(RTL_DIR)/bol_rank_table.vh $(SVA_DIR)/bol_rank_inverse.vh
 
 # Extra Verilator flags (coverage) from dv/run_tests.py, with the data kept
@@ -26,6 +27,7 @@ endif
 
 export PYTHONPATH := $(CURDIR):$(PYTHONPATH)
 export PYTHONDONTWRITEBYTECODE := 1
+export SCORE_HAS_WINDOW := $(HAS_WINDOW)
 
 .PHONY: all rank-table
 

@@ -74,23 +74,44 @@ def rank_of(gain, size):
     return RANK_CACHE[key]
 
 
-def subset_scores(weight, slots, live):
-    """Yield (mask, gain, size) of every valid subset with positive gain."""
-    live_bits = [(live >> check) & 1 for _, check in slots]
-    old_weight = sum(live_bits)
+def check_score(pos, neg, check):
+    """Score of one check: +1 when its bit is set in pos, -1 in neg, else 0."""
+    if (pos >> check) & 1:
+        if (neg >> check) & 1:
+            raise ValueError(f"check {check} has both scores")
+        return 1
+    return -1 if (neg >> check) & 1 else 0
+
+
+def single_shot(live, max_gens):
+    """Score vectors of one syndrome: +1 where unsatisfied, -1 where satisfied."""
+    return live, ~live & ((1 << max_gens) - 1)
+
+
+def two_layer(newer, older, max_gens):
+    """Score vectors of two syndrome layers: +1 where both are set, -1 where neither is."""
+    return newer & older, ~(newer | older) & ((1 << max_gens) - 1)
+
+
+def subset_scores(weight, slots, pos, neg):
+    """Yield (mask, gain, size) of every valid subset with positive gain.
+
+    The gain is the sum of the scores of the checks that the subset covers
+    an odd number of times.
+    """
+    scores = [check_score(pos, neg, check) for _, check in slots]
     for subset in range(1, 1 << MAX_WEIGHT):
         if subset >> weight:
             continue
-        new_weight = 0
-        for (mask, _), bit in zip(slots, live_bits):
-            change = bin(mask & subset).count("1") & 1
-            new_weight += bit ^ change
-        gain = old_weight - new_weight
+        gain = 0
+        for (mask, _), value in zip(slots, scores):
+            if bin(mask & subset).count("1") & 1:
+                gain += value
         if gain > 0:
             yield subset, gain, bin(subset).count("1")
 
 
-def score(word, live):
+def score(word, pos, neg):
     """Return (rank, mask, optimal_masks) of the best subset of one generator.
 
     Subsets are compared by exact gain per qubit (cross-multiplied), then by
@@ -99,7 +120,7 @@ def score(word, live):
     weight, slots = unpack_adj(word)
     best = None
     optimal = []
-    for subset, gain, size in subset_scores(weight, slots, live):
+    for subset, gain, size in subset_scores(weight, slots, pos, neg):
         pair = (gain, size)
         if best is None or better(pair, best):
             best = pair

@@ -15,10 +15,12 @@ GEN_W = 10
 TAG_W = 2
 PROGRESS_EVERY = 500
 SEED = int(os.environ.get("SCORE_SEED", "20261220"))
+HAS_WINDOW = int(os.environ.get("SCORE_HAS_WINDOW", "1"))
+MODES = ("single", "window", "free")
 
 
 class Stimulus:
-    """Random generators and syndromes drawn from one seeded generator."""
+    """Random generators, syndromes and scores drawn from one seeded generator."""
 
     def __init__(self, seed, max_gens):
         self.rng = random.Random(seed)
@@ -66,28 +68,70 @@ class Stimulus:
                 value |= 1 << check
         return value
 
-    def vector(self, kind=None):
-        return {
+    def free_scores(self):
+        """Disjoint +1 and -1 vectors with every check drawn from +1, 0 and -1."""
+        rng = self.rng
+        plus = rng.choice((0.1, 0.3, 0.5))
+        minus = rng.choice((0.0, 0.2, 0.4))
+        pos = 0
+        neg = 0
+        for check in range(self.max_gens):
+            draw = rng.random()
+            if draw < plus:
+                pos |= 1 << check
+            elif draw < plus + minus:
+                neg |= 1 << check
+        return pos, neg
+
+    def scores(self, mode, kind=None):
+        """Score vectors of one mode: one syndrome, two layers or free scores."""
+        if mode == "single":
+            return model.single_shot(self.syndrome(kind), self.max_gens)
+        if mode == "window":
+            return model.two_layer(self.syndrome(kind), self.syndrome(kind), self.max_gens)
+        return self.free_scores()
+
+    def vector(self, kind=None, mode="single"):
+        vector = {
             "gen": self.rng.getrandbits(GEN_W),
             "tag": self.rng.getrandbits(TAG_W),
             "adj": self.generator(),
-            "live": self.syndrome(kind),
         }
+        vector["pos"], vector["neg"] = self.scores(mode, kind)
+        return vector
 
-    def tie_vector(self):
+    def mixed_vector(self):
+        return self.vector(mode=self.rng.choice(MODES))
+
+    def tie_vector(self, mode="single"):
         """Draw until several subsets share the best gain and size."""
         while True:
             weight = self.rng.randint(2, model.MAX_WEIGHT)
             word = self.generator(weight=weight)
-            live = self.syndrome()
-            rank, _, optimal = model.score(word, live)
+            pos, neg = self.scores(mode)
+            rank, _, optimal = model.score(word, *expected_scores(pos, neg, self.max_gens))
             if rank and len(optimal) > 1:
                 return {
                     "gen": self.rng.getrandbits(GEN_W),
                     "tag": self.rng.getrandbits(TAG_W),
                     "adj": word,
-                    "live": live,
+                    "pos": pos,
+                    "neg": neg,
                 }
+
+
+def expected_scores(pos, neg, max_gens):
+    """Scores that the engine must use: without the window every check is +1 or -1."""
+    if HAS_WINDOW:
+        return pos, neg
+    return model.single_shot(pos, max_gens)
+
+
+def has_zero_score(vector, max_gens):
+    """True if a present check of the vector has score 0."""
+    _, slots = model.unpack_adj(vector["adj"])
+    pos, neg = expected_scores(vector["pos"], vector["neg"], max_gens)
+    return any(model.check_score(pos, neg, check) == 0 for _, check in slots)
 
 
 class Bench:
@@ -101,7 +145,7 @@ class Bench:
     def __init__(self, dut, rng):
         self.dut = dut
         self.rng = rng
-        self.max_gens = len(dut.live)
+        self.max_gens = len(dut.score_pos)
         self.cycle = 0
         self.pending = {}
         self.reset_edges = set()
@@ -123,7 +167,8 @@ class Bench:
         dut.in_gen.value = self.rng.getrandbits(GEN_W)
         dut.in_tag.value = self.rng.getrandbits(TAG_W)
         dut.in_adj.value = self.rng.getrandbits(model.ADJ_W)
-        dut.live.value = self.rng.getrandbits(self.max_gens)
+        dut.score_pos.value = self.rng.getrandbits(self.max_gens)
+        dut.score_neg.value = self.rng.getrandbits(self.max_gens)
 
     def check_outputs(self):
         dut = self.dut
@@ -153,6 +198,8 @@ class Bench:
         self.stats["rank zero" if due["rank"] == 0 else "rank positive"] += 1
         if len(due["optimal"]) > 1:
             self.stats["tie"] += 1
+        if due["rank"] and has_zero_score(due, self.max_gens):
+            self.stats["positive with score 0"] += 1
 
     async def step(self, vector=None, reset=False):
         """Advance one cycle, checking outputs and driving the next input."""
@@ -167,12 +214,14 @@ class Bench:
         if vector is None:
             self.idle_inputs()
             return
-        rank, mask, optimal = model.score(vector["adj"], vector["live"])
+        pos, neg = expected_scores(vector["pos"], vector["neg"], self.max_gens)
+        rank, mask, optimal = model.score(vector["adj"], pos, neg)
         dut.in_valid.value = 1
         dut.in_gen.value = vector["gen"]
         dut.in_tag.value = vector["tag"]
         dut.in_adj.value = vector["adj"]
-        dut.live.value = vector["live"]
+        dut.score_pos.value = vector["pos"]
+        dut.score_neg.value = vector["neg"]
         self.pending[self.cycle + LATENCY] = dict(vector, rank=rank, mask=mask, optimal=optimal)
 
     async def drain(self):
@@ -193,7 +242,8 @@ class Bench:
 
 
 async def setup(dut, seed):
-    stimulus = Stimulus(seed, len(dut.live))
+    stimulus = Stimulus(seed, len(dut.score_pos))
+    dut._log.info(f"seed {seed}, {stimulus.max_gens} generators, window built {'in' if HAS_WINDOW else 'out'}")
     bench = Bench(dut, random.Random(seed + 1))
     await bench.start()
     return stimulus, bench
@@ -206,7 +256,7 @@ def report(bench, name, minimum):
 
 @cocotb.test()
 async def back_to_back_random(dut):
-    """Random generators and syndromes, one input every cycle."""
+    """Random generators and single-shot syndromes, one input every cycle."""
     stimulus, bench = await setup(dut, SEED)
     vectors = [stimulus.vector() for _ in range(3000)]
     await bench.run("back-to-back", vectors)
@@ -215,10 +265,23 @@ async def back_to_back_random(dut):
 
 
 @cocotb.test()
+async def window_random(dut):
+    """Random generators scored on two layers, one input every cycle."""
+    stimulus, bench = await setup(dut, SEED + 70)
+    vectors = [stimulus.vector(mode="window") for _ in range(2000)]
+    vectors += [stimulus.vector(mode="free") for _ in range(1000)]
+    await bench.run("two layers", vectors)
+    report(bench, "two layers", 3000)
+    assert bench.stats["rank zero"] > 0 and bench.stats["rank positive"] > 500
+    if HAS_WINDOW:
+        assert bench.stats["positive with score 0"] > 200, "too few results with checks of score 0"
+
+
+@cocotb.test()
 async def gapped_random(dut):
-    """Random generators with idle cycles of random inputs between them."""
+    """Random generators of every mode with idle cycles of random inputs between them."""
     stimulus, bench = await setup(dut, SEED + 10)
-    vectors = [stimulus.vector() for _ in range(1500)]
+    vectors = [stimulus.mixed_vector() for _ in range(1500)]
     await bench.run("gapped", vectors, gap=0.4)
     report(bench, "gapped", 1500)
 
@@ -236,9 +299,42 @@ async def uniform_syndromes(dut):
 
 
 @cocotb.test()
+async def uniform_scores(dut):
+    """Every check at score 0, at -1 or with an empty older layer, which give no gain.
+
+    All checks at +1 then give the full gain.
+    """
+    stimulus, bench = await setup(dut, SEED + 80)
+    everything = (1 << stimulus.max_gens) - 1
+    level = []
+    for pos, neg in ((0, 0), (0, everything)):
+        for _ in range(200):
+            vector = stimulus.vector()
+            vector["pos"], vector["neg"] = pos, neg
+            level.append(vector)
+    first_round = []
+    for _ in range(200):
+        vector = stimulus.vector()
+        vector["pos"], vector["neg"] = model.two_layer(stimulus.syndrome(), 0, stimulus.max_gens)
+        first_round.append(vector)
+    plus = []
+    for _ in range(200):
+        vector = stimulus.vector()
+        vector["pos"], vector["neg"] = everything, 0
+        plus.append(vector)
+    await bench.run("score 0 and -1", level)
+    await bench.run("empty older layer", first_round)
+    assert bench.stats["rank positive"] == 0, "no check at +1 gave a positive rank"
+    await bench.run("all +1", plus)
+    report(bench, "uniform scores", 800)
+    assert bench.stats["rank positive"] > 150
+
+
+@cocotb.test()
 async def exact_ties(dut):
     """Several subsets share the best gain and size, so the lowest mask wins."""
     stimulus, bench = await setup(dut, SEED + 30)
+    max_gens = stimulus.max_gens
     directed = [
         # Two single qubits, each with two unsatisfied checks
         {"gen": 1, "tag": 1, "adj": model.pack_adj(2, [(1, 5), (2, 6), (3, 7)]), "live": 0xE0},
@@ -252,9 +348,29 @@ async def exact_ties(dut):
         },
     ]
     for vector in directed:
-        _, _, optimal = model.score(vector["adj"], vector["live"])
-        assert len(optimal) > 1, "directed tie has one optimal subset"
-    vectors = directed + [stimulus.tie_vector() for _ in range(800)]
+        vector["pos"], vector["neg"] = model.single_shot(vector.pop("live"), max_gens)
+    if HAS_WINDOW:
+        # Both qubits share a check at +1 and have one check at 0 each, so
+        # masks 1 and 2 tie at gain 1 and the pair gains nothing
+        directed.append({
+            "gen": 3,
+            "tag": 3,
+            "adj": model.pack_adj(2, [(3, 8), (1, 9), (2, 10)]),
+            "pos": 1 << 8,
+            "neg": 0,
+        })
+        # As above, with qubit 1 on a check at -1 and another at +1 instead
+        directed.append({
+            "gen": 4,
+            "tag": 0,
+            "adj": model.pack_adj(2, [(3, 20), (2, 21), (2, 22)]),
+            "pos": (1 << 20) | (1 << 22),
+            "neg": 1 << 21,
+        })
+    for vector in directed:
+        _, _, optimal = model.score(vector["adj"], vector["pos"], vector["neg"])
+        assert len(optimal) > 1, f"directed tie of generator {vector['gen']} has one optimal subset"
+    vectors = directed + [stimulus.tie_vector(MODES[index % 3]) for index in range(800)]
     await bench.run("ties", vectors, gap=0.1)
     report(bench, "ties", len(vectors))
     assert bench.stats["tie"] == len(vectors)
@@ -262,12 +378,12 @@ async def exact_ties(dut):
 
 @cocotb.test()
 async def extreme_generators(dut):
-    """Generators with no checks, sixteen checks, weight 1 and weight 8."""
+    """Generators with no checks, sixteen checks, weight 1 and weight 8, in every mode."""
     stimulus, bench = await setup(dut, SEED + 40)
     vectors = []
-    for _ in range(200):
+    for index in range(200):
         for weight, count in ((1, 0), (8, 0), (1, 8), (8, 16), (4, 16), (2, 16)):
-            vector = stimulus.vector()
+            vector = stimulus.vector(mode=MODES[index % 3])
             vector["adj"] = stimulus.generator(weight=weight, count=count)
             vectors.append(vector)
     await bench.run("extremes", vectors)
@@ -276,10 +392,10 @@ async def extreme_generators(dut):
 
 @cocotb.test()
 async def absent_slots_ignored(dut):
-    """Nonzero slots past the count change nothing."""
+    """Nonzero slots past the count change nothing, whatever their checks score."""
     stimulus, bench = await setup(dut, SEED + 50)
     vectors = []
-    for _ in range(500):
+    for index in range(500):
         vector = stimulus.vector()
         weight, slots = model.unpack_adj(vector["adj"])
         rng = stimulus.rng
@@ -288,7 +404,10 @@ async def absent_slots_ignored(dut):
             for _ in range(model.MAX_ADJ - len(slots))
         ]
         vector["adj"] = model.pack_adj(weight, slots, absent=absent)
-        vector["live"] = stimulus.syndrome("ones")
+        if index % 2:
+            vector["pos"], vector["neg"] = stimulus.free_scores()
+        else:
+            vector["pos"], vector["neg"] = model.single_shot(stimulus.syndrome("ones"), stimulus.max_gens)
         vectors.append(vector)
     await bench.run("absent slots", vectors)
     report(bench, "absent slots", 500)
@@ -305,14 +424,14 @@ async def reset_mid_stream(dut):
     rng = stimulus.rng
     sent = 0
     for burst in range(12):
-        vectors = [stimulus.vector() for _ in range(rng.randint(3, 120))]
+        vectors = [stimulus.mixed_vector() for _ in range(rng.randint(3, 120))]
         for vector in vectors:
             await bench.step(vector)
         sent += len(vectors)
         for _ in range(rng.randint(1, 4)):
-            await bench.step(stimulus.vector(), reset=True)
+            await bench.step(stimulus.mixed_vector(), reset=True)
         dut._log.info(f"reset {burst + 1}/12 after {sent} inputs, {bench.checked} checked, "
                       f"{bench.dropped} dropped")
-    await bench.run("after reset", [stimulus.vector() for _ in range(100)])
+    await bench.run("after reset", [stimulus.mixed_vector() for _ in range(100)])
     report(bench, "reset", 100)
     assert bench.dropped > 0, "no result was in flight at a reset"
