@@ -41,7 +41,7 @@ SUITES = [
     # A short set of the top-level tests on the team simulator (tools/)
     ("top_sim", ["make", "-s", "-C", str(ROOT), "tool-sim-top", "BUILD={build}"], None),
     ("bp", [PYTHON, str(DV_DIR / "unit" / "bp" / "run.py"), "small"], None),
-    ("lane", [PYTHON, str(DV_DIR / "unit" / "lane" / "run.py"), "engines2", "tracker"], None),
+    ("lane", [PYTHON, str(DV_DIR / "unit" / "lane" / "run.py"), "engines2", "tracker", "tracker_single"], None),
     # The collector and the selector at 1,024 generators run outside CI. The
     # smaller sizes with the same engine counts reach the same lines, 300x2
     # runs only the tests that fill the set, which 64 generators cannot, and
@@ -56,6 +56,8 @@ SUITES = [
     ("readout", [PYTHON, str(DV_DIR / "unit" / "readout" / "run.py"), "small", "layout"], None),
     ("score_engine", ["make", "-s", "-C", str(DV_DIR / "unit" / "score_engine"),
                       "BUILD_DIR={build}"], None),
+    ("score_engine_single", ["make", "-s", "-C", str(DV_DIR / "unit" / "score_engine"),
+                             "BUILD_DIR={build}", "HAS_WINDOW=0"], None),
     ("ingest", [PYTHON, str(DV_DIR / "unit" / "ingest" / "run.py")], None),
     ("cor_output", [PYTHON, str(DV_DIR / "unit" / "cor_output" / "run.py")], None),
     ("host_regs", [PYTHON, str(DV_DIR / "unit" / "host_regs" / "run.py")], None),
@@ -74,8 +76,8 @@ COVERAGE_MODELS = {"test", "bp"}
 # Unit benches whose simulations are short next to their builds, compiled
 # without optimization: the score engine took 90 s of CPU at -O0 against
 # 151 s at the default -Os, and the lane bench 272 s against 313 s at -O1.
-QUICK_BUILDS = {"score_engine", "selector", "collector", "loader", "bp_check", "readout", "ingest", "cor_output",
-                "host_regs", "commit", "lane"}
+QUICK_BUILDS = {"score_engine", "score_engine_single", "selector", "collector", "loader", "bp_check", "readout",
+                "ingest", "cor_output", "host_regs", "commit", "lane"}
 
 # Every other model, the top-level ones included, is compiled at -O1. At the
 # default -Os the compiler spent more than 4 minutes on the input settle

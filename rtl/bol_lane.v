@@ -15,6 +15,7 @@ module bol_lane (
     frame_clear,
     round_start,
     round_kind,
+    round_window,
     round_number,
     round_params,
     round_elapsed,
@@ -53,6 +54,7 @@ module bol_lane (
   parameter integer NUM_ENGINES = 4;
   parameter integer HAS_BP = 0;
   parameter integer HAS_READOUT = 0;
+  parameter integer HAS_WINDOW = 1;
 
   `include "bol_defs.vh"
 
@@ -74,6 +76,7 @@ module bol_lane (
   input wire frame_clear;
   input wire round_start;
   input wire [2-1:0] round_kind;
+  input wire round_window;
   input wire [BOL_ROUND_W-1:0] round_number;
   /* verilator lint_off UNUSEDSIGNAL */
   input wire [BOL_PARAMS_W-1:0] round_params;
@@ -132,12 +135,17 @@ module bol_lane (
 
   // Tracker
   wire track_load;
-  wire [MAX_GENS-1:0] live;
-  wire live_zero;
+  wire track_window;
+  wire [MAX_GENS-1:0] score_pos;
+  wire [MAX_GENS-1:0] score_neg;
+  wire pos_zero;
   wire track_busy;
-  // The weight and selected rank feed the bound checker only
+  // The live syndrome goes to BP alone, and the weight, window flag and
+  // selected rank feed the bound checkers only
   /* verilator lint_off UNUSEDSIGNAL */
-  wire [BOL_NG_W-1:0] live_weight;
+  wire [MAX_GENS-1:0] live;
+  wire [BOL_NG_W-1:0] pos_weight;
+  wire window_on;
   wire [BOL_RANK_W-1:0] sel_rank;
   /* verilator lint_on UNUSEDSIGNAL */
   wire [MAX_QUBITS-1:0] frame;
@@ -291,15 +299,21 @@ module bol_lane (
     end
   endgenerate
 
+  // Take two layers for a decoded round only
+  // A readout is decoded on its own layer whatever the round carries.
+  assign track_window = HAS_WINDOW != 0 && round_window && round_kind == BOL_ROUND_DECODE;
+
   // Frame and syndrome tracker
   bol_tracker #(
       .MAX_QUBITS(MAX_QUBITS),
-      .MAX_GENS  (MAX_GENS)
+      .MAX_GENS  (MAX_GENS),
+      .HAS_WINDOW(HAS_WINDOW)
   ) u_tracker (
       .clk           (clk),
       .rst_n         (rst_n),
       .frame_clear   (frame_clear),
       .round_load    (track_load),
+      .round_window  (track_window),
       .measured      (round_syndrome),
       .tog_valid     (tog_valid),
       .tog_qubits    (tog_qubits),
@@ -307,8 +321,11 @@ module bol_lane (
       .tog_checks    (tog_checks),
       .tog_check_mask(tog_check_mask),
       .live          (live),
-      .live_weight   (live_weight),
-      .live_zero     (live_zero),
+      .score_pos     (score_pos),
+      .score_neg     (score_neg),
+      .pos_weight    (pos_weight),
+      .pos_zero      (pos_zero),
+      .window_on     (window_on),
       .busy          (track_busy),
       .frame         (frame),
       .frame_syndrome(frame_syndrome)
@@ -326,7 +343,7 @@ module bol_lane (
       .epoch_start   (epoch_start),
       .epoch_first   (epoch_first),
       .abort         (sweep_abort),
-      .live          (live),
+      .live          (score_pos),
       .changed_valid (changed_valid),
       .changed_checks(changed_checks),
       .changed_mask  (changed_mask),
@@ -351,7 +368,8 @@ module bol_lane (
   generate
     for (engine = 0; engine < NUM_ENGINES; engine = engine + 1) begin : g_engine
       bol_score_engine #(
-          .MAX_GENS(MAX_GENS)
+          .MAX_GENS  (MAX_GENS),
+          .HAS_WINDOW(HAS_WINDOW)
       ) u_score_engine (
           .clk      (clk),
           .rst_n    (rst_n),
@@ -359,7 +377,8 @@ module bol_lane (
           .in_gen   (disp_gen[engine*BOL_GEN_W+:BOL_GEN_W]),
           .in_tag   (epoch_tag),
           .in_adj   (adj_rd_data[engine*BOL_ADJ_W+:BOL_ADJ_W]),
-          .live     (live),
+          .score_pos(score_pos),
+          .score_neg(score_neg),
           .out_valid(result_valid[engine]),
           .out_gen  (result_gen[engine*BOL_GEN_W+:BOL_GEN_W]),
           .out_tag  (result_tag[engine*BOL_EPOCH_TAG_W+:BOL_EPOCH_TAG_W]),
@@ -440,7 +459,7 @@ module bol_lane (
       .idle            (idle),
       .track_load      (track_load),
       .track_busy      (track_busy),
-      .track_zero      (live_zero),
+      .track_zero      (pos_zero),
       .epoch_start     (epoch_start),
       .epoch_first     (epoch_first),
       .epoch_tag       (epoch_tag),
@@ -556,6 +575,9 @@ module bol_lane (
         end
       end
 
+      // Run BP on the newer layer at either W
+      // At W = 2 it failed fewer shots in the window study than the checks
+      // of score +1, and its seed still toggles both layers.
       bol_bp #(
           .MAX_QUBITS(MAX_QUBITS),
           .MAX_GENS  (MAX_GENS)

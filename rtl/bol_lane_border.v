@@ -15,6 +15,7 @@ module bol_lane_border (
     frame_clear,
     round_start,
     round_kind,
+    round_window,
     round_number,
     round_params,
     round_elapsed,
@@ -54,6 +55,7 @@ module bol_lane_border (
   parameter integer NUM_ENGINES = 4;
   parameter integer HAS_BP = 0;
   parameter integer HAS_READOUT = 0;
+  parameter integer HAS_WINDOW = 1;
 
   `include "bol_defs.vh"
 
@@ -76,6 +78,10 @@ module bol_lane_border (
   input wire frame_clear;
   input wire round_start;
   input wire [2-1:0] round_kind;
+  // A build without the window leaves the layer count unread
+  /* verilator lint_off UNUSEDSIGNAL */
+  input wire round_window;
+  /* verilator lint_on UNUSEDSIGNAL */
   input wire [BOL_ROUND_W-1:0] round_number;
   input wire [BOL_PARAMS_W-1:0] round_params;
   input wire [BOL_CYCLES_W-1:0] round_elapsed;
@@ -191,6 +197,27 @@ module bol_lane_border (
     ext_wr_data_reg <= ext_wr_data;
   end
 
+  // Round layer count
+  wire lane_round_window;
+
+  generate
+    if (HAS_WINDOW != 0) begin : g_window
+      reg round_window_reg;
+
+      always @(posedge clk) begin
+        if (!lane_rst_n_reg) begin
+          round_window_reg <= 1'b0;
+        end else begin
+          round_window_reg <= round_window;
+        end
+      end
+
+      assign lane_round_window = round_window_reg;
+    end else begin : g_single
+      assign lane_round_window = 1'b0;
+    end
+  endgenerate
+
   // Output credits
   // The lane counts the free entries of its output FIFO. A beat takes one
   // when it is pushed, and the FIFO returns one through the border for each
@@ -241,7 +268,8 @@ module bol_lane_border (
       .MAX_GENS   (MAX_GENS),
       .NUM_ENGINES(NUM_ENGINES),
       .HAS_BP     (HAS_BP),
-      .HAS_READOUT(HAS_READOUT)
+      .HAS_READOUT(HAS_READOUT),
+      .HAS_WINDOW (HAS_WINDOW)
   ) u_lane (
       .clk                 (clk),
       .rst_n               (lane_rst_n_reg),
@@ -257,6 +285,7 @@ module bol_lane_border (
       .frame_clear         (frame_clear_reg),
       .round_start         (round_start_reg),
       .round_kind          (round_kind_reg),
+      .round_window        (lane_round_window),
       .round_number        (round_number_reg),
       .round_params        (round_params_reg),
       .round_elapsed       (round_elapsed_reg),

@@ -16,6 +16,7 @@ module bol_lane_link (
     frame_clear,
     round_start,
     round_kind,
+    round_window,
     round_number,
     round_params,
     round_elapsed,
@@ -61,6 +62,7 @@ module bol_lane_link (
     lane_frame_clear,
     lane_round_start,
     lane_round_kind,
+    lane_round_window,
     lane_round_number,
     lane_round_params,
     lane_round_elapsed,
@@ -99,6 +101,7 @@ module bol_lane_link (
   parameter integer MAX_GENS = 1024;
   parameter integer HAS_BP = 0;
   parameter integer HAS_READOUT = 0;
+  parameter integer HAS_WINDOW = 1;
 
   // The shared header holds the constants of every unit, so most of them
   // are unused here.
@@ -128,6 +131,10 @@ module bol_lane_link (
   input wire frame_clear;
   input wire round_start;
   input wire [2-1:0] round_kind;
+  // A build without the window leaves the layer count unread
+  /* verilator lint_off UNUSEDSIGNAL */
+  input wire round_window;
+  /* verilator lint_on UNUSEDSIGNAL */
   input wire [BOL_ROUND_W-1:0] round_number;
   input wire [BOL_PARAMS_W-1:0] round_params;
   input wire [BOL_CYCLES_W-1:0] round_elapsed;
@@ -183,6 +190,7 @@ module bol_lane_link (
   output wire lane_frame_clear;
   output wire lane_round_start;
   output wire [2-1:0] lane_round_kind;
+  output wire lane_round_window;
   output wire [BOL_ROUND_W-1:0] lane_round_number;
   output wire [BOL_PARAMS_W-1:0] lane_round_params;
   output wire [BOL_CYCLES_W-1:0] lane_round_elapsed;
@@ -360,6 +368,25 @@ module bol_lane_link (
   assign chk_violation_entry = chk_violation_entry_reg;
   assign ev_bp_fault = ev_bp_fault_reg;
   assign ev_readout_limit = ev_readout_limit_reg;
+
+  // Round layer count
+  generate
+    if (HAS_WINDOW != 0) begin : g_window
+      reg round_window_reg;
+
+      always @(posedge clk) begin
+        if (!rst_n) begin
+          round_window_reg <= 1'b0;
+        end else begin
+          round_window_reg <= round_window;
+        end
+      end
+
+      assign lane_round_window = round_window_reg;
+    end else begin : g_single
+      assign lane_round_window = 1'b0;
+    end
+  endgenerate
 
   // BP table bus
   generate

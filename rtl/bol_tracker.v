@@ -5,6 +5,7 @@ module bol_tracker (
     rst_n,
     frame_clear,
     round_load,
+    round_window,
     measured,
     tog_valid,
     tog_qubits,
@@ -12,8 +13,11 @@ module bol_tracker (
     tog_checks,
     tog_check_mask,
     live,
-    live_weight,
-    live_zero,
+    score_pos,
+    score_neg,
+    pos_weight,
+    pos_zero,
+    window_on,
     busy,
     frame,
     frame_syndrome
@@ -21,6 +25,7 @@ module bol_tracker (
 
   parameter integer MAX_QUBITS = 2048;
   parameter integer MAX_GENS = 1024;
+  parameter integer HAS_WINDOW = 1;
 
   `include "bol_defs.vh"
 
@@ -28,6 +33,10 @@ module bol_tracker (
   input wire rst_n;
   input wire frame_clear;
   input wire round_load;
+  // A build without the window ignores the round's layer count
+  /* verilator lint_off UNUSEDSIGNAL */
+  input wire round_window;
+  /* verilator lint_on UNUSEDSIGNAL */
   input wire [MAX_GENS-1:0] measured;
   input wire tog_valid;
   input wire [BOL_MAX_WEIGHT*BOL_QUBIT_W-1:0] tog_qubits;
@@ -35,8 +44,11 @@ module bol_tracker (
   input wire [BOL_MAX_ADJ*BOL_CHECK_W-1:0] tog_checks;
   input wire [BOL_MAX_ADJ-1:0] tog_check_mask;
   output wire [MAX_GENS-1:0] live;
-  output wire [BOL_NG_W-1:0] live_weight;
-  output wire live_zero;
+  output wire [MAX_GENS-1:0] score_pos;
+  output wire [MAX_GENS-1:0] score_neg;
+  output wire [BOL_NG_W-1:0] pos_weight;
+  output wire pos_zero;
+  output wire window_on;
   output wire busy;
   output wire [MAX_QUBITS-1:0] frame;
   output wire [MAX_GENS-1:0] frame_syndrome;
@@ -72,7 +84,8 @@ module bol_tracker (
   reg [BOL_MAX_ADJ-1:0] tog_check_mask_reg;
   reg tog_sample_valid_reg;
   reg [BOL_MAX_ADJ-1:0] effective_reg;
-  reg [BOL_MAX_ADJ-1:0] old_bits_reg;
+  reg [BOL_MAX_ADJ-1:0] old_pos_reg;
+  reg [BOL_MAX_ADJ-1:0] old_neg_reg;
   reg tog_count_valid_reg;
   reg [SLOT_COUNT_W-1:0] rise_count_reg;
   reg [SLOT_COUNT_W-1:0] fall_count_reg;
@@ -99,15 +112,68 @@ module bol_tracker (
     end
   endfunction
 
-  // Count the freshly loaded syndrome in groups of 16
+  // Scores of the checks
   wire [MAX_GENS-1:0] load_live = measured ^ frame_syndrome_reg;
+  wire [MAX_GENS-1:0] load_pos;
+  wire [MAX_GENS-1:0] pos_bits;
+  wire [MAX_GENS-1:0] neg_bits;
+  reg  [MAX_GENS-1:0] check_toggle;
+
+  generate
+    if (HAS_WINDOW != 0) begin : g_window
+      reg [MAX_GENS-1:0] pos_reg;
+      reg [MAX_GENS-1:0] neg_reg;
+      reg window_reg;
+
+      // Pair the new layer with the live syndrome left by the last decode
+      // The older layer is not stored. At W = 2 a check scores +1 when it
+      // is set in both layers and -1 when it is clear in both.
+      assign load_pos = round_window ? load_live & live_reg : load_live;
+      wire [MAX_GENS-1:0] load_neg = round_window ? ~load_live & ~live_reg : ~load_live;
+
+      // Swap the scores of every toggled check
+      // A toggle flips the check in both layers, so +1 and -1 trade places
+      // and a score of 0 stays.
+      always @(posedge clk) begin
+        if (frame_clear) begin
+          pos_reg <= {MAX_GENS{1'b0}};
+          neg_reg <= {MAX_GENS{1'b1}};
+        end else if (round_load) begin
+          pos_reg <= load_pos;
+          neg_reg <= load_neg;
+        end else if (tog_input_valid_reg) begin
+          pos_reg <= (pos_reg & ~check_toggle) | (neg_reg & check_toggle);
+          neg_reg <= (neg_reg & ~check_toggle) | (pos_reg & check_toggle);
+        end
+      end
+
+      always @(posedge clk) begin
+        if (!rst_n || frame_clear) begin
+          window_reg <= 1'b0;
+        end else if (round_load) begin
+          window_reg <= round_window;
+        end
+      end
+
+      assign pos_bits  = pos_reg;
+      assign neg_bits  = neg_reg;
+      assign window_on = window_reg;
+    end else begin : g_single
+      assign load_pos  = load_live;
+      assign pos_bits  = live_reg;
+      assign neg_bits  = ~live_reg;
+      assign window_on = 1'b0;
+    end
+  endgenerate
+
+  // Count the checks of score +1 in groups of 16
   reg [PADDED_W-1:0] load_padded;
   reg [BLOCKS*BLOCK_GROUPS*GROUP_COUNT_W-1:0] group_count_next;
 
   always @(*) begin : group_count
     integer index;
     load_padded = {PADDED_W{1'b0}};
-    load_padded[MAX_GENS-1:0] = load_live;
+    load_padded[MAX_GENS-1:0] = load_pos;
     for (index = 0; index < BLOCKS * BLOCK_GROUPS; index = index + 1) begin
       group_count_next[index*GROUP_COUNT_W+:GROUP_COUNT_W] =
           count_group(load_padded[index*GROUP_W+:GROUP_W]);
@@ -144,23 +210,25 @@ module bol_tracker (
   end
 
   // Decode the registered toggles
-  reg [MAX_GENS-1:0] check_toggle;
-  reg [MAX_QUBITS-1:0] qubit_toggle;
-  reg [BOL_MAX_ADJ-1:0] old_bits_next;
+  reg [ MAX_QUBITS-1:0] qubit_toggle;
+  reg [BOL_MAX_ADJ-1:0] old_pos_next;
+  reg [BOL_MAX_ADJ-1:0] old_neg_next;
 
   always @(*) begin : toggle_decode
     integer slot;
     reg [MAX_GENS-1:0] check_select;
-    check_toggle  = {MAX_GENS{1'b0}};
-    qubit_toggle  = {MAX_QUBITS{1'b0}};
-    old_bits_next = {BOL_MAX_ADJ{1'b0}};
+    check_toggle = {MAX_GENS{1'b0}};
+    qubit_toggle = {MAX_QUBITS{1'b0}};
+    old_pos_next = {BOL_MAX_ADJ{1'b0}};
+    old_neg_next = {BOL_MAX_ADJ{1'b0}};
     for (slot = 0; slot < BOL_MAX_ADJ; slot = slot + 1) begin
       check_select = {{(MAX_GENS - 1) {1'b0}}, 1'b1} <<
           tog_checks_reg[slot*BOL_CHECK_W+:BOL_CHECK_W];
       if (tog_check_mask_reg[slot]) begin
         check_toggle = check_toggle ^ check_select;
       end
-      old_bits_next[slot] = |(live_reg & check_select);
+      old_pos_next[slot] = |(pos_bits & check_select);
+      old_neg_next[slot] = HAS_WINDOW != 0 ? |(neg_bits & check_select) : !old_pos_next[slot];
     end
     for (slot = 0; slot < BOL_MAX_WEIGHT; slot = slot + 1) begin
       if (tog_qubit_mask_reg[slot]) begin
@@ -199,9 +267,9 @@ module bol_tracker (
     end
   end
 
-  // Count rising and falling live bits
-  wire [SLOT_COUNT_W-1:0] rise_count_next = count_slots(effective_reg & ~old_bits_reg);
-  wire [SLOT_COUNT_W-1:0] fall_count_next = count_slots(effective_reg & old_bits_reg);
+  // Count the checks that gain and lose score +1
+  wire [SLOT_COUNT_W-1:0] rise_count_next = count_slots(effective_reg & old_neg_reg);
+  wire [SLOT_COUNT_W-1:0] fall_count_next = count_slots(effective_reg & old_pos_reg);
 
   // Pipeline valid flags
   always @(posedge clk) begin
@@ -236,7 +304,8 @@ module bol_tracker (
     end
     if (tog_input_valid_reg) begin
       effective_reg <= effective_next;
-      old_bits_reg  <= old_bits_next;
+      old_pos_reg   <= old_pos_next;
+      old_neg_reg   <= old_neg_next;
     end
     if (tog_sample_valid_reg) begin
       rise_count_reg <= rise_count_next;
@@ -271,7 +340,7 @@ module bol_tracker (
     end
   end
 
-  // Live weight
+  // Count of checks with score +1
   wire [BOL_NG_W-1:0] toggle_weight_next = weight_reg +
       {{(BOL_NG_W - SLOT_COUNT_W) {1'b0}}, rise_count_reg} -
       {{(BOL_NG_W - SLOT_COUNT_W) {1'b0}}, fall_count_reg};
@@ -290,8 +359,10 @@ module bol_tracker (
   end
 
   assign live = live_reg;
-  assign live_weight = weight_reg;
-  assign live_zero = zero_reg;
+  assign score_pos = pos_bits;
+  assign score_neg = neg_bits;
+  assign pos_weight = weight_reg;
+  assign pos_zero = zero_reg;
   assign busy = load_group_valid_reg | load_block_valid_reg | tog_input_valid_reg |
       tog_sample_valid_reg | tog_count_valid_reg;
   assign frame = frame_reg;

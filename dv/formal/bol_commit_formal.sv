@@ -13,6 +13,7 @@ module bol_commit_formal #(
     input logic [4+5+16*18-1:0] adj_data,
     input logic frame_clear,
     input logic round_load,
+    input logic round_window,
     input logic [MAX_GENS-1:0] measured
 );
 
@@ -36,8 +37,11 @@ module bol_commit_formal #(
   logic commit_busy;
   logic commit_done;
   logic [MAX_GENS-1:0] live;
-  logic [BOL_NG_W-1:0] live_weight;
-  logic live_zero;
+  logic [MAX_GENS-1:0] score_pos;
+  logic [MAX_GENS-1:0] score_neg;
+  logic [BOL_NG_W-1:0] pos_weight;
+  logic pos_zero;
+  logic window_on;
   logic track_busy;
   logic [MAX_QUBITS-1:0] frame;
   logic [MAX_GENS-1:0] frame_syndrome;
@@ -79,6 +83,7 @@ module bol_commit_formal #(
       .rst_n         (rst_n),
       .frame_clear   (frame_clear),
       .round_load    (round_load),
+      .round_window  (round_window),
       .measured      (measured),
       .tog_valid     (tog_valid),
       .tog_qubits    (tog_qubits),
@@ -86,8 +91,11 @@ module bol_commit_formal #(
       .tog_checks    (tog_checks),
       .tog_check_mask(tog_check_mask),
       .live          (live),
-      .live_weight   (live_weight),
-      .live_zero     (live_zero),
+      .score_pos     (score_pos),
+      .score_neg     (score_neg),
+      .pos_weight    (pos_weight),
+      .pos_zero      (pos_zero),
+      .window_on     (window_on),
       .busy          (track_busy),
       .frame         (frame),
       .frame_syndrome(frame_syndrome)
@@ -183,6 +191,7 @@ module bol_commit_formal #(
   // State before the commit and the toggles it owes
   logic [MAX_QUBITS-1:0] frame_before;
   logic [MAX_GENS-1:0] live_before;
+  logic [MAX_GENS-1:0] pos_before;
   logic [MAX_GENS-1:0] frame_syndrome_before;
   logic [BOL_NG_W-1:0] weight_before;
   logic [MAX_QUBITS-1:0] qubits_owed;
@@ -204,7 +213,8 @@ module bol_commit_formal #(
       frame_before <= frame;
       live_before <= live;
       frame_syndrome_before <= frame_syndrome;
-      weight_before <= live_weight;
+      pos_before <= score_pos;
+      weight_before <= pos_weight;
     end else begin
       // The table answers a read in the next cycle
       read_done <= g2q_rd_en;
@@ -254,11 +264,11 @@ module bol_commit_formal #(
       checks_toggled :
       assert (live == (live_before ^ checks_owed) &&
               frame_syndrome == (frame_syndrome_before ^ checks_owed));
-      weight_follows_live :
-      assert (live_weight - weight_before == BOL_NG_W'($countones(
-          live
+      weight_follows_scores :
+      assert (pos_weight - weight_before == BOL_NG_W'($countones(
+          score_pos
       )) - BOL_NG_W'($countones(
-          live_before
+          pos_before
       )));
     end
     if (!first_cycle && !pending && !start) begin
@@ -280,7 +290,7 @@ module bol_commit_formal #(
   always_ff @(posedge clk) begin
     if (!first_cycle && pending && !commit_busy && !track_busy) begin
       commit_applied : cover (frame != frame_before && live != live_before);
-      two_beat_commit : cover (beats == 2'd2 && live_weight != weight_before);
+      two_beat_commit : cover (beats == 2'd2 && pos_weight != weight_before);
     end
   end
 

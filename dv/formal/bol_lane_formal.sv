@@ -331,6 +331,7 @@ module bol_lane_formal #(
       .frame_clear         (frame_clear),
       .round_start         (round_start),
       .round_kind          (round_kind),
+      .round_window        (1'b0),
       .round_number        (round_number),
       .round_params        (round_params),
       .round_elapsed       (round_elapsed),
@@ -384,7 +385,9 @@ module bol_lane_formal #(
   logic expired;
 
   assign live = u_lane.live;
-  assign live_weight = u_lane.live_weight;
+  // Every round is decoded on one layer, where the count of checks with
+  // score +1 is the live weight
+  assign live_weight = u_lane.pos_weight;
   assign track_busy = u_lane.track_busy;
   assign track_load = u_lane.track_load;
   assign tog_valid = u_lane.tog_valid;

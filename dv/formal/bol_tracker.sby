@@ -1,4 +1,4 @@
-# Tracker, first invariant unbounded
+# Tracker, first invariant in window form, unbounded
 [options]
 mode prove
 depth 4

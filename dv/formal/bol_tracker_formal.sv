@@ -2,12 +2,14 @@
 
 module bol_tracker_formal #(
     parameter integer MAX_QUBITS = 8,
-    parameter integer MAX_GENS   = 4
+    parameter integer MAX_GENS   = 4,
+    parameter integer HAS_WINDOW = 1
 ) (
     input logic clk,
     input logic rst_n,
     input logic frame_clear,
     input logic round_load,
+    input logic round_window,
     input logic [MAX_GENS-1:0] measured,
     input logic tog_valid,
     input logic [8*11-1:0] tog_qubits,
@@ -72,20 +74,25 @@ module bol_tracker_formal #(
   endfunction
 
   logic [MAX_GENS-1:0] live;
-  logic [BOL_NG_W-1:0] live_weight;
-  logic live_zero;
+  logic [MAX_GENS-1:0] score_pos;
+  logic [MAX_GENS-1:0] score_neg;
+  logic [BOL_NG_W-1:0] pos_weight;
+  logic pos_zero;
+  logic window_on;
   logic busy;
   logic [MAX_QUBITS-1:0] frame;
   logic [MAX_GENS-1:0] frame_syndrome;
 
   bol_tracker #(
       .MAX_QUBITS(MAX_QUBITS),
-      .MAX_GENS  (MAX_GENS)
+      .MAX_GENS  (MAX_GENS),
+      .HAS_WINDOW(HAS_WINDOW)
   ) u_tracker (
       .clk           (clk),
       .rst_n         (rst_n),
       .frame_clear   (frame_clear),
       .round_load    (round_load),
+      .round_window  (round_window),
       .measured      (measured),
       .tog_valid     (tog_valid),
       .tog_qubits    (tog_qubits),
@@ -93,8 +100,11 @@ module bol_tracker_formal #(
       .tog_checks    (tog_checks),
       .tog_check_mask(tog_check_mask),
       .live          (live),
-      .live_weight   (live_weight),
-      .live_zero     (live_zero),
+      .score_pos     (score_pos),
+      .score_neg     (score_neg),
+      .pos_weight    (pos_weight),
+      .pos_zero      (pos_zero),
+      .window_on     (window_on),
       .busy          (busy),
       .frame         (frame),
       .frame_syndrome(frame_syndrome)
@@ -138,29 +148,52 @@ module bol_tracker_formal #(
     assume (!tog_valid || !(u_tracker.load_group_valid_reg || u_tracker.load_block_valid_reg));
   end
 
-  // Shadow of the measured syndrome
+  // Shadows of the measured syndromes of the last two decoded rounds
+  // A reset forgets both, since the layers hold through it and the proof
+  // starts from any frame.
   logic [MAX_GENS-1:0] measured_shadow;
+  logic [MAX_GENS-1:0] older_shadow;
   logic measured_valid = 1'b0;
+  logic older_valid = 1'b0;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       measured_valid <= 1'b0;
+      older_valid <= 1'b0;
     end else if (frame_clear) begin
       measured_shadow <= '0;
-      measured_valid  <= 1'b1;
+      older_shadow <= '0;
+      measured_valid <= 1'b1;
+      older_valid <= 1'b1;
     end else if (round_load) begin
       measured_shadow <= measured;
-      measured_valid  <= 1'b1;
+      older_shadow <= measured_shadow;
+      measured_valid <= 1'b1;
+      older_valid <= measured_valid;
     end
   end
 
-  // Invariant 1
+  // Layers under the current frame
+  wire [MAX_GENS-1:0] newer_layer = measured_shadow ^ frame_syndrome;
+  wire [MAX_GENS-1:0] older_layer = older_shadow ^ frame_syndrome;
+
+  // Invariant 1 in window form
+  // The newer layer is the live syndrome. The scores follow both layers at
+  // W = 2 and the live syndrome alone at W = 1.
   always_ff @(posedge clk) begin
     if (!first_cycle) begin
       frame_syndrome_is_code : assert (frame_syndrome == code_syndrome(frame));
     end
     if (!first_cycle && measured_valid) begin
-      live_matches_frame : assert (live == (measured_shadow ^ frame_syndrome));
+      live_matches_frame : assert (live == newer_layer);
+    end
+    if (!first_cycle && measured_valid && !window_on) begin
+      single_pos_is_live : assert (score_pos == live);
+      single_neg_is_clear : assert (score_neg == ~live);
+    end
+    if (!first_cycle && older_valid && window_on) begin
+      window_pos_in_both : assert (score_pos == (newer_layer & older_layer));
+      window_neg_in_neither : assert (score_neg == (~newer_layer & ~older_layer));
     end
   end
 

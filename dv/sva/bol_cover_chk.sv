@@ -168,10 +168,106 @@ bind bol_lane bol_lane_cover_chk u_lane_cover_chk (
     .commit_start(commit_start)
 );
 
+// Rounds decoded at W = 2
+module bol_window_cover_chk #(
+    parameter integer MAX_GENS = 1024
+) (
+    input logic clk,
+    input logic rst_n,
+    input logic frame_clear,
+    input logic track_load,
+    input logic track_window,
+    input logic readout_load,
+    input logic track_busy,
+    input logic window_on,
+    input logic pos_zero,
+    input logic [MAX_GENS-1:0] score_pos,
+    input logic [MAX_GENS-1:0] score_neg,
+    input logic commit_start,
+    input logic seed_toggle,
+    input logic deadline_stop
+);
+
+  // Hold the checks off until reset has been seen
+  // The block's resets pass through registers, which hold arbitrary values
+  // before the first clock edges.
+  logic reset_seen;
+  initial reset_seen = 1'b0;
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      reset_seen <= 1'b1;
+    end
+  end
+
+  logic cleared;
+  logic loading;
+
+  // Note a clear with no load since, and a load whose weight is not in yet
+  always_ff @(posedge clk) begin
+    if (!rst_n || !reset_seen) begin
+      cleared <= 1'b0;
+      loading <= 1'b0;
+    end else begin
+      if (frame_clear) begin
+        cleared <= 1'b1;
+      end else if (track_load) begin
+        cleared <= 1'b0;
+      end
+      if (track_load) begin
+        loading <= 1'b1;
+      end else if (!track_busy) begin
+        loading <= 1'b0;
+      end
+    end
+  end
+
+  wire one_layer_left = (~score_pos & ~score_neg) != '0;
+
+  cp_window_commit :
+  cover property (@(posedge clk) disable iff (!rst_n || !reset_seen) commit_start && window_on);
+
+  // The zero fast path while some check is set in one layer only
+  cp_window_zero_one_layer :
+  cover property (@(posedge clk) disable iff (!rst_n || !reset_seen)
+      loading && !track_load && !track_busy && window_on && pos_zero && one_layer_left);
+
+  cp_window_first_after_clear :
+  cover property (@(posedge clk) disable iff (!rst_n || !reset_seen) track_load && track_window && cleared);
+
+  cp_window_bp_seed :
+  cover property (@(posedge clk) disable iff (!rst_n || !reset_seen) seed_toggle && window_on);
+
+  cp_window_deadline_stop :
+  cover property (@(posedge clk) disable iff (!rst_n || !reset_seen) deadline_stop && window_on);
+
+  cp_window_then_readout :
+  cover property (@(posedge clk) disable iff (!rst_n || !reset_seen) readout_load && window_on);
+
+endmodule
+
+bind bol_lane bol_window_cover_chk #(
+    .MAX_GENS(MAX_GENS)
+) u_window_cover_chk (
+    .clk(clk),
+    .rst_n(rst_n),
+    .frame_clear(frame_clear),
+    .track_load(track_load),
+    .track_window(track_window),
+    .readout_load(track_load && round_kind == BOL_ROUND_READOUT),
+    .track_busy(track_busy),
+    .window_on(window_on),
+    .pos_zero(pos_zero),
+    .score_pos(score_pos),
+    .score_neg(score_neg),
+    .commit_start(commit_start),
+    .seed_toggle(bp_tog_valid),
+    .deadline_stop(ev_deadline_stop)
+);
+
 // Ties in the selector
 module bol_selector_cover_chk #(
     parameter integer MAX_GENS = 1024,
-    parameter integer RANK_W = 7
+    parameter integer RANK_W   = 7
 ) (
     input logic clk,
     input logic rst_n,

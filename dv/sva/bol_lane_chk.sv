@@ -20,8 +20,10 @@ module bol_lane_chk #(
     input logic track_load,
     input logic [MAX_GENS-1:0] round_syndrome,
     input logic [MAX_GENS-1:0] live,
-    input logic [10:0] live_weight,
-    input logic live_zero,
+    input logic [MAX_GENS-1:0] score_pos,
+    input logic [10:0] pos_weight,
+    input logic pos_zero,
+    input logic window_on,
     input logic track_busy,
     input logic [MAX_GENS-1:0] frame_syndrome,
     input logic tog_valid,
@@ -101,17 +103,17 @@ module bol_lane_chk #(
   )))
   else $error("%m: a toggle changed live and frame syndrome differently");
 
-  a_weight_counts_live :
+  a_weight_counts_pos :
   assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
-      shadow_valid && !track_busy |-> live_weight == $countones(
-      live
+      shadow_valid && !track_busy |-> pos_weight == $countones(
+      score_pos
   ))
-  else $error("%m: live weight %0d, live has %0d ones", live_weight, $countones(live));
+  else $error("%m: weight %0d, %0d checks of score +1", pos_weight, $countones(score_pos));
 
   a_zero_flag :
   assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
-      !track_busy |-> live_zero == (live_weight == '0))
-  else $error("%m: live_zero disagrees with the weight");
+      !track_busy |-> pos_zero == (pos_weight == '0))
+  else $error("%m: pos_zero disagrees with the weight");
 
   // The toggle pipeline takes one toggle per cycle, as the BP seed drives it,
   // but a load must find the tracker idle and no toggle may overlap a load.
@@ -121,14 +123,19 @@ module bol_lane_chk #(
   else $error("%m: tracker load started while it was busy");
 
   a_toggle_after_load :
-  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
-      tog_valid |-> !$past(track_load) && !$past(track_load, 2))
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) tog_valid |-> !$past(
+      track_load
+  ) && !$past(
+      track_load, 2
+  ))
   else $error("%m: toggle during a tracker load");
 
-  // Invariant 2: every commit lowers the weight by its gain
+  // Invariant 2: every commit lowers the count of checks with score +1 by
+  // its gain, and at W = 1 the live weight too
   logic [6:0] chosen_rank;
   logic [4:0] commit_gain;
   logic [10:0] weight_before;
+  logic [10:0] live_weight_before;
   logic commit_pending;
   logic toggle_seen;
 
@@ -141,7 +148,8 @@ module bol_lane_chk #(
         chosen_rank <= sel_rank;
       end
       if (commit_start) begin
-        weight_before <= live_weight;
+        weight_before <= pos_weight;
+        live_weight_before <= 11'($countones(live));
         commit_gain <= bol_rank_gain(chosen_rank);
         commit_pending <= 1'b1;
         toggle_seen <= 1'b0;
@@ -162,12 +170,29 @@ module bol_lane_chk #(
   a_commit_lowers_weight :
   assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
       commit_pending && toggle_seen && !tog_valid && !track_busy |->
-      live_weight == weight_before - 11'(commit_gain))
+      pos_weight == weight_before - 11'(commit_gain))
   else
     $error(
         "%m: commit moved the weight from %0d to %0d, gain %0d",
         weight_before,
-        live_weight,
+        pos_weight,
+        commit_gain
+    );
+
+  // At W = 2 the newer layer alone may gain weight at a commit
+  a_commit_lowers_live :
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
+      commit_pending && toggle_seen && !tog_valid && !track_busy && !window_on |->
+      $countones(
+      live
+  ) == live_weight_before - 11'(commit_gain))
+  else
+    $error(
+        "%m: commit moved the live weight from %0d to %0d, gain %0d",
+        live_weight_before,
+        $countones(
+            live
+        ),
         commit_gain
     );
 
@@ -203,13 +228,14 @@ module bol_lane_chk #(
   // Invariant 3: every generator adjacent to a changed check is scored
   // exactly once between selections, and no generator twice. The changed
   // checks are those whose live bit differs from the last selection, or
-  // every set bit at the first selection of a round. After a set overflow
-  // every generator is scored once.
+  // every check of score +1 at the first selection of a round. After a set
+  // overflow every generator is scored once.
   // The counts are written only at the engines' generators, and the tables
   // are walked only at a selection, so that the cycles in between cost no
   // walk over every generator.
   logic [1:0] score_count[MAX_GENS];
   logic [MAX_GENS-1:0] live_at_select;
+  logic first_select;
   logic overflow_seen;
 
   function automatic logic [1:0] count_plus(input logic [1:0] count, input int unsigned added);
@@ -249,15 +275,17 @@ module bol_lane_chk #(
     end
     if (!rst_n || (round_start && idle)) begin
       live_at_select <= '0;
+      first_select   <= 1'b1;
     end else if (sel_start) begin
       live_at_select <= live;
+      first_select   <= 1'b0;
     end
   end
 
   always @(posedge clk) begin
     if (rst_n && reset_seen && sel_start) begin
       logic [MAX_GENS-1:0] changed_now;
-      changed_now = live ^ live_at_select;
+      changed_now = first_select ? score_pos : live ^ live_at_select;
       for (int g = 0; g < MAX_GENS; g++) begin
         logic adjacent;
         logic fits;
@@ -277,12 +305,7 @@ module bol_lane_chk #(
         end
         a_scored_once :
         assert (fits)
-        else
-          $error(
-              "%m: generator %0d scored %0d times before the selection",
-              g,
-              score_count[g]
-          );
+        else $error("%m: generator %0d scored %0d times before the selection", g, score_count[g]);
       end
     end
   end
@@ -347,8 +370,14 @@ module bol_lane_chk #(
         if (sweep_adj_rd_en[e]) begin
           a_readers_apart :
           assert (bank_of(sweep_adj_rd_index[e*GenW+:GenW]) != bank_of(commit_adj_rd_index))
-          else $error("%m: commit and collector port %0d read bank %0d together", e,
-                      bank_of(commit_adj_rd_index));
+          else
+            $error(
+                "%m: commit and collector port %0d read bank %0d together",
+                e,
+                bank_of(
+                    commit_adj_rd_index
+                )
+            );
         end
       end
       a_commit_reads_alone :
@@ -396,8 +425,10 @@ bind bol_lane bol_lane_chk #(
     .track_load(track_load),
     .round_syndrome(round_syndrome),
     .live(live),
-    .live_weight(live_weight),
-    .live_zero(live_zero),
+    .score_pos(score_pos),
+    .pos_weight(pos_weight),
+    .pos_zero(pos_zero),
+    .window_on(window_on),
     .track_busy(track_busy),
     .frame_syndrome(frame_syndrome),
     .tog_valid(tog_valid),

@@ -181,3 +181,46 @@ def status_fields(beat):
         "cycles": (beat >> 44) & 0xFFFF,
         "stop": (beat >> 60) & 0xF,
     }
+
+
+def best_window_flip(code, pos, neg):
+    """Best flip over two layers: a check scores +1 in pos, -1 in neg and 0 otherwise."""
+    best = None
+    for index, generator in enumerate(code.generators):
+        for mask in range(1, 1 << len(generator.qubits)):
+            change = subset_change(generator, mask)
+            gain = bin(change & pos).count("1") - bin(change & neg).count("1")
+            if gain <= 0:
+                continue
+            size = bin(mask).count("1")
+            key = (Fraction(gain, size), gain, -size, -index, -mask)
+            if best is None or key > best[0]:
+                best = (key, index, mask, change)
+    return best
+
+
+def decode_window(code, newer, older, flip_cap):
+    """Commits and stop code of a round decoded on two layers."""
+    checks = (1 << len(code.checks)) - 1
+
+    def scores():
+        return newer & older, ~newer & ~older & checks
+
+    if scores()[0] == 0:
+        return [], STOP_ZERO
+    if flip_cap == 0:
+        return [], STOP_FLIP_CAP
+    commits = []
+    while True:
+        best = best_window_flip(code, *scores())
+        if best is None:
+            return commits, STOP_CONVERGED
+        _, index, mask, change = best
+        qubits = [q for slot, q in enumerate(code.generators[index].qubits) if mask >> slot & 1]
+        commits.append((index, mask, qubits))
+        newer ^= change
+        older ^= change
+        if scores()[0] == 0:
+            return commits, STOP_CONVERGED
+        if len(commits) == flip_cap:
+            return commits, STOP_FLIP_CAP

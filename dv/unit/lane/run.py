@@ -38,13 +38,15 @@ CHECKERS = [
     "bol_tracker_chk",
 ]
 
-# Lane with small tables and each engine count, tracker small and full size
+# Lane with small tables and each engine count, tracker small and full size,
+# and the tracker of a build without the window
 CONFIGS = {
     "engines2": ("bol_lane", "test_lane", {"MAX_QUBITS": 64, "MAX_GENS": 32, "NUM_ENGINES": 2}),
     "engines4": ("bol_lane", "test_lane", {"MAX_QUBITS": 64, "MAX_GENS": 32, "NUM_ENGINES": 4}),
     "engines1": ("bol_lane", "test_lane", {"MAX_QUBITS": 64, "MAX_GENS": 32, "NUM_ENGINES": 1}),
     "tracker": ("bol_tracker", "test_tracker", {"MAX_QUBITS": 64, "MAX_GENS": 32}),
     "tracker_full": ("bol_tracker", "test_tracker", {"MAX_QUBITS": 2048, "MAX_GENS": 1024}),
+    "tracker_single": ("bol_tracker", "test_tracker", {"MAX_QUBITS": 64, "MAX_GENS": 32, "HAS_WINDOW": 0}),
     "full": ("bol_lane", "test_lane", {"MAX_QUBITS": 2048, "MAX_GENS": 1024, "NUM_ENGINES": 4}),
 }
 
@@ -129,6 +131,7 @@ def main():
                 "PYTHONDONTWRITEBYTECODE": "1",
                 "LANE_MAX_GENS": str(parameters["MAX_GENS"]),
                 "LANE_MAX_QUBITS": str(parameters["MAX_QUBITS"]),
+                "LANE_HAS_WINDOW": str(parameters.get("HAS_WINDOW", 1)),
             },
         )
         if not Path(results_xml).exists():

@@ -41,6 +41,7 @@ class LaneBench:
         self.dut = dut
         self.code = model.toric_code(TORIC_LENGTH)
         self.frame = set()
+        self.previous_measured = 0
         self.round_number = 0
         self.cycle = 0
         self.occupancy = 0
@@ -63,6 +64,7 @@ class LaneBench:
         dut.frame_clear.value = 0
         dut.round_start.value = 0
         dut.round_kind.value = 0
+        dut.round_window.value = 0
         dut.round_number.value = 0
         dut.round_params.value = 0
         dut.round_elapsed.value = 0
@@ -117,6 +119,7 @@ class LaneBench:
             waited += 1
             assert waited < 10000, "table clear never finished"
         self.frame = set()
+        self.previous_measured = 0
         dut._log.info("loading %d generators of the toric code", len(self.code.generators))
         for index, generator in enumerate(self.code.generators):
             await self.write_table(model.TABLE_GEN, index, model.generator_entry(generator))
@@ -128,8 +131,18 @@ class LaneBench:
     def frame_syndrome(self):
         return model.syndrome_of(self.code, self.frame)
 
+    async def frame_clear(self):
+        dut = self.dut
+        await RisingEdge(dut.clk)
+        dut.frame_clear.value = 1
+        await RisingEdge(dut.clk)
+        dut.frame_clear.value = 0
+        await FallingEdge(dut.clk)
+        self.frame = set()
+        self.previous_measured = 0
+
     async def run_round(self, measured, kind=ROUND_DECODE, flip_cap=1024, deadline=1000, elapsed=3,
-                        readout_limit=0):
+                        readout_limit=0, window=0):
         """Start one round on an idle lane and return its beats and timing."""
         dut = self.dut
         waited = 0
@@ -144,13 +157,17 @@ class LaneBench:
         first_beat = len(self.beats)
         dut.round_start.value = 1
         dut.round_kind.value = kind
+        dut.round_window.value = window
         dut.round_number.value = self.round_number
         dut.round_params.value = round_params(flip_cap, deadline, readout_limit)
         dut.round_elapsed.value = elapsed
         dut.round_syndrome.value = measured
         await RisingEdge(dut.clk)
         dut.round_start.value = 0
+        dut.round_window.value = random.getrandbits(1)
         dut.round_syndrome.value = random.getrandbits(MAX_GENS)
+        if kind in (ROUND_DECODE, ROUND_READOUT):
+            self.previous_measured = measured
         waited = 0
         while not any(kind in (BEAT_STATUS, BEAT_STATUS_READOUT) for _, kind, _ in self.beats[first_beat:]):
             await RisingEdge(dut.clk)
@@ -181,18 +198,25 @@ class LaneBench:
         assert latest <= deadline, f"status {latest} cycles after the last syndrome beat, deadline {deadline}"
         return fields
 
-    async def decode_round(self, measured, flip_cap=1024, deadline=1000, elapsed=3):
+    async def decode_round(self, measured, flip_cap=1024, deadline=1000, elapsed=3, window=0, kind=ROUND_DECODE):
         """Run a decode round and check it against the brute-force model."""
         live = measured ^ self.frame_syndrome()
-        commits, stop = model.decode(self.code, live, flip_cap)
-        result = await self.run_round(measured, flip_cap=flip_cap, deadline=deadline, elapsed=elapsed)
+        if window and kind == ROUND_DECODE:
+            older = self.previous_measured ^ self.frame_syndrome()
+            commits, stop = model.decode_window(self.code, live, older, flip_cap)
+        else:
+            commits, stop = model.decode(self.code, live, flip_cap)
+        readout_limit = deadline if kind == ROUND_READOUT else 0
+        result = await self.run_round(measured, kind=kind, flip_cap=flip_cap, deadline=deadline, elapsed=elapsed,
+                                      readout_limit=readout_limit, window=window)
         fields = model.status_fields(result["beats"][-1][2])
         if fields["stop"] == model.STOP_DEADLINE and stop != model.STOP_ZERO:
             # The deadline may cut the model short, never extend it
             assert fields["flips"] <= len(commits), "deadline stop after more flips than the model"
             commits = commits[:fields["flips"]]
             stop = model.STOP_DEADLINE
-        self.check_round(result, commits, stop, deadline)
+        status = BEAT_STATUS_READOUT if kind == ROUND_READOUT else BEAT_STATUS
+        self.check_round(result, commits, stop, deadline, status=status)
         for _, _, qubits in commits:
             self.frame ^= set(qubits)
         self.check_frame()
@@ -356,3 +380,59 @@ async def test_output_stall(dut):
     for _, _, qubits in commits:
         bench.frame ^= set(qubits)
     bench.check_frame()
+
+
+@cocotb.test()
+async def test_window_rounds(dut):
+    """Rounds at W = 2 against the two-layer model, with a readout and clears between shots."""
+    bench = await bench_ready(dut)
+    stops = {}
+    flips = 0
+    for shot in range(4):
+        physical = set()
+        for number in range(8):
+            physical ^= bench.random_errors(random.choice((0, 1, 1, 2)))
+            measured = model.syndrome_of(bench.code, physical)
+            if random.random() < 0.3:
+                measured ^= 1 << random.randrange(len(bench.code.checks))
+            live = measured ^ bench.frame_syndrome()
+            _, commits, stop = await bench.decode_round(measured, window=1)
+            if number == 0:
+                assert stop == model.STOP_ZERO and not commits, "first round after a clear committed"
+            stops[stop] = stops.get(stop, 0) + 1
+            flips += len(commits)
+            if number == 0 and live:
+                dut._log.info("shot %d: first round left %d unsatisfied checks for the next round", shot,
+                              bin(live).count("1"))
+
+        # Decode the final readout on its own layer whatever the round carries
+        _, commits, stop = await bench.decode_round(model.syndrome_of(bench.code, physical), window=1,
+                                                    kind=ROUND_READOUT)
+        dut._log.info("shot %d: readout stop %d after %d flips", shot, stop, len(commits))
+        await bench.frame_clear()
+        bench.check_frame()
+    dut._log.info("window rounds: %d flips, stop codes %s", flips, stops)
+    assert flips > 0, "no window round committed a flip"
+
+
+@cocotb.test()
+async def test_window_measurement_error(dut):
+    """A lone measurement error is left alone at W = 2 and corrected at W = 1."""
+    bench = await bench_ready(dut)
+    check = 5
+    _, commits, stop = await bench.decode_round(0, window=1)
+    assert stop == model.STOP_ZERO
+    _, commits, stop = await bench.decode_round(1 << check, window=1)
+    assert stop == model.STOP_ZERO and not commits, "W = 2 acted on one round's evidence"
+    _, commits, stop = await bench.decode_round(0, window=1)
+    assert stop == model.STOP_ZERO and not commits
+
+    # Two rounds that agree on a data error
+    error = {9}
+    measured = model.syndrome_of(bench.code, error)
+    _, commits, stop = await bench.decode_round(measured, window=1)
+    assert not commits, "W = 2 committed before the second round"
+    _, commits, stop = await bench.decode_round(measured, window=1)
+    assert stop == model.STOP_CONVERGED and [qubits for _, _, qubits in commits] == [[9]], (
+        f"W = 2 did not fix the repeated error: {commits}, stop {stop}")
+    dut._log.info("measurement error ignored, repeated data error fixed at W = 2")
