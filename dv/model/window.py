@@ -1,576 +1,368 @@
-# Sliding-window decoding model
+# Two-layer window model
 
+import functools
 from dataclasses import dataclass, field
+from fractions import Fraction
 
 import numpy as np
 
 from . import block, bp, ssf
-from .ssf import (STOP_BP_FAULT, STOP_CONVERGED, STOP_FLIP_CAP, STOP_FRAMING, STOP_NO_CODE, STOP_ZERO)
-from .tables import MAX_ADJ
+from .ssf import STOP_BP_FAULT, STOP_CONVERGED, STOP_FLIP_CAP, STOP_ZERO, Commit
+from .tables import MAX_ADJ, MAX_WEIGHT
 
-WINDOW_MAX = 3
 WINDOW_RESET = 1
+WINDOW_BITS = 2
+WINDOW_VALUES = (1, 2)
 
-DATA = "data"
-MEASUREMENT = "measurement"
+# The three-layer variant exists for the benefit study only. Its check
+# score is (u - s) / 3 for u unsatisfied and s satisfied layers, so a gain
+# is the drop of the three layers' weight over 3, and a check with positive
+# score (unsatisfied in two layers or three) plays the part of score +1.
+STUDY_DEPTH = 3
 
-# A measurement flip ranks as a one-qubit flip of gain 2, and loses the tie
-MEASUREMENT_GAIN = 2
-MEASUREMENT_RANK = int(ssf.RANK[MEASUREMENT_GAIN + MAX_ADJ, 1])
+# BP syndrome at W = 2: the checks with score +1, or the newer layer
+BP_POSITIVE = "positive"
+BP_NEWER = "newer"
 
-# Window beat, tuser[1:0] = 3
-BEAT_WINDOW = 3
-WINDOW_FIELDS = {
-    "round": (0, 16),
-    "measurement_flips": (16, 11),
-    "moved": (27, 11),
-    "weight": (38, 12),
-    "layers": (50, 2),
-}
-
-
-def pack_window(fields):
-    beat = 0
-    for name, (lsb, width) in WINDOW_FIELDS.items():
-        value = fields.get(name, 0)
-        if not 0 <= value < 1 << width:
-            raise ValueError(f"window field {name} = {value} does not fit {width} bits")
-        beat |= value << lsb
-    return beat
+# A check's score is held as 2u - W for u unsatisfied layers of W, which
+# is W times its score, so the levels below are the values it can take
+LEVELS = {1: (1, -1), 2: (2, -2), 3: (3, 1, -1, -3)}
 
 
-def unpack_window(beat):
-    return {name: beat >> lsb & ((1 << width) - 1) for name, (lsb, width) in WINDOW_FIELDS.items()}
+def _study_rank_table(depth):
+    # Rank (gain, size) pairs with the gain in units of 1/depth, ordered as
+    # the rank table orders whole gains
+    top = depth * MAX_ADJ
+    pairs = [(gain, size) for gain in range(1, top + 1) for size in range(1, MAX_WEIGHT + 1)]
+    pairs.sort(key=functools.cmp_to_key(ssf.better))
+    table = np.full((2 * top + 1, ssf.RANK_STRIDE), -1, dtype=np.int16)
+    for rank, (gain, size) in enumerate(pairs):
+        table[gain + top, size] = rank
+    return table.ravel()
 
 
-@dataclass
-class Step:
-    kind: str
-    layer: int
-    index: int
-    mask: int
-    qubits: list
-    gain: int
-    checks: list
-
-    @property
-    def gen(self):
-        return self.index if self.kind == DATA else -1
-
-    def changed(self):
-        # (layer, check) pairs that the step toggles
-        if self.kind == DATA:
-            return [(self.layer, c) for c in self.checks]
-        return [(self.layer, self.index), (self.layer + 1, self.index)]
+RANK_STUDY = {STUDY_DEPTH: _study_rank_table(STUDY_DEPTH)}
 
 
-@dataclass
-class RoundStart:
-    layers: np.ndarray
-    measured: np.ndarray
-    window: int
-    moved: int
-    retired: bool
-    retire_changed: list
-    carried: set
-    entries: tuple
+def score_values(layers):
+    layers = np.asarray(layers, dtype=np.int16)
+    return 2 * layers.sum(axis=0, dtype=np.int16) - layers.shape[0]
 
-    @property
-    def count(self):
-        return self.layers.shape[0]
+
+def positive_checks(layers):
+    return (score_values(layers) > 0).astype(np.uint8)
+
+
+def window_weight(layers):
+    return int(np.asarray(layers).sum())
+
+
+class _WindowScoring:
+    def __init__(self, tables):
+        self.base = ssf._scoring(tables)
+        self.sizes = np.where(self.base.valid, ssf.SUBSET_SIZE[None, :], 0).astype(np.int32)
+
+    def score(self, gens, values, depth):
+        # Gain of every subset in units of 1/depth, then the best by rank
+        base = self.base
+        slot_values = np.where(base.adj_used[gens], values[base.adj_check[gens]], 0)
+        toggled = base.toggled[gens]
+        units = np.zeros(toggled.shape, dtype=np.int32)
+        for level in LEVELS[depth]:
+            bits = ((slot_values == level) * base.slot_bit).sum(axis=1).astype(np.uint16)
+            units += level * ssf.POPCOUNT16[toggled & bits[:, None]]
+        if depth in WINDOW_VALUES:
+            index = (units // depth + MAX_ADJ) * ssf.RANK_STRIDE + self.sizes[gens]
+            ranks = ssf.RANK_FLAT[index]
+        else:
+            index = (units + depth * MAX_ADJ) * ssf.RANK_STRIDE + self.sizes[gens]
+            ranks = RANK_STUDY[depth][index]
+        best = np.argmax(ranks, axis=1)
+        rows = np.arange(len(gens))
+        return ranks[rows, best], best, units[rows, best]
+
+
+def _window_scoring(tables):
+    scoring = getattr(tables, "_window_scoring", None)
+    if scoring is None:
+        scoring = _WindowScoring(tables)
+        tables._window_scoring = scoring
+    return scoring
 
 
 @dataclass
 class WindowPlan:
     layers_start: np.ndarray
-    walk: set
     commits: list = field(default_factory=list)
     stop: int = STOP_ZERO
     layers_after: list = field(default_factory=list)
+    epochs: list = None
 
     @property
-    def steps(self):
+    def depth(self):
+        return self.layers_start.shape[0]
+
+    @property
+    def flips(self):
         return len(self.commits)
 
     @property
+    def live_start(self):
+        return self.layers_start[-1]
+
+    def layers_at(self, k):
+        return self.layers_start if k == 0 else self.layers_after[k - 1]
+
+    def live_at(self, k):
+        return self.layers_at(k)[-1]
+
+    def positive_at(self, k):
+        return positive_checks(self.layers_at(k))
+
+    def weight_at(self, k):
+        # The count of checks with positive score, the live weight at W = 1
+        return int((score_values(self.layers_at(k)) > 0).sum())
+
+    def window_weight_at(self, k):
+        return window_weight(self.layers_at(k))
+
+    @property
     def start_weight(self):
-        return int(self.layers_start.sum())
-
-    def layers_at(self, i):
-        return self.layers_start if i == 0 else self.layers_after[i - 1]
-
-    def weight_at(self, i):
-        return int(self.layers_at(i).sum())
-
-    def counts(self, i=None):
-        i = self.steps if i is None else i
-        data = sum(1 for step in self.commits[:i] if step.kind == DATA)
-        return data, i - data
+        return self.weight_at(0)
 
 
-def fresh_entries(count, gens):
-    return (np.full((count, gens), -1, dtype=np.int16), np.zeros((count, gens), dtype=np.int64),
-            np.zeros((count, gens), dtype=np.int16))
+def gain_of(units, depth):
+    return units // depth if units % depth == 0 else Fraction(units, depth)
 
 
-def exact_entries(tables, layers):
-    # Best subset of every (layer, generator) by a full rescore
-    scoring = ssf._scoring(tables)
-    ranks, subsets, gains = fresh_entries(layers.shape[0], tables.num_gens)
-    gens = np.arange(tables.num_gens)
-    for layer in range(layers.shape[0]):
-        if layers[layer].any():
-            rank, subset, gain = scoring.score(gens, layers[layer])
-            ranks[layer] = np.maximum(rank, -1)
-            subsets[layer] = subset
-            gains[layer] = gain
-    return ranks, subsets, gains
-
-
-class LaneWindow:
-    def __init__(self, tables):
-        self.tables = tables
-        self.clear()
-
-    def clear(self):
-        checks = self.tables.num_checks
-        self.layers = np.zeros((0, checks), dtype=np.uint8)
-        self.previous = np.zeros(checks, dtype=np.uint8)
-        self.entries = fresh_entries(0, self.tables.num_gens)
-        self.carried = set()
-
-    @property
-    def count(self):
-        return self.layers.shape[0]
-
-    @property
-    def weight(self):
-        return int(self.layers.sum())
-
-    def open(self, measured, window):
-        # Retire the oldest layer into the one above it when the window is full,
-        # then add the change of the measured syndrome as the newest layer
-        measured = np.asarray(measured, dtype=np.uint8) & 1
-        layers = self.layers.copy()
-        ranks, subsets, gains = (array.copy() for array in self.entries)
-        carried = set(self.carried)
-        moved = 0
-        retired = None
-        retire_changed = []
-        if self.count == window:
-            retired = layers[0]
-            moved = int(retired.sum())
-            layers = layers[1:]
-            ranks, subsets, gains = ranks[1:], subsets[1:], gains[1:]
-            carried = {(layer - 1, c) for layer, c in carried if layer >= 1}
-            if layers.shape[0]:
-                layers[0] ^= retired
-                retire_changed = [(0, int(c)) for c in np.flatnonzero(retired)]
-        newest = measured ^ self.previous
-        if retired is not None and not layers.shape[0]:
-            newest ^= retired
-        layers = np.vstack([layers, newest[None, :]])
-        fresh = fresh_entries(1, self.tables.num_gens)
-        entries = tuple(np.vstack([old, new]) for old, new in zip((ranks, subsets, gains), fresh))
-        return RoundStart(layers=layers, measured=measured, window=window, moved=moved, retired=retired is not None,
-                          retire_changed=retire_changed, carried=carried, entries=entries)
-
-    def close(self, start, plan, steps, layers, stop_zero_window, completed):
-        # Keep the layers at the stop. Past W = 1 the selector keeps its
-        # entries and the walk list of the epoch the stop abandoned.
-        self.layers = layers.copy()
-        self.previous = start.measured.copy()
-        if start.window == 1 or stop_zero_window:
-            self.entries = fresh_entries(self.count, self.tables.num_gens)
-            self.carried = set()
-        elif plan is None or steps == 0 and not completed:
-            self.entries = tuple(array.copy() for array in start.entries)
-            self.carried = first_walk(start, layers)
-        elif completed:
-            self.entries = exact_entries(self.tables, layers)
-            self.carried = set()
-        else:
-            self.entries = exact_entries(self.tables, plan.layers_at(steps - 1))
-            self.carried = set(plan.commits[steps - 1].changed())
-
-
-def first_walk(start, layers):
-    newest = layers.shape[0] - 1
-    walk = set(start.carried) | set(start.retire_changed)
-    walk.update((newest, int(c)) for c in np.flatnonzero(layers[newest]))
-    return walk
-
-
-def window_plan(tables, start, layers, flip_cap, check=None):
-    # Greedy SSF over the window from the layers after any seed
+def window_plan(tables, layers, flip_cap, check=None):
+    # Greedy SSF over the window, every flip toggling every layer
     check = ssf.CHECK_DEFAULT if check is None else check
     layers = np.array(layers, dtype=np.uint8) & 1
-    count, checks = layers.shape
-    walk = first_walk(start, layers)
-    plan = WindowPlan(layers_start=layers.copy(), walk=walk)
-    if not layers.any():
+    if layers.ndim == 1:
+        layers = layers[None, :]
+    depth, checks = layers.shape
+    if checks != tables.num_checks:
+        raise ValueError(f"layers have {checks} checks, expected {tables.num_checks}")
+    plan = WindowPlan(layers_start=layers.copy(), epochs=[] if check else None)
+    values = score_values(layers)
+
+    # Check round start
+    if not (values > 0).any():
         plan.stop = STOP_ZERO
         return plan
     if flip_cap <= 0:
         plan.stop = STOP_FLIP_CAP
         return plan
 
-    scoring = ssf._scoring(tables)
-    ranks, subsets, gains = (array.copy() for array in start.entries)
-    gens = tables.num_gens
+    scoring = _window_scoring(tables)
+    best_rank = np.full(tables.num_gens, -1, dtype=np.int16)
+    best_subset = np.zeros(tables.num_gens, dtype=np.int64)
+    best_units = np.zeros(tables.num_gens, dtype=np.int32)
 
-    def rescore(pairs):
-        by_layer = {}
-        for layer, c in pairs:
-            by_layer.setdefault(layer, set()).update(tables.check_gens[c])
-        for layer, chosen in by_layer.items():
-            chosen = np.array(sorted(chosen), dtype=np.int64)
-            rank, subset, gain = scoring.score(chosen, layers[layer])
-            ranks[layer, chosen] = np.maximum(rank, -1)
-            subsets[layer, chosen] = subset
-            gains[layer, chosen] = gain
+    def rescore(gens):
+        gens = np.array(sorted(gens), dtype=np.int64)
+        if plan.epochs is not None:
+            plan.epochs.append(gens)
+        if gens.size:
+            best_rank[gens], best_subset[gens], best_units[gens] = scoring.score(gens, values, depth)
 
-    # Walk the first epoch's list
-    rescore(walk)
+    # Score generators next to positive checks
+    first = set()
+    for c in np.flatnonzero(values > 0):
+        first.update(tables.check_gens[c])
+    rescore(first)
 
     while True:
         if check:
-            _compare_full_rescore(tables, layers, ranks, subsets)
+            _compare_full_rescore(tables, scoring, values, depth, best_rank, best_subset)
 
-        # Select the best data flip and the best measurement flip
-        flat = int(np.argmax(ranks))
-        data_rank = int(ranks.flat[flat])
-        both = (layers[:-1] & layers[1:]).ravel()
-        pair = int(np.argmax(both)) if count > 1 else 0
-        has_measurement = count > 1 and bool(both[pair])
-        if data_rank < 0 and not has_measurement:
+        # Select the best candidate
+        gen = int(np.argmax(best_rank))
+        if best_rank[gen] < 0:
             plan.stop = STOP_CONVERGED
             break
-        before = int(layers.sum())
-        if data_rank >= MEASUREMENT_RANK or not has_measurement:
-            layer, gen = divmod(flat, gens)
-            subset = int(subsets[layer, gen])
-            mask = subset + 1
-            changed = sorted(int(scoring.adj_check[gen, slot]) for slot in scoring.toggled_slots(gen, subset))
-            qubits = [q for slot, q in enumerate(tables.gen_qubits[gen]) if mask >> slot & 1]
-            if check:
-                expected = layers[layer] ^ ssf._flip_checks(tables, qubits)
-            layers[layer, changed] ^= 1
-            if check and not np.array_equal(layers[layer], expected):
-                raise AssertionError(f"layer {layer} generator {gen} mask {mask:#x}: adjacency toggles differ from "
-                                     f"qubit checks")
-            step = Step(DATA, layer, gen, mask, qubits, before - int(layers.sum()), changed)
-            scored = int(gains[layer, gen])
-        else:
-            layer, c = divmod(pair, checks)
-            layers[layer, c] ^= 1
-            layers[layer + 1, c] ^= 1
-            step = Step(MEASUREMENT, layer, c, 0, [], before - int(layers.sum()), [c])
-            scored = MEASUREMENT_GAIN
-        if step.gain != scored or step.gain <= 0:
-            raise AssertionError(f"{step.kind} flip layer {step.layer} index {step.index}: scored gain {scored}, "
-                                 f"weight drop {step.gain}")
-        plan.commits.append(step)
+        subset = int(best_subset[gen])
+        mask = subset + 1
+        base = scoring.base
+        changed = sorted(int(base.adj_check[gen, slot]) for slot in base.toggled_slots(gen, subset))
+        qubits = [q for slot, q in enumerate(tables.gen_qubits[gen]) if mask >> slot & 1]
+
+        # Apply the flip to every layer
+        units = int(values[changed].sum())
+        positive_before = int((values > 0).sum())
+        weight_before = window_weight(layers)
+        if check:
+            expected = layers ^ ssf._flip_checks(tables, qubits)[None, :]
+        layers[:, changed] ^= 1
+        values[changed] = -values[changed]
+        if units != best_units[gen] or units <= 0:
+            raise AssertionError(f"generator {gen} mask {mask:#x}: scored {best_units[gen]}, window change {units}")
+        if weight_before - window_weight(layers) != units:
+            raise AssertionError(f"generator {gen} mask {mask:#x}: window weight fell by "
+                                 f"{weight_before - window_weight(layers)}, scored {units}")
+        if depth in WINDOW_VALUES and positive_before - int((values > 0).sum()) != units // depth:
+            raise AssertionError(f"generator {gen} mask {mask:#x}: positive checks fell by "
+                                 f"{positive_before - int((values > 0).sum())}, gain {units // depth}")
+        if check and not np.array_equal(layers, expected):
+            raise AssertionError(f"generator {gen} mask {mask:#x}: adjacency toggles differ from qubit checks")
+        plan.commits.append(Commit(gen=gen, mask=mask, qubits=qubits, gain=gain_of(units, depth), checks=changed))
         plan.layers_after.append(layers.copy())
 
         # Check stop after the flip
-        if not layers.any():
+        if not (values > 0).any():
             plan.stop = STOP_CONVERGED
             break
         if len(plan.commits) >= flip_cap:
             plan.stop = STOP_FLIP_CAP
             break
 
-        # Rescore the (layer, generator) pairs next to the changed bits
-        rescore(step.changed())
+        # Rescore generators next to changed checks
+        affected = set()
+        for c in changed:
+            affected.update(tables.check_gens[c])
+        rescore(affected)
     return plan
 
 
-def _compare_full_rescore(tables, layers, ranks, subsets):
-    exact_ranks, exact_subsets, _ = exact_entries(tables, layers)
-    stale = np.argwhere((exact_ranks != ranks) | ((exact_ranks >= 0) & (exact_subsets != subsets)))
+def _compare_full_rescore(tables, scoring, values, depth, best_rank, best_subset):
+    gens = np.arange(tables.num_gens)
+    ranks, subsets, _ = scoring.score(gens, values, depth)
+    ranks = np.maximum(ranks, -1)
+    stale = np.flatnonzero((ranks != best_rank) | ((ranks >= 0) & (subsets != best_subset)))
     if stale.size:
-        layer, g = (int(v) for v in stale[0])
-        raise AssertionError(f"{len(stale)} stale window scores, first layer {layer} generator {g}: "
-                             f"kept rank {ranks[layer, g]} subset {subsets[layer, g] + 1}, "
-                             f"full rank {exact_ranks[layer, g]} subset {exact_subsets[layer, g] + 1}")
-
-
-@dataclass
-class LaneOutcome:
-    start: RoundStart
-    plan: WindowPlan = None
-    stop: int = STOP_ZERO
-    bp_result: object = None
-    seed: list = field(default_factory=list)
-    seeded_layers: np.ndarray = None
+        g = int(stale[0])
+        raise AssertionError(f"{stale.size} stale window scores, first generator {g}: "
+                             f"incremental rank {best_rank[g]} subset {best_subset[g] + 1}, "
+                             f"full rank {ranks[g]} subset {subsets[g] + 1}")
 
 
 def seed_layers(tables, layers, qubits):
-    # Seeded qubits toggle their checks in the newest layer
-    layers = layers.copy()
+    # Seeded qubits toggle their checks in every layer
+    layers = np.array(layers, dtype=np.uint8)
     for q in qubits:
-        layers[-1, tables.qubit_checks[q]] ^= 1
+        layers[:, tables.qubit_checks[q]] ^= 1
     return layers
 
 
-def bp_wanted(start):
-    # Skip BP on a zero newest layer, where it could seed nothing
-    return bool(start.layers[-1].any())
+def bp_syndrome(layers, choice=BP_POSITIVE):
+    if choice == BP_POSITIVE:
+        return positive_checks(layers)
+    if choice == BP_NEWER:
+        return np.array(layers[-1], dtype=np.uint8)
+    raise ValueError(f"BP syndrome {choice!r} is neither {BP_POSITIVE!r} nor {BP_NEWER!r}")
 
 
-def lane_round(tables, start, flip_cap, bp_result=None, check=None):
-    # Decode one lane's window from its round start, with BP's result when it ran
-    outcome = LaneOutcome(start=start, bp_result=bp_result)
-    if not start.layers.any():
-        outcome.plan = window_plan(tables, start, start.layers, flip_cap, check)
-        outcome.stop = STOP_ZERO
-        outcome.seeded_layers = start.layers
-        return outcome
-    if bp_result is not None and bp_result.fault:
-        outcome.plan = None
-        outcome.stop = STOP_BP_FAULT
-        outcome.seeded_layers = start.layers
-        return outcome
-    seed = list(bp_result.seed) if bp_result is not None else []
-    outcome.seed = seed
-    outcome.seeded_layers = seed_layers(tables, start.layers, seed)
-    outcome.plan = window_plan(tables, start, outcome.seeded_layers, flip_cap, check)
-    outcome.stop = outcome.plan.stop
-    if bp_result is not None and outcome.stop == STOP_ZERO:
-        outcome.stop = STOP_CONVERGED
-    return outcome
+@dataclass
+class LaneRound:
+    plan: WindowPlan
+    stop: int
+    bp_result: object = None
+    seed: list = field(default_factory=list)
 
 
-def close_lane(window, outcome, steps=None, seeded=None):
-    # Move a lane window to its state after the first steps and seeded qubits
-    plan = outcome.plan
-    steps = (plan.steps if plan is not None else 0) if steps is None else steps
-    seeded = len(outcome.seed) if seeded is None else seeded
-    tables = window.tables
-    if outcome.stop == STOP_BP_FAULT:
-        layers = outcome.start.layers
-    elif seeded < len(outcome.seed):
-        layers = seed_layers(tables, outcome.start.layers, outcome.seed[:seeded])
-    else:
-        layers = plan.layers_at(steps)
-    completed = (plan is not None and seeded == len(outcome.seed) and steps == plan.steps
-                 and plan.stop == STOP_CONVERGED and plan.weight_at(steps) > 0)
-    window.close(outcome.start, plan, steps, layers, not layers.any(), completed)
-    return layers
+def lane_round(tables, layers, flip_cap, bp_result=None, check=None):
+    # Decode one lane's window, after BP's seed when BP ran
+    layers = np.array(layers, dtype=np.uint8)
+    if layers.ndim == 1:
+        layers = layers[None, :]
+    if bp_result is None:
+        plan = window_plan(tables, layers, flip_cap, check)
+        return LaneRound(plan, plan.stop)
+    if bp_result.fault:
+        plan = window_plan(tables, np.zeros_like(layers), 0, check)
+        return LaneRound(plan, STOP_BP_FAULT, bp_result)
+    seed = list(bp_result.seed)
+    plan = window_plan(tables, seed_layers(tables, layers, seed), flip_cap, check)
+    stop = STOP_CONVERGED if plan.stop == STOP_ZERO else plan.stop
+    return LaneRound(plan, stop, bp_result, seed)
 
 
 @dataclass
 class WindowLanePrediction(block.LanePrediction):
-    outcome: LaneOutcome = None
-    tables: object = None
     window: int = WINDOW_RESET
-    count_before: int = 0
-    weight_before: int = 0
+    layers_start: np.ndarray = None
+    tables: object = None
 
-    @property
-    def flips(self):
-        return 0 if self.plan is None else self.plan.counts()[0]
-
-    @property
-    def measurement_flips(self):
-        return 0 if self.plan is None else self.plan.counts()[1]
-
-    def prefix(self, k=None, m=None):
-        # Steps of the plan that hold k data flips and m measurement flips
-        if self.plan is None:
-            if k or m:
-                raise ValueError(f"lane {self.lane} round {self.number}: {k} data and {m} measurement flips asked,"
-                                 f" none planned")
-            return 0
-        if k is None and m is None:
-            return self.plan.steps
-        k = self.flips if k is None else k
-        m = 0 if m is None else m
-        for i in range(k + m, self.plan.steps + 1):
-            if self.plan.counts(i) == (k, m):
-                return i
-        raise ValueError(f"lane {self.lane} round {self.number}: no stop after {k} data and {m} measurement flips"
-                         f" (plan has {self.flips} and {self.measurement_flips})")
-
-    def _cut(self, k, seeded, m):
-        i = self.prefix(k, m)
+    def layers_at(self, k=None, seeded=None):
+        # Both layers after a seed cut or after the first k flips
+        k = self._check_k(k)
         seeded = self._check_seeded(seeded)
-        if seeded < len(self.seed) and i:
-            raise ValueError(f"lane {self.lane} round {self.number}: flips after a cut seed")
-        return i, seeded
-
-    def qubits(self, k=None, seeded=None, m=None):
-        i, seeded = self._cut(k, seeded, m)
-        flipped = [q for step in self.plan.commits[:i] for q in step.qubits] if i else []
-        return list(self.seed[:seeded]) + flipped
-
-    def correction_beats(self, k=None, seeded=None, m=None):
-        i, seeded = self._cut(k, seeded, m)
-        beats = block.correction_beats(self.seed[:seeded])
-        for step in self.plan.commits[:i] if i else []:
-            if step.kind == DATA:
-                beats += block.correction_beats(step.qubits)
-        return beats
-
-    def parity(self, k=None, seeded=None, m=None):
-        if self.parity_start is None:
-            raise ValueError(f"lane {self.lane} round {self.number} is not a readout")
-        parity = self.parity_start.copy()
-        for q in self.qubits(k, seeded, m):
-            parity ^= self.logicals[:, q]
-        return parity
-
-    def parity_beats(self, k=None, seeded=None, m=None):
-        parity = self.parity(k, seeded, m)
-        count = -(-len(parity) // block.LOGICAL_WORD_BITS)
-        padded = np.zeros(count * block.LOGICAL_WORD_BITS, dtype=np.uint8)
-        padded[:len(parity)] = parity
-        data = np.packbits(padded, bitorder="little").tobytes()
-        return [int.from_bytes(data[start:start + 8], "little") for start in range(0, len(data), 8)]
-
-    def status_fields(self, k=None, stop=None, seeded=None, m=None):
-        i, seeded = self._cut(k, seeded, m)
-        return {
-            "round": self.number,
-            "flips": 0 if self.plan is None else self.plan.counts(i)[0],
-            "bp_iterations": self.bp_iterations,
-            "seeded": seeded,
-            "stop": self.stop if stop is None else stop,
-        }
-
-    def layers_at(self, k=None, seeded=None, m=None):
-        if self.outcome is None:
-            return None
-        i, seeded = self._cut(k, seeded, m)
         if self.stop == STOP_BP_FAULT:
-            return self.outcome.start.layers
-        if seeded < len(self.seed):
-            return seed_layers(self.tables, self.outcome.start.layers, self.seed[:seeded])
-        return self.plan.layers_at(i)
-
-    def window_fields(self, k=None, seeded=None, m=None):
-        if self.outcome is None:
-            return {"round": self.number, "measurement_flips": 0, "moved": 0, "weight": self.weight_before,
-                    "layers": self.count_before}
-        i, seeded = self._cut(k, seeded, m)
-        layers = self.layers_at(k, seeded, m)
-        return {"round": self.number, "measurement_flips": self.plan.counts(i)[1], "moved": self.outcome.start.moved,
-                "weight": int(layers.sum()), "layers": layers.shape[0]}
-
-    def deadline_cut_allowed(self, k, seeded=None, m=0):
-        # A cut falls before a seeded qubit, or where a selection would start:
-        # at SSF start or after a step that left the window nonzero and the
-        # flip cap unreached
-        seeded = len(self.seed) if seeded is None else seeded
-        if self.plan is None or self.stop in (STOP_ZERO, STOP_BP_FAULT, STOP_NO_CODE, STOP_FRAMING):
-            return False
-        if seeded < len(self.seed):
-            return k == 0 and m == 0 and seeded >= 0
-        if seeded != len(self.seed):
-            return False
-        try:
-            i = self.prefix(k, m)
-        except ValueError:
-            return False
-        if self.plan.weight_at(i) == 0 or (i == 0 and self.flip_cap == 0):
-            return False
-        if i < self.plan.steps:
-            return True
-        return self.stop == STOP_CONVERGED
+            return self.layers_start
+        if seeded == len(self.seed):
+            return self.plan.layers_at(k)
+        layers = seed_layers(self.tables, self.layers_start, self.seed[:seeded])
+        for commit in self.plan.commits[:k]:
+            layers[:, commit.checks] ^= 1
+        return layers
 
 
 @dataclass
 class WindowRoundPrediction(block.RoundPrediction):
     window: int = WINDOW_RESET
 
-    def parity_beats(self, lane, k=None, seeded=None, m=None):
-        if not self.readout:
-            return []
-        return self.lanes[lane].parity_beats(k, seeded, m)
-
-    def status_fields(self, lane, k=None, stop=None, seeded=None, m=None):
-        return self.lanes[lane].status_fields(k, stop, seeded, m)
-
-    def status_beat(self, lane, k=None, stop=None, cycles=0, seeded=None, m=None):
-        return block.pack_status(dict(self.status_fields(lane, k, stop, seeded, m), cycles=cycles))
-
-    def window_fields(self, lane, k=None, seeded=None, m=None):
-        return self.lanes[lane].window_fields(k, seeded, m)
-
-    def window_beat(self, lane, k=None, seeded=None, m=None):
-        return pack_window(self.window_fields(lane, k, seeded, m))
-
-    def cut(self, lane, k, seeded=None, m=0):
-        return self.lanes[lane].deadline_cut_allowed(k, seeded, m)
-
-
-def output_beats(prediction, cuts=None):
-    # The round's beats as (tdata, tuser, tlast), X lane's corrections before
-    # the Z lane's. cuts[lane] may give k, m, seeded, stop and cycles.
-    cuts = cuts or [{}, {}]
-    window = getattr(prediction, "window", 1)
-    beats = []
-    for lane in (0, 1):
-        cut = cuts[lane]
-        extra = {"m": cut["m"]} if "m" in cut else {}
-        for data in prediction.lanes[lane].correction_beats(cut.get("k"), cut.get("seeded"), **extra):
-            beats.append((data, block.beat_user(block.BEAT_CORRECTION, lane)))
-    for lane in (0, 1):
-        cut = cuts[lane]
-        extra = {"m": cut["m"]} if "m" in cut else {}
-        status = prediction.status_beat(lane, cut.get("k"), cut.get("stop"), cut.get("cycles", 0), cut.get("seeded"),
-                                        **extra)
-        beats.append((status, block.beat_user(block.BEAT_STATUS, lane)))
-        if window >= 2:
-            beats.append((prediction.window_beat(lane, cut.get("k"), cut.get("seeded"), cut.get("m")),
-                          block.beat_user(BEAT_WINDOW, lane)))
-    for lane in (0, 1):
-        cut = cuts[lane]
-        extra = {"m": cut["m"]} if "m" in cut else {}
-        for data in prediction.parity_beats(lane, cut.get("k"), cut.get("seeded"), **extra):
-            beats.append((data, block.beat_user(block.BEAT_READOUT, lane)))
-    return [(data, user, int(index == len(beats) - 1)) for index, (data, user) in enumerate(beats)]
-
 
 class WindowBlockModel(block.BlockModel):
     def __init__(self, max_qubits=2048, max_gens=1024, guard=block.DEADLINE_GUARD, readout=False, max_logicals=0,
-                 window_max=WINDOW_MAX, check=None):
+                 has_window=True, check=None, bp_choice=BP_NEWER):
         super().__init__(max_qubits, max_gens, guard, readout, max_logicals)
-        self.window_max = window_max
-        self.window_register = WINDOW_RESET
-        self.window = WINDOW_RESET
-        self.windows = [None, None]
+        self.has_window = bool(has_window)
+        self.window_pending = WINDOW_RESET
+        self.window_effective = WINDOW_RESET
+        self.previous = [np.zeros(0, dtype=np.uint8), np.zeros(0, dtype=np.uint8)]
         self.check = ssf.CHECK_DEFAULT if check is None else check
+        self.bp_choice = bp_choice
         self.bp_runner = bp.bp_run
+        self.load_window = None
 
     def reset(self):
         super().reset()
-        self.window_register = WINDOW_RESET
-        self.window = WINDOW_RESET
+        self.window_pending = WINDOW_RESET
+        self.window_effective = WINDOW_RESET
 
     def write_window(self, value):
-        # A value outside 1 to WINDOW_MAX is refused and the register kept
-        if not 1 <= value <= self.window_max:
+        # A refused write answers SLVERR and keeps the pending value
+        value = int(value) & ((1 << WINDOW_BITS) - 1)
+        if value not in WINDOW_VALUES or value == 2 and not self.has_window:
             return False
-        self.window_register = value
+        self.window_pending = value
         return True
+
+    def _clear_window(self):
+        checks = [0, 0] if self.code is None else [self.tables[lane].num_checks for lane in (0, 1)]
+        self.previous = [np.zeros(count, dtype=np.uint8) for count in checks]
+        self.window_effective = self.window_pending
 
     def begin_load(self):
         super().begin_load()
-        self.windows = [None, None]
-        self.window = self.window_register
+        self._clear_window()
+
+    def request_load(self):
+        # Note the value that the load's clear takes
+        # The clear runs when the request is taken, before load mode, so a
+        # value written in load mode waits for the next clear. Without this
+        # call load_code() takes the value pending at the commit.
+        self.load_window = self.window_pending
 
     def load_code(self, code, bp_tables=None, logicals=None):
         super().load_code(code, bp_tables, logicals)
-        self.windows = [LaneWindow(lane_tables) for lane_tables in self.tables]
+        self._clear_window()
+        if self.load_window is not None:
+            self.window_effective = self.load_window
+            self.load_window = None
 
     def clear_frame(self):
         super().clear_frame()
-        for lane_window in self.windows:
-            if lane_window is not None:
-                lane_window.clear()
-        self.window = self.window_register
+        self._clear_window()
+
+    def lane_layers(self, lane, measured, window):
+        # Older layer from the last decoded round, newer from this one
+        frame_syndrome = self.frame_syndrome(lane)
+        newer = (np.asarray(measured, dtype=np.uint8) & 1) ^ frame_syndrome
+        if window == 1:
+            return newer[None, :]
+        return np.stack([self.previous[lane] ^ frame_syndrome, newer])
 
     def predict(self, beats, tuser=0, params=None, bp_caps=None):
         params = params or {}
@@ -586,76 +378,65 @@ class WindowBlockModel(block.BlockModel):
         kind = self.frame_kind(beats, tuser)
         if kind == block.KIND_READOUT:
             deadline = params.get("readout_limit", block.READOUT_LIMIT_RESET) & block.DEADLINE_MASK
+        window = self.window_effective if kind == block.KIND_DECODE else 1
         prediction = WindowRoundPrediction(number=self.round_number, kind=kind, tuser=tuser, flip_cap=flip_cap,
                                            deadline=deadline, guard=self.guard, bp_parameters=bp_parameters,
-                                           window=self.window)
+                                           window=window)
 
         # Answer frames that are not decoded
         if kind not in (block.KIND_DECODE, block.KIND_READOUT):
-            stop = STOP_NO_CODE if kind == block.KIND_NO_CODE else STOP_FRAMING
-            for lane in (0, 1):
-                lane_window = self.windows[lane]
-                prediction.lanes.append(WindowLanePrediction(
-                    lane, self.round_number, None, stop, window=self.window,
-                    count_before=0 if lane_window is None else lane_window.count,
-                    weight_before=0 if lane_window is None else lane_window.weight))
+            stop = ssf.STOP_NO_CODE if kind == block.KIND_NO_CODE else ssf.STOP_FRAMING
+            prediction.lanes = [WindowLanePrediction(lane, self.round_number, None, stop) for lane in (0, 1)]
             return prediction
 
-        # Form each lane's measured syndrome, H * data for a readout
+        # Decode a readout's residual alone, with W = 1 scores
         if kind == block.KIND_READOUT:
             prediction.data = list(self.unpack_readout(beats))
-            measured = [self.lane_syndrome(lane, prediction.data[lane]) for lane in (0, 1)]
-        else:
-            prediction.measured = list(self.unpack_syndrome(beats))
-            measured = prediction.measured
-        for lane in (0, 1):
-            start = self.windows[lane].open(measured[lane], self.window)
-            cap = None if bp_caps is None else bp_caps[lane]
-            lane_prediction = self.predict_window_lane(lane, start, flip_cap, bp_parameters, cap)
-            if kind == block.KIND_READOUT:
+            for lane in (0, 1):
                 d = (np.asarray(prediction.data[lane], dtype=np.uint8) & 1) ^ self.frame[lane]
+                layers = self.lane_syndrome(lane, d)[None, :]
+                cap = None if bp_caps is None else bp_caps[lane]
+                lane_prediction = self.predict_window_lane(lane, layers, flip_cap, bp_parameters, cap)
                 lane_prediction.logicals = self.logicals[lane]
                 lane_prediction.parity_start = ((self.logicals[lane].astype(np.int64) @ d.astype(np.int64)) & 1
                                                 ).astype(np.uint8)
-            prediction.lanes.append(lane_prediction)
+                prediction.lanes.append(lane_prediction)
+            return prediction
+
+        prediction.measured = list(self.unpack_syndrome(beats))
+        for lane in (0, 1):
+            layers = self.lane_layers(lane, prediction.measured[lane], window)
+            cap = None if bp_caps is None else bp_caps[lane]
+            prediction.lanes.append(self.predict_window_lane(lane, layers, flip_cap, bp_parameters, cap))
         return prediction
 
-    def predict_window_lane(self, lane, start, flip_cap, bp_parameters, bp_cap=None):
+    def predict_window_lane(self, lane, layers, flip_cap, bp_parameters, bp_cap=None):
         tables = self.tables[lane]
         bp_result = None
-        if start.layers.any() and self.bp_on(lane, bp_parameters) and bp_wanted(start):
-            bp_result = self.bp_runner(self.bp_tables[lane], start.layers[-1], bp_parameters["iterations"],
-                                       bp_parameters["scale"], bp_parameters["prior"], max_iterations=bp_cap)
-        outcome = lane_round(tables, start, flip_cap, bp_result, self.check)
-        if outcome.plan is None:
-            outcome.plan = WindowPlan(layers_start=start.layers.copy(), walk=first_walk(start, start.layers))
-        lane_window = self.windows[lane]
-        return WindowLanePrediction(lane, self.round_number, outcome.plan, outcome.stop, bp_result, list(outcome.seed),
-                                    flip_cap, outcome=outcome, tables=tables, window=self.window,
-                                    count_before=lane_window.count, weight_before=lane_window.weight)
+        if positive_checks(layers).any() and self.bp_on(lane, bp_parameters):
+            bp_result = self.bp_runner(self.bp_tables[lane], bp_syndrome(layers, self.bp_choice),
+                                       bp_parameters["iterations"], bp_parameters["scale"], bp_parameters["prior"],
+                                       max_iterations=bp_cap)
+        outcome = lane_round(tables, layers, flip_cap, bp_result, self.check)
+        return WindowLanePrediction(lane, self.round_number, outcome.plan, outcome.stop, bp_result, outcome.seed,
+                                    flip_cap, window=layers.shape[0], layers_start=layers, tables=tables)
 
-    def apply(self, prediction, flips=None, seeded=None, measurement_flips=None):
-        if prediction.number != self.round_number:
-            raise ValueError(f"prediction for round {prediction.number} applied at round {self.round_number}")
-        flips = (None, None) if flips is None else flips
-        seeded = (None, None) if seeded is None else seeded
-        measurement_flips = (None, None) if measurement_flips is None else measurement_flips
-        if prediction.kind in (block.KIND_DECODE, block.KIND_READOUT):
-            for lane in (0, 1):
-                lane_prediction = prediction.lanes[lane]
-                k, m = flips[lane], measurement_flips[lane]
-                steps, cut_seeded = lane_prediction._cut(k, seeded[lane], m)
-                for q in lane_prediction.qubits(k, seeded[lane], m):
-                    self.frame[lane][q] ^= 1
-                layers = close_lane(self.windows[lane], lane_prediction.outcome, steps, cut_seeded)
-                if self.check:
-                    expected = lane_prediction.outcome.start.measured ^ self.frame_syndrome(lane)
-                    if not np.array_equal(np.bitwise_xor.reduce(layers, axis=0), expected):
-                        raise AssertionError(f"lane {lane} round {prediction.number}: layers differ from the "
-                                             f"measured syndrome XOR the frame syndrome")
-            if prediction.kind == block.KIND_READOUT:
-                self.clear_frame()
-        elif any(flips) or any(seeded) or any(measurement_flips):
-            raise ValueError(f"round {prediction.number} is {prediction.kind} and has no flips, got {flips}, "
-                             f"{measurement_flips} and {seeded}")
-        self.round_number = (self.round_number + 1) % block.ROUND_MODULUS
+    def apply(self, prediction, flips=None, seeded=None):
+        before = [previous.copy() for previous in self.previous]
+        super().apply(prediction, flips, seeded)
+        if prediction.kind != block.KIND_DECODE:
+            return
+
+        # Check both layers against the frame, then keep the measured syndrome
+        for lane in (0, 1):
+            measured = np.asarray(prediction.measured[lane], dtype=np.uint8) & 1
+            if self.check:
+                k = None if flips is None else flips[lane]
+                cut = None if seeded is None else seeded[lane]
+                kept = prediction.lanes[lane].layers_at(k, cut)
+                frame_syndrome = self.frame_syndrome(lane)
+                expected = [before[lane] ^ frame_syndrome, measured ^ frame_syndrome][-prediction.window:]
+                if not np.array_equal(kept, np.array(expected)):
+                    raise AssertionError(f"lane {lane} round {prediction.number}: layers differ from the measured "
+                                         f"syndromes XOR the frame syndrome")
+            self.previous[lane] = measured

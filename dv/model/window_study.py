@@ -19,18 +19,23 @@ from model import bp, bp_schedule, block, codes, noise, tables, window  # noqa: 
 
 CODE = "hgp16"
 ROUNDS = 10
-RATES = (0.0005, 0.001, 0.002)
+RATES = (0.0001, 0.0002, 0.0005, 0.001, 0.002)
 WINDOWS = (1, 2, 3)
 SHOTS = 2000
 SEED = 2025
 CHUNK = 250
 MAX_QUBITS = 512
 MAX_GENS = 256
-# The target compares W = 3 with W = 1 wherever W = 1 fails on this many shots
-TARGET_FAILURES = 20
 BP_PARAMETERS = {"iterations": block.BP_ITERATIONS_RESET, "scale": block.BP_SCALE_RESET,
                  "prior": block.BP_PRIOR_RESET}
 FLIP_CAP = block.FLIP_CAP_RESET
+
+# Window benefit target with BP off: W = 2 against W = 1, as a ratio of failed shots
+TARGET_RATIO = {0.0001: 0.7, 0.0002: 0.7}
+TARGET_FEWER = (0.0005,)
+
+# BP column of the table: off, on with the checks of positive score, on with the newer layer
+BP_LABELS = {None: "off", window.BP_POSITIVE: "pos", window.BP_NEWER: "newer"}
 
 
 class StabilizerCheck:
@@ -47,47 +52,67 @@ class StabilizerCheck:
         return ~product.any(axis=0)
 
 
-def bp_results(bp_tables, starts, cap=None):
-    # Run BP once over every shot whose newest layer wants it
-    results = [None] * len(starts)
-    rows = [index for index, start in enumerate(starts) if start.layers.any() and window.bp_wanted(start)]
+def bp_results(bp_tables, syndromes, rows):
+    # Run BP once over the chosen shots
+    results = [None] * len(syndromes)
     if not rows:
         return results
-    live = np.stack([starts[index].layers[-1] for index in rows])
-    batch = bp.bp_run_batch(bp_tables, live, BP_PARAMETERS["iterations"], BP_PARAMETERS["scale"],
-                            BP_PARAMETERS["prior"], cap)
-    for row, index in enumerate(rows):
-        results[index] = bp.BpResult(iterations_run=int(batch.iterations_run[row]),
-                                     converged=bool(batch.converged[row]), fault=batch.fault,
-                                     posteriors=batch.posteriors[row].astype(np.int64), seed=batch.seeds[row])
+    batch = bp.bp_run_batch(bp_tables, np.stack([syndromes[row] for row in rows]), BP_PARAMETERS["iterations"],
+                            BP_PARAMETERS["scale"], BP_PARAMETERS["prior"])
+    for index, row in enumerate(rows):
+        results[row] = bp.BpResult(iterations_run=int(batch.iterations_run[index]),
+                                   converged=bool(batch.converged[index]), fault=batch.fault,
+                                   posteriors=batch.posteriors[index].astype(np.int64), seed=batch.seeds[index])
     return results
 
 
-def run_lane(lane_tables, syndromes, data, length, bp_tables=None, check=False):
+def decode_step(lane_tables, frames, layers, bp_tables, bp_choice, check):
+    # Decode one round of every shot and apply its flips to the frames
+    shots = layers.shape[0]
+    positive = [window.positive_checks(layers[shot]) for shot in range(shots)]
+    rows = [shot for shot in range(shots) if positive[shot].any()]
+    results = [None] * shots
+    if bp_tables is not None:
+        results = bp_results(bp_tables, [window.bp_syndrome(layers[shot], bp_choice) for shot in range(shots)], rows)
+    flips = 0
+    for shot in rows:
+        outcome = window.lane_round(lane_tables, layers[shot], FLIP_CAP, results[shot], check)
+        for q in outcome.seed:
+            frames[shot, q] ^= 1
+        for commit in outcome.plan.commits:
+            frames[shot, commit.qubits] ^= 1
+        flips += len(outcome.seed) + outcome.plan.flips
+    return flips
+
+
+def run_lane(lane_tables, syndromes, data, depth, bp_tables=None, bp_choice=window.BP_POSITIVE, check=False,
+             trace=None):
     # Decode the rounds and the readout of every shot in step, and return the
-    # corrected readouts and the measurement flips made
-    shots, rounds, _ = syndromes.shape
-    windows = [window.LaneWindow(lane_tables) for _ in range(shots)]
+    # corrected readouts. A window of depth layers commits nothing until it
+    # holds depth rounds, which at one and two layers the scores already do.
+    shots, rounds, checks = syndromes.shape
+    matrix = lane_tables.checks.T.astype(np.int64)
     frames = np.zeros((shots, lane_tables.n), dtype=np.uint8)
-    checks = lane_tables.checks.astype(np.int64)
-    measurement_flips = 0
-    for number in range(rounds + 1):
-        if number < rounds:
-            measured = syndromes[:, number]
-        else:
-            measured = ((data.astype(np.int64) @ checks.T) & 1).astype(np.uint8)
-        starts = [windows[shot].open(measured[shot], length) for shot in range(shots)]
-        results = bp_results(bp_tables, starts) if bp_tables is not None else [None] * shots
-        for shot in range(shots):
-            outcome = window.lane_round(lane_tables, starts[shot], FLIP_CAP, results[shot], check)
-            for q in outcome.seed:
-                frames[shot, q] ^= 1
-            if outcome.plan is not None:
-                for step in outcome.plan.commits:
-                    frames[shot, step.qubits] ^= 1
-                measurement_flips += outcome.plan.counts()[1]
-            window.close_lane(windows[shot], outcome)
-    return data ^ frames, measurement_flips
+    history = np.zeros((shots, depth - 1, checks), dtype=np.uint8)
+    for number in range(rounds):
+        frame_syndrome = ((frames.astype(np.int64) @ matrix) & 1).astype(np.uint8)
+        measured = syndromes[:, number]
+        layers = np.concatenate([history ^ frame_syndrome[:, None, :], (measured ^ frame_syndrome)[:, None, :]],
+                                axis=1)
+        flips = 0
+        if number + 1 >= depth:
+            flips = decode_step(lane_tables, frames, layers, bp_tables, bp_choice, check)
+        if trace is not None:
+            trace.append((number, flips))
+        if depth > 1:
+            history = np.concatenate([history[:, 1:], measured[:, None, :]], axis=1)
+
+    # Decode the readout's residual alone
+    residual = (((data ^ frames).astype(np.int64) @ matrix) & 1).astype(np.uint8)
+    flips = decode_step(lane_tables, frames, residual[:, None, :], bp_tables, window.BP_POSITIVE, check)
+    if trace is not None:
+        trace.append((rounds, flips))
+    return data ^ frames
 
 
 # Worker state, set once per process
@@ -115,16 +140,16 @@ def _task(task):
     shots = noise.sample_memory(_STATE["circuits"][key], count, noise.stim_seed(seed, rate_index, lane, chunk))
     lane_tables = _STATE["tables"][lane]
     results = {}
-    for length, with_bp in settings:
-        schedule = _STATE["schedules"][lane] if with_bp else None
-        corrected, measurement_flips = run_lane(lane_tables, shots.syndromes, shots.data, length, schedule)
+    for depth, choice in settings:
+        schedule = _STATE["schedules"][lane] if choice else None
+        corrected = run_lane(lane_tables, shots.syndromes, shots.data, depth, schedule,
+                             choice or window.BP_POSITIVE)
         stabilizer = _STATE["checkers"][lane].stabilizers(corrected)
         clean = ~(((corrected.astype(np.int64) @ lane_tables.checks.T.astype(np.int64)) & 1).any(axis=1))
         flipped = ((corrected.astype(np.int64) @ _STATE["logicals"][lane].T) & 1).any(axis=1)
         # With a zero residual syndrome, galois and the parities must agree
         disagree = int((clean & (stabilizer == flipped)).sum())
-        results[(length, with_bp)] = {"failed": ~stabilizer, "unclean": ~clean, "disagree": disagree,
-                                      "measurement_flips": measurement_flips}
+        results[(depth, choice)] = {"failed": ~stabilizer, "unclean": ~clean, "disagree": disagree}
     return rate_index, lane, chunk, results, time.monotonic() - started
 
 
@@ -137,15 +162,58 @@ def compile_schedules(cache_dir, log):
     return schedules
 
 
+def study_settings(windows, bp_mode):
+    # BP off, then BP on; at W = 2 BP runs with both syndromes
+    settings = []
+    choices = {"off": [None], "on": [window.BP_POSITIVE], "both": [None, window.BP_POSITIVE]}[bp_mode]
+    for choice in choices:
+        for depth in windows:
+            settings.append((depth, choice))
+            if choice and depth == 2:
+                settings.append((depth, window.BP_NEWER))
+    return settings
+
+
+def judge(rows, rates, log):
+    # Window benefit target with BP off, at the rates it names
+    lookup = {(rate, depth, choice): failed for rate, depth, choice, _, _, failed, _ in rows}
+    verdicts = []
+    for rate in rates:
+        single, windowed = lookup.get((rate, 1, None)), lookup.get((rate, 2, None))
+        if single is None or windowed is None:
+            continue
+        if rate in TARGET_RATIO:
+            bound = TARGET_RATIO[rate] * single
+            met = windowed <= bound
+            log(f"p {rate:.4%} BP off: W = 2 fails on {windowed}, W = 1 on {single}, target at most {bound:g}: "
+                f"{'met' if met else 'NOT met'}")
+        elif rate in TARGET_FEWER:
+            met = windowed < single
+            log(f"p {rate:.4%} BP off: W = 2 fails on {windowed}, W = 1 on {single}, target fewer: "
+                f"{'met' if met else 'NOT met'}")
+        else:
+            continue
+        verdicts.append(met)
+    for rate in rates:
+        positive, newer = lookup.get((rate, 2, window.BP_POSITIVE)), lookup.get((rate, 2, window.BP_NEWER))
+        if positive is not None and newer is not None:
+            better = "the checks with score +1" if positive < newer else "the newer layer" if newer < positive else \
+                "neither"
+            log(f"p {rate:.4%} W = 2 BP: {positive} failed with the checks with score +1, {newer} with the newer "
+                f"layer, fewer with {better}")
+    return verdicts
+
+
 def main():
     parser = argparse.ArgumentParser(
         description="Logical failures of window decoding under circuit-level noise",
-        epilog="Exit status 1 when galois and the logical parities disagree, 2 when W = 3 does not fail on fewer "
-               "shots than W = 1 wherever W = 1 fails on at least 20.")
+        epilog="A shot fails when the residual of its final readout, after the decode, lies outside the stabilizer "
+               "space (nonzero syndrome or flipped logical parity). Exit status 1 when galois and the logical "
+               "parities disagree, 2 when the window benefit target is not met.")
     parser.add_argument("--shots", type=int, default=SHOTS, help="shots per rate")
     parser.add_argument("--processes", type=int, default=2, help="worker processes, the cores used")
     parser.add_argument("--rates", type=float, nargs="+", default=list(RATES))
-    parser.add_argument("--windows", type=int, nargs="+", default=list(WINDOWS))
+    parser.add_argument("--windows", type=int, nargs="+", default=list(WINDOWS), choices=WINDOWS)
     parser.add_argument("--bp", choices=["off", "on", "both"], default="both")
     parser.add_argument("--chunk", type=int, default=CHUNK, help="shots per task")
     parser.add_argument("--seed", type=int, default=SEED)
@@ -157,17 +225,19 @@ def main():
 
     if arguments.processes < 1 or arguments.shots < 1:
         parser.error("shots and processes must be positive")
-    settings = [(length, with_bp) for with_bp in {"off": [False], "on": [True], "both": [False, True]}[arguments.bp]
-                for length in arguments.windows]
-    schedules = compile_schedules(arguments.cache, log) if any(with_bp for _, with_bp in settings) else [None, None]
+    settings = study_settings(arguments.windows, arguments.bp)
+    schedules = compile_schedules(arguments.cache, log) if any(choice for _, choice in settings) else [None, None]
     tasks = []
     for rate_index, rate in enumerate(arguments.rates):
         for lane in (0, 1):
             for chunk, first in enumerate(range(0, arguments.shots, arguments.chunk)):
                 count = min(arguments.chunk, arguments.shots - first)
                 tasks.append((rate_index, rate, lane, chunk, count, arguments.seed, settings))
+    # Start the slow high rates first, so no long task is left for the end
+    tasks.sort(key=lambda task: -task[1])
+    names = [f"W{depth}/{BP_LABELS[choice]}" for depth, choice in settings]
     log(f"{CODE}, {ROUNDS} rounds and a readout per shot, {arguments.shots} shots per rate, rates "
-        f"{arguments.rates}, settings {settings}, {len(tasks)} tasks on {arguments.processes} processes")
+        f"{arguments.rates}, settings {names}, {len(tasks)} tasks on {arguments.processes} processes")
 
     # Run the tasks
     collected = {}
@@ -199,37 +269,29 @@ def main():
     rows = []
     disagreements = 0
     for rate_index, rate in enumerate(arguments.rates):
-        for length, with_bp in settings:
+        for setting in settings:
             lanes = []
             for lane in (0, 1):
-                parts = [collected[(rate_index, lane, chunk)][(length, with_bp)] for chunk in range(chunks)]
+                parts = [collected[(rate_index, lane, chunk)][setting] for chunk in range(chunks)]
                 lanes.append({name: np.concatenate([part[name] for part in parts]) for name in ("failed", "unclean")})
                 disagreements += sum(part["disagree"] for part in parts)
             either = lanes[0]["failed"] | lanes[1]["failed"]
-            flips = sum(collected[(rate_index, lane, chunk)][(length, with_bp)]["measurement_flips"]
-                        for lane in (0, 1) for chunk in range(chunks))
-            rows.append((rate, length, with_bp, int(lanes[0]["failed"].sum()), int(lanes[1]["failed"].sum()),
-                         int(either.sum()), int((lanes[0]["unclean"] | lanes[1]["unclean"]).sum()), flips))
+            rows.append((rate, *setting, int(lanes[0]["failed"].sum()), int(lanes[1]["failed"].sum()),
+                         int(either.sum()), int((lanes[0]["unclean"] | lanes[1]["unclean"]).sum())))
     log("")
     log(f"Logical failures, {CODE}, {ROUNDS} rounds and a readout, {arguments.shots} shots per point, "
         f"{elapsed:.0f} s on {arguments.processes} processes")
-    log(f"{'p':>8} {'W':>2} {'BP':>3} {'X lane':>7} {'Z lane':>7} {'shots':>6} {'rate':>7} {'unclean':>8} "
-        f"{'meas flips':>10}")
-    for rate, length, with_bp, x_failed, z_failed, failed, unclean, flips in rows:
-        log(f"{rate:8.4%} {length:2d} {'on' if with_bp else 'off':>3} {x_failed:7d} {z_failed:7d} {failed:6d} "
-            f"{failed / arguments.shots:7.2%} {unclean:8d} {flips:10d}")
+    log("BP: off, pos (syndrome of the checks with positive score, the live syndrome at W = 1), newer (the newer "
+        "layer)")
+    log("shots: shots failed in either lane, unclean: of those, shots whose residual has a nonzero syndrome")
+    log(f"{'p':>8} {'W':>2} {'BP':>5} {'X lane':>7} {'Z lane':>7} {'shots':>6} {'rate':>7} {'unclean':>8}")
+    for rate, depth, choice, x_failed, z_failed, failed, unclean in rows:
+        log(f"{rate:8.4%} {depth:2d} {BP_LABELS[choice]:>5} {x_failed:7d} {z_failed:7d} {failed:6d} "
+            f"{failed / arguments.shots:7.2%} {unclean:8d}")
+    log("")
 
-    # Judge the target: W = 3 below W = 1 wherever W = 1 fails on enough shots
-    verdicts = []
-    lookup = {(rate, length, with_bp): failed for rate, length, with_bp, _, _, failed, _, _ in rows}
-    for rate in arguments.rates:
-        for with_bp in sorted({with_bp for _, with_bp in settings}):
-            single, widest = lookup.get((rate, 1, with_bp)), lookup.get((rate, 3, with_bp))
-            if single is None or widest is None or single < TARGET_FAILURES:
-                continue
-            verdicts.append(widest < single)
-            log(f"p {rate:.4%} BP {'on' if with_bp else 'off'}: W = 3 fails on {widest}, W = 1 on {single}: "
-                f"{'met' if widest < single else 'NOT met'}")
+    verdicts = judge([(rate, depth, choice, x, z, failed, unclean)
+                      for rate, depth, choice, x, z, failed, unclean in rows], arguments.rates, log)
     log(f"galois and the logical parities disagree on {disagreements} clean residuals")
     if disagreements:
         log("FAILED: the stabilizer test and the parities disagree")

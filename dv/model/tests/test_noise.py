@@ -4,7 +4,7 @@ import numpy as np
 import pytest
 import stim
 
-from model import block, codes, gf2, noise, tables, window
+from model import block, codes, gf2, noise, tables, window, window_study
 
 
 def parity(matrix, vectors):
@@ -93,21 +93,14 @@ def test_injected_data_and_measurement_faults(basis):
     assert np.array_equal(parity(checks, shots.data), np.tile(checks[:, qubit], (4, 1)))
     assert np.array_equal(parity(memory.logicals, shots.data), np.tile(parity(memory.logicals, error), (4, 1)))
 
-    # A window of two rounds explains the measurement fault with one measurement flip
+    # A window of two rounds commits the data fault in the round after it shows
+    # and leaves the lone measurement fault alone
     lane_tables = tables.lane_tables(*code.lane_matrices(lane), code.n)
-    lane_window = window.LaneWindow(lane_tables)
-    kinds = []
-    frame = np.zeros(code.n, dtype=np.uint8)
-    for number in range(rounds + 1):
-        measured = shots.syndromes[0, number] if number < rounds else parity(checks, shots.data[:1])[0]
-        outcome = window.lane_round(lane_tables, lane_window.open(measured, 2), 1024, check=True)
-        for step in outcome.plan.commits:
-            frame[step.qubits] ^= 1
-            kinds.append((number, step.kind, step.layer, step.index))
-        window.close_lane(lane_window, outcome)
-    print(f"basis {basis}: steps {kinds}")
-    assert kinds == [(1, window.DATA, 1, kinds[0][3]), (3, window.MEASUREMENT, 0, check)]
-    assert np.array_equal(frame, error) or gf2.RowSpace(code.lane_matrices(lane)[0]).contains(frame ^ error)[0]
+    trace = []
+    corrected = window_study.run_lane(lane_tables, shots.syndromes[:1], shots.data[:1], 2, check=True, trace=trace)
+    print(f"basis {basis}: flips per round {trace}")
+    assert trace == [(0, 0), (1, 0), (2, 1), (3, 0), (4, 0)]
+    assert gf2.RowSpace(code.lane_matrices(lane)[0]).contains(corrected)[0]
 
 
 @pytest.mark.parametrize("basis", ["Z", "X"])
@@ -131,8 +124,7 @@ def test_hook_fault_spreads_over_part_of_a_generator(basis):
 
     # One flip of a subset of that generator corrects it up to the generator
     lane_tables = tables.lane_tables(gens, checks, code.n)
-    outcome = window.lane_round(lane_tables, window.LaneWindow(lane_tables).open(layers[0, seen], 1), 1024,
-                                check=True)
+    outcome = window.lane_round(lane_tables, layers[0, seen], 1024, check=True)
     assert outcome.stop == block.STOP_CONVERGED and len(outcome.plan.commits) == 1
     residual = error.copy()
     residual[outcome.plan.commits[0].qubits] ^= 1
