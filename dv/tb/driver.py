@@ -44,6 +44,7 @@ REGISTERS = {
     "READOUT_LIMIT_STOPS": (0x68, "RO"),
     "ERRORS": (0x70, "RW1C"),
     "IRQ_ENABLE": (0x74, "RW"),
+    "WINDOW": (0x78, "RW"),
 }
 
 RESET_VALUES = {
@@ -72,6 +73,7 @@ RESET_VALUES = {
     "READOUT_LIMIT_STOPS": 0,
     "ERRORS": 0,
     "IRQ_ENABLE": 0,
+    "WINDOW": 1 | 1 << 16,
 }
 
 CONTROL_BITS = {
@@ -105,6 +107,13 @@ ERROR_BITS = {
     "READOUT_DONE": 7,
     "READOUT_LIMIT": 8,
 }
+
+# WINDOW fields: the pending value in bits 1:0, the effective W in 17:16
+WINDOW_PENDING_SHIFT = 0
+WINDOW_EFFECTIVE_SHIFT = 16
+WINDOW_FIELD_MASK = 3
+WINDOW_VALUES = (1, 2)
+FEATURES_WINDOW_BIT = 2
 
 # Per-round parameters and their register fields (name: register, width)
 ROUND_PARAMETERS = {
@@ -277,12 +286,29 @@ class HostDriver:
         self.features = {
             "bp": features & 1,
             "readout": (features >> 1) & 1,
+            "window": (features >> FEATURES_WINDOW_BIT) & 1,
             "engines": (features >> 4) & 7,
             "guard": (features >> 8) & 0xFF,
             "max_logicals": (features >> 16) & 0x1FF,
         }
         self.size = {"max_qubits": size & 0xFFF, "max_gens": (size >> 16) & 0xFFF}
         return self.features, self.size
+
+    # Window register
+
+    @staticmethod
+    def window_fields(value):
+        return {
+            "pending": (value >> WINDOW_PENDING_SHIFT) & WINDOW_FIELD_MASK,
+            "effective": (value >> WINDOW_EFFECTIVE_SHIFT) & WINDOW_FIELD_MASK,
+        }
+
+    async def read_window(self):
+        value = await self.read("WINDOW")
+        fields = self.window_fields(value)
+        if value & ~(WINDOW_FIELD_MASK << WINDOW_PENDING_SHIFT | WINDOW_FIELD_MASK << WINDOW_EFFECTIVE_SHIFT):
+            raise DriverError(f"WINDOW reads 0x{value:08x}, with bits set outside its two fields")
+        return fields
 
     # Per-round parameters
 

@@ -12,13 +12,25 @@ import cocotb
 from cocotb.clock import Clock
 from cocotb.triggers import FallingEdge
 
-from bfm import AxiLiteMaster, AxiWriteMaster, ClockDomain, FrameRecord, StreamSink, StreamSource
+from bfm import (
+    RESP_OKAY,
+    RESP_SLVERR,
+    AxiLiteMaster,
+    AxiWriteMaster,
+    ClockDomain,
+    FrameRecord,
+    StreamSink,
+    StreamSource,
+)
 from driver import (
     BP_BEATS_ADDRESS,
     ERROR_BITS,
+    REGISTERS,
     RESET_VALUES,
     ROUND_PARAMETERS,
+    WINDOW_FIELD_MASK,
     STATUS_BITS,
+    DriverError,
     HostDriver,
     default_parameters,
     logical_mask_writes,
@@ -31,7 +43,7 @@ DV_DIR = Path(__file__).resolve().parent.parent
 if str(DV_DIR) not in sys.path:
     sys.path.insert(0, str(DV_DIR))
 
-from model import block, bp, bp_schedule, tables  # noqa: E402
+from model import bp, bp_schedule, tables, window  # noqa: E402
 
 CLOCK_PERIOD_PS = 1876
 ROUND_MODULUS = 1 << 16
@@ -204,13 +216,20 @@ class Testbench:
             self.log.info("geometry %s or VIOLATION 0x%08x differ from the kept load, resetting", geometry, violation)
             return False
 
-        # Clear the frame and every register that reset would set
+        # Clear the frame and every register that reset would set. The
+        # window value is written first, so that the clear also makes W = 1
+        # the effective value.
+        await driver.write("WINDOW", RESET_VALUES["WINDOW"] & WINDOW_FIELD_MASK)
         await driver.command("FRAME_CLEAR")
         await driver.wait_status("FRAME_CLEAR_BUSY", 0, 2000)
         for name, (register, _) in ROUND_PARAMETERS.items():
             await driver.write(register, RESET_VALUES[register])
         await driver.write("IRQ_ENABLE", RESET_VALUES["IRQ_ENABLE"])
         driver.parameters = default_parameters()
+        window_value = await driver.read("WINDOW")
+        if window_value != RESET_VALUES["WINDOW"]:
+            raise AssertionError(f"kept code: WINDOW reads 0x{window_value:08x} after the clear,"
+                                 f" expected 0x{RESET_VALUES['WINDOW']:08x}")
 
         # A zero syndrome must be answered ZERO on both lanes once the frame
         # is clear, and its status beats give the next round number
@@ -248,8 +267,10 @@ class Testbench:
         return True
 
     def new_model(self):
-        model = block.BlockModel(self.size["max_qubits"], self.size["max_gens"], self.features["guard"],
-                                 readout=self.features["readout"], max_logicals=self.features["max_logicals"])
+        # Every test runs on the window model, at W = 1 unless it writes WINDOW
+        model = window.WindowBlockModel(self.size["max_qubits"], self.size["max_gens"], self.features["guard"],
+                                        readout=self.features["readout"], max_logicals=self.features["max_logicals"],
+                                        has_window=bool(self.features["window"]))
         model.round_number = self.first_round
         return model
 
@@ -342,3 +363,44 @@ class Testbench:
             self.scoreboard.expect(frame)
         await self.source.send_frame(frame.beats, tuser, record=frame.record, last_index=last_index)
         return frame
+
+    # Window register
+
+    async def write_window(self, value, expect_response=None, strobe=0xF):
+        # Write WINDOW, check the response against the model and hand the
+        # pending value to the model, which loads it at its own clears. With
+        # expect_response given, the response must also be that one.
+        model = self.model
+        wanted = expect_response
+        if model is not None:
+            accepted = True if not strobe & 1 else window_accepts(model, value)
+            wanted = RESP_OKAY if accepted else RESP_SLVERR
+            if expect_response is not None and expect_response != wanted:
+                raise AssertionError(f"WINDOW write 0x{value:x}: the test expects response {expect_response},"
+                                     f" the model {wanted}")
+        first = self.clock.cycle()
+        response = await self.lite.write(REGISTERS["WINDOW"][0], value, strobe)
+        last = self.clock.cycle()
+        self.log.info("WINDOW written 0x%x strobe 0x%x in cycles %d to %d, response %d", value, strobe, first, last,
+                      response)
+        if wanted is not None and response != wanted:
+            raise DriverError(f"WINDOW write 0x{value:x} answered {response}, expected {wanted}")
+        if model is None or not strobe & 1 or response != RESP_OKAY:
+            return response
+
+        # A readout clears the frame and loads W when its last beat leaves.
+        # While one is outstanding the scoreboard places the write against
+        # that clear by its cycles.
+        if self.scoreboard is not None and self.scoreboard.model is model:
+            self.scoreboard.record_window_write(value, first, last)
+        else:
+            model.write_window(value)
+        return response
+
+
+def window_accepts(model, value):
+    # Ask the model for the response without changing its pending value
+    saved = model.window_pending
+    accepted = model.write_window(value)
+    model.window_pending = saved
+    return accepted

@@ -42,6 +42,12 @@ STOP_NAMES = {
 LANE_NAMES = ("X", "Z")
 ZERO_ANSWER_LIMIT = 40
 
+# A decoded readout clears the frame and loads the pending W in the cycle
+# after its last beat is handed to the output. A WINDOW write whose
+# response falls within CLEAR_MARGIN cycles of that beat cannot be placed
+# on either side of the clear from the ports.
+CLEAR_MARGIN = 2
+
 # Readout timing: the lanes start ceil(n/8) + 11 cycles after the readout
 # leaves its buffer (P_WALK of the specification, with the border), and with an unstalled output the last parity beat is
 # handed over within READOUT_LIMIT + 16 cycles of the readout's last beat,
@@ -144,6 +150,8 @@ class Scoreboard:
         self.last_round_end = -1
         self.last_window_start = 0
         self.check_zero_answer = True
+        self.window_writes = []
+        self.last_readout_end = None
         sink.add_listener(self.on_beat)
 
     # Expected frames
@@ -166,6 +174,46 @@ class Scoreboard:
         self.errors.append(text)
         if len(self.errors) <= self.report_limit:
             self.log.error("scoreboard: %s", text)
+
+    def problem(self, message):
+        self.errors.append(message)
+        if len(self.errors) <= self.report_limit:
+            self.log.error("scoreboard: %s", message)
+
+    # Window writes
+
+    def readout_outstanding(self):
+        return any(frame.tuser for frame in self.pending)
+
+    def record_window_write(self, value, first, last):
+        # Hand a WINDOW write that answered OKAY in cycles first to last to
+        # the model, or keep it until the outstanding readout is checked
+        if self.readout_outstanding():
+            self.window_writes.append((value, first, last))
+            return
+        if self.last_readout_end is not None:
+            presented, accepted = self.last_readout_end
+            if first <= accepted + CLEAR_MARGIN:
+                self.problem(f"WINDOW write of {value} in cycles {first} to {last} meets the clear of the readout"
+                             f" whose last beat left in cycles {presented} to {accepted}")
+        self.model.write_window(value)
+
+    def settle_window_writes(self, prediction, beats):
+        # Writes that ended before a decoded readout's last beat was
+        # presented load at its clear, so the model takes them first
+        if prediction is not None and prediction.kind == "readout":
+            presented, accepted = beats[-1].presented, beats[-1].cycle
+            for value, first, last in self.window_writes:
+                if last >= presented - CLEAR_MARGIN:
+                    self.problem(f"WINDOW write of {value} in cycles {first} to {last} meets the clear of the"
+                                 f" readout whose last beat left in cycles {presented} to {accepted}")
+                self.model.write_window(value)
+            self.window_writes = []
+            self.last_readout_end = (presented, accepted)
+        elif not self.readout_outstanding():
+            for value, _, _ in self.window_writes:
+                self.model.write_window(value)
+            self.window_writes = []
 
     # Output beats
 
@@ -273,7 +321,7 @@ class Scoreboard:
         self.check_order(result, beats, parity_count)
         result.end_presented = beats[-1].presented
         if None in result.status:
-            self.apply_without_prediction(result)
+            self.apply_without_prediction(result, beats)
             return
 
         # Stall window reaches back over a round whose output overlapped this frame
@@ -301,7 +349,9 @@ class Scoreboard:
         self.check_timing(result, idle_before, previous_end)
         if prediction.readout:
             self.readouts += 1
+        self.settle_window_writes(prediction, beats)
         self.model.apply(prediction, flips=tuple(flips), seeded=tuple(seeded))
+        self.settle_window_writes(None, beats)
         if self.shadow is not None:
             self.advance_shadow(frame)
 
@@ -496,10 +546,12 @@ class Scoreboard:
         if both_zero and idle_before and self.check_zero_answer and result.latency > ZERO_ANSWER_LIMIT:
             self.error(result, f"zero syndrome answered after {result.latency} cycles")
 
-    def apply_without_prediction(self, result):
+    def apply_without_prediction(self, result, beats):
         # Keep the model's round count in step after a broken round
         prediction = self.model.predict(result.frame.beats, result.frame.tuser, result.frame.parameters)
+        self.settle_window_writes(prediction, beats)
         self.model.apply(prediction, flips=(0, 0))
+        self.settle_window_writes(None, beats)
         if self.shadow is not None:
             self.advance_shadow(result.frame)
 
@@ -527,6 +579,8 @@ class Scoreboard:
             problems.append(f"{len(self.current)} beats of an unfinished output round")
         if self.pending:
             problems.append(f"{len(self.pending)} frames sent but never answered")
+        if self.window_writes:
+            problems.append(f"{len(self.window_writes)} WINDOW writes wait for a readout that was never answered")
         self.log.info(
             "scoreboard: %d rounds checked (%d readouts), %d mismatches, deadline stops X %d Z %d,"
             " readout limit stops X %d Z %d",
