@@ -461,3 +461,88 @@ computed a cycle early.
        ``test_deadline_inside_seed_at_ports`` and
        ``test_deadline_after_bp_small_reserve``, each measuring the status
        at the ports against the deadline.
+
+Review of the two-layer window
+------------------------------
+
+Window decoding keeps two layers of check bits per lane and scores each
+check over both (Window decoding in the specification). Its review worked
+through ``W = 1`` (the single-shot bits), the first epoch's walk, the
+rescore after a commit and the latency budget at ``p = q = 0.3%``, and found
+them sound. It found the four moderate faults below. An earlier form of the
+window, with layers of syndrome differences and measurement flips, was
+withdrawn before any of it was built, so its findings are not listed.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 33 8 30 24
+
+   * - ID
+     - Failing case
+     - Severity
+     - Fix or reason for none
+     - Test or run
+   * - R24
+     - A new ``W`` takes effect at different rounds in the two lanes. The
+       host writes ``W = 2`` during a final readout. The X lane ends its
+       readout decode first and takes ``W = 1``, the write reaches the
+       lanes later, and the Z lane ends after it and takes ``W = 2``, so
+       the next shot runs single shot in X and windowed in Z.
+     - Moderate
+     - The shared units hold the written value as pending and load the
+       effective ``W`` at a frame clear, which is ordered with the rounds.
+       Every round carries the effective ``W`` to both lanes with its
+       fields across the border, and no lane reads the register
+       (SPEC-WIN-1). ``bol_top_chk`` asserts that both lanes get the same
+       value with each start and that the effective value changes only at
+       a frame clear.
+     - ``test_window_events::test_window_write_timing`` (``W`` written
+       during a round, during a readout decode with one lane already done,
+       just before FRAME_CLEAR and while its clear waits, each lane probed),
+       ``test_window::test_first_round_after_clear``, host register
+       ``test_host_regs::test_window_across_clears`` and
+       ``test_window_timing``.
+   * - R25
+     - The window form of SPEC-INV-2 fails where a decode uses ``W = 1``
+       scores. At a readout with ``W = 2``, check ``c`` is unsatisfied only
+       in the newer layer and a candidate toggles only ``c``: its gain is 1
+       but the weight of both layers stays 1. In a round at ``W = 2``, a
+       qubit that toggles one check unsatisfied in both layers and two
+       unsatisfied only in the older one has gain 1 but raises the live
+       weight from 1 to 2, which the single-shot assertion flags.
+     - Moderate
+     - Each decode has an effective ``W`` (1 at ``W = 1`` and at every
+       readout, 2 otherwise), which the tracker reports. Every checker takes
+       its form from it: a commit lowers the count of checks with score +1
+       by exactly its gain at either setting, and the assertion on the live
+       weight holds only at effective ``W = 1``.
+     - ``bol_lane_chk`` and ``bol_tracker_chk`` in every top-level test at
+       ``W = 2``, the tracker proof in both forms,
+       ``test_window::test_window_after_readout``,
+       ``test_window_events::test_readout_after_window_rounds``.
+   * - R26
+     - A readout frame with a framing error leaves state for the next shot.
+       At ``W = 2`` shot ``k`` ends in a readout frame of the wrong length,
+       the frame and layers stay, and round 1 of shot ``k + 1`` pairs with
+       shot ``k``'s last syndrome.
+     - Moderate
+     - As for a single-shot round, a frame answered with FRAMING or NO_CODE
+       changes neither the frame nor the layers and applies no pending
+       ``W``, readout flag or not, and the host ends such a shot with
+       FRAME_CLEAR (SPEC-WIN-2).
+     - ``test_window_events::test_framing_readout_at_window`` (with and
+       without the clear, the model predicting the pairing without it),
+       ``test_no_code_applies_no_window``,
+       ``test_window::test_window_framing_and_no_code``.
+   * - R27
+     - The area figure was too low. The two-bit gather doubles the gather
+       trees and the second score doubles the fan-out of each check bit into
+       them, about 160,000 cells over the full build, which puts the
+       layout build's routing at risk.
+     - Moderate
+     - The engine gathers a +1 and a -1 bit per adjacent check but keeps one
+       count per subset: checks with score 0 are masked out of the change
+       before the count. The engine was synthesized with its gather before
+       the rest of the window was built.
+     - ``make synth-units`` (engine), ``make synth`` and ``make pnr``
+       (see the README for what was run).

@@ -126,7 +126,8 @@ gives CONVERGED, then FLIP_CAP flips give FLIP_CAP, and otherwise the next
 candidate is selected. In a round in which BP runs, the FLIP_CAP and DEADLINE tests of round
 start are made after the seed instead (SPEC-BP-8).
 
-**SPEC-ALG-4.** Decoding is single-shot. Each round decodes the live
+**SPEC-ALG-4.** With WINDOW at 1, decoding is single-shot (see Window
+decoding for ``W = 2``). Each round decodes the live
 syndrome, which is the measured syndrome XOR the syndrome of the current
 Pauli frame, and every flip of the round toggles the frame. The frame
 persists from round to round until it is cleared by FRAME_CLEAR, by a code
@@ -163,6 +164,88 @@ round from reset, with at most one fill or held-back lane of the hash set
 (``make formal``) or one stretch of short output room
 (``make formal-full``). With every input free, the lane proof reaches 27
 cycles, which hold the first selection (``make formal``).
+
+Window decoding
+---------------
+
+Under circuit-level noise a check can be measured wrongly, and a data error
+that strikes while the checks are measured shows on some of its checks in
+one round and on the rest in the next. A single-shot decode flips qubits on
+one round's evidence, and a later round must then undo them. In window
+decoding (``W = 2``) a lane keeps two layers of check bits, the syndrome of
+the last decoded round and that of the current one, and flips only where the
+two rounds agree. ``W = 1`` is the single-shot decoding of SPEC-ALG-1 to
+SPEC-ALG-5, bit for bit. The WINDOW register selects ``W``, and a build
+without the window logic (FEATURES bit 2 clear) decodes every round with
+``W = 1``.
+
+**SPEC-WIN-1.** A value written to WINDOW is held as pending and becomes the
+effective ``W`` at the next frame clear: the clear that a load request
+makes before load mode begins, the clear of the FRAME_CLEAR command, or the
+clear at the end of a decoded final readout. A value written in load mode,
+or after FRAME_CLEAR while its clear still waits for the rounds in flight,
+is therefore taken by the clear that follows, and a value written while a
+clear is running waits for the next one.
+Every round is decoded by both lanes with the effective ``W`` at its start.
+A final readout is always decoded with ``W = 1``. WINDOW answers SLVERR and
+keeps its value for any value but 1 and 2, and for 2 in a build without
+the window. Reset sets the pending and the effective ``W`` to 1.
+
+**SPEC-WIN-2.** The newer layer of a lane is its live syndrome. The older
+layer is the live syndrome that the lane's last decoded round left, after
+all of that round's flips, so both layers are taken under the current
+frame. When a round starts its decode, the newer layer moves to the older
+slot and the new live syndrome is loaded as in
+SPEC-ALG-4. Every commit and every seeded qubit toggles its checks in both
+layers. A frame clear zeroes both layers. A frame answered with FRAMING or
+NO_CODE, final readout or not, adds no layer, changes neither the frame
+nor the layers, and applies no pending ``W``. A frame held off by full
+round buffers (SPEC-RND-2) is decoded in its turn like any other.
+
+**SPEC-WIN-3.** At ``W = 2`` a check has score +1 when it is unsatisfied
+in both layers, 0 when it is unsatisfied in one, and -1 when it is
+satisfied in both. At ``W = 1`` the score is +1 for an unsatisfied and -1
+for a satisfied check of the live syndrome. The gain of a candidate is the
+sum of the scores of the checks that it toggles, which at ``W = 1`` is the
+gain of SPEC-ALG-1. The candidates, the order and the ties of SPEC-ALG-2
+apply to this gain unchanged, and the gain lies between -16 and 16 at
+either setting.
+
+**SPEC-WIN-4.** The stop rules of SPEC-ALG-3 apply with "no check has score
++1" in place of "the live syndrome is zero": at round start this gives
+ZERO, and after a flip or a complete seed it gives CONVERGED. At ``W = 2``
+ZERO therefore means that no check is unsatisfied in both layers, and the
+live syndrome need not be zero. The first round decoded at ``W = 2`` after
+a frame clear finds the older layer zero, so it is answered ZERO and flips
+nothing. A flip lowers the number of checks with score +1 by exactly its
+gain, so the flips of a round never exceed that number at its start.
+
+**SPEC-WIN-5.** The first epoch of a round walks the checks with score +1
+(at ``W = 1`` the set bits of the live syndrome, as in SPEC-COL-2), since
+only a generator next to such a check can have a positive gain. Every later
+epoch walks the checks that the last commit toggled.
+
+**SPEC-WIN-6.** At ``W = 2`` BP takes the newer layer, the live syndrome,
+as its syndrome (the ``y`` of SPEC-BP-2), as at ``W = 1``. In the window
+study of the model (README, ``make model-window``) it failed fewer shots at
+every noise rate than BP on the checks with score +1. Its seed toggles both
+layers, and the zero test after the seed and the first epoch of SSF use the
+scores after the seed.
+
+**SPEC-WIN-7.** At ``W = 2`` a data error that shows in one round is
+normally flipped in the answer to the next round, one round later than at
+``W = 1``. A check whose measurement is wrong in one round alone has score
+0 in both rounds that hold it and by itself causes no flip. No epoch takes
+a cycle longer at ``W = 2``, and the deadline and the zero-syndrome latency
+of SPEC-RND-6 are the same at either setting.
+
+At ``W = 2`` the invariants read as follows, and they hold at ``W = 1``
+as stated before. Each layer equals its round's measured syndrome XOR ``H``
+times the frame (SPEC-INV-1 for both layers). Every commit lowers the
+number of checks with score +1 by exactly its gain, which is positive, so
+the sum of the two layers' weights falls by twice the gain (SPEC-INV-2 over
+the window). The live weight alone can rise at such a commit, so the form
+of SPEC-INV-2 on the live weight holds only for a decode at ``W = 1``. SPEC-INV-3 is unchanged.
 
 Epochs and the candidate collector
 ----------------------------------

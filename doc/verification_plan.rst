@@ -807,8 +807,9 @@ What is not run
   full``).
 - The wider sweeps of ``test_border`` in CI. They run by
   ``make test-border-full``.
-- Sliding-window decoding in the RTL, which is not built. Only its model
-  is tested (see Model tests).
+- A proof of SPEC-INV-2 and SPEC-INV-3 on the lane at ``W = 2``. The lane
+  proof by parts runs at ``W = 1``, and the window forms are checked by the
+  bound checkers in every test at ``W = 2`` (see Window decoding).
 - Line and branch coverage of the full-size models, and of the score
   engine, selector, hash set and RAM wrapper inside any top-level model
   (see Code coverage).
@@ -1353,6 +1354,134 @@ waits at the port. The cut-point offset is read from the lane's internal
 short of its room. The tests' own counts found, in the X and Z lanes, 16
 and 15 commits one entry short and 1 and 2 two entries short, and 6 and 5
 seeded qubits one entry short and 1 and 2 two entries short.
+
+Window decoding (``test_window``, ``test_window_events``, ``test_window_usecases``)
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Every top-level test runs on the window model (``window.WindowBlockModel``),
+which at ``W = 1`` is the single-shot model bit for bit, so the whole suite
+above checks single-shot decoding on builds with the window. The tests below
+set ``W = 2`` with ``tb.write_window``, which checks the register's answer
+against the model and hands the pending value to the model at the point
+where the block takes it. A write while a final readout is outstanding is
+placed by the scoreboard against that readout's clear, and a write within
+two cycles of its last beat fails the test, because the ports cannot order
+it. A probe round at ``W = 2`` is always answered ZERO when the newer layer
+is the frame's own syndrome, so these tests probe the frame with two rounds
+or with a blank round and a fresh error, which is committed at once at
+``W = 1`` and only in the next round at ``W = 2``.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 32 8 60
+
+   * - Test
+     - Build
+     - What it checks
+   * - ``test_window::test_first_round_after_clear``
+     - test
+     - After FRAME_CLEAR and after a code load at ``W = 2``, the first round
+       is ZERO in both lanes with nothing flipped, within 40 cycles. Refused
+       values, a write without byte strobe, and pending against effective.
+   * - ``test_window::test_data_error_in_two_rounds``
+     - test
+     - A data error seen in two rounds is flipped in the second round and
+       not in the first.
+   * - ``test_window::test_measurement_error_alone``
+     - test
+     - A wrong measurement in one round alone flips nothing in that round
+       or the next.
+   * - ``test_window::test_error_between_measurements``
+     - test
+     - A data error that shows on part of its checks in one round and on the
+       rest in the next, both ways round, is flipped as the model says.
+   * - ``test_window::test_window_exact_ties``
+     - test
+     - Rounds with exact ties across generators and masks at ``W = 2``.
+   * - ``test_window::test_window_hash_set_burst``
+     - test
+     - A first epoch and a commit that fill the hash set at ``W = 2``.
+   * - ``test_window::test_window_deadline_cut_points``
+     - test
+     - DEADLINE swept around the cut points of the first three commits of
+       each lane at ``W = 2``, including a deadline between selection and
+       commit.
+   * - ``test_window::test_window_stops_then_next_rounds``
+     - test
+     - A flip-cap stop and a deadline stop, then the rounds after them.
+   * - ``test_window::test_window_framing_and_no_code``
+     - test
+     - A framing-error round and a no-code round between decoded rounds add
+       no layer.
+   * - ``test_window::test_window_after_readout``
+     - bp
+     - A readout after window rounds, with a WINDOW write held against the
+       readout's clear.
+   * - ``test_window_events::test_window_register_refusals``
+     - bp
+     - FEATURES bit 2. Writes of 0 and 3 answer SLVERR in every pending and
+       effective state, writes without byte 0 strobe change nothing.
+   * - ``test_window_events::test_window_write_timing``
+     - bp
+     - R24: ``W`` written during a round, during a readout decode with one
+       lane already done, just before FRAME_CLEAR and while its clear waits,
+       each lane probed for the round at which it takes the new value.
+   * - ``test_window_events::test_framing_readout_at_window``
+     - bp
+     - R26: short and long readout frames at ``W = 2`` answered FRAMING
+       apply no pending ``W``. With FRAME_CLEAR the next shot starts with a
+       first round, without it its first round pairs with the old layer.
+   * - ``test_window_events::test_no_code_applies_no_window``
+     - bp
+     - NO_CODE frames, plain and flagged as readouts, apply no pending
+       ``W``. The load's clear then applies it.
+   * - ``test_window_events::test_window_written_in_load_mode``
+     - bp
+     - A value written in load mode is not taken by that load, whose clear
+       ran at the request, and is taken by the next FRAME_CLEAR.
+   * - ``test_window_events::test_smaller_code_after_window_rounds``
+     - bp
+     - A pattern held in both layers of the 400-qubit code, some of it above
+       the smaller code's check count, leaves nothing after a load of the
+       smaller code.
+   * - ``test_window_events::test_readout_after_window_rounds``
+     - bp
+     - A readout after window rounds is decoded with ``W = 1`` scores, its
+       parities are the model's, and the round after it is a first round.
+   * - ``test_window_events::test_bp_seed_at_window``
+     - bp
+     - BP seeds at ``W = 2``, including lanes where SSF flips after the
+       seed, with the rounds after them against the model.
+   * - ``test_window_events::test_round_during_output_stall_at_window``
+     - bp
+     - Rounds accepted during a 3,000-cycle output stall at ``W = 2``, with
+       a lane waiting for room.
+   * - ``test_window_events::test_reset_in_window_traffic``
+     - bp
+     - Reset alone in mid-traffic at ``W = 2``, with an access in the first
+       cycle after it, WINDOW back at 1 and 1, and single-shot rounds after
+       the reload.
+   * - ``test_window_usecases::test_window_latency``
+     - full
+     - The plan's window latency case: lean build, 1,600-qubit code,
+       ``W = 2``, phenomenological noise ``p = q = 0.3%``, 300 rounds in
+       shots of 10 with FRAME_CLEAR between shots, each round sent after
+       the last status. Bit for bit, 99% within 800 cycles, none past
+       1,000, with the epoch figures logged.
+   * - ``test_window_usecases::test_window_streaming``
+     - bp
+     - The plan's window streaming case: 400-qubit code, ``W = 2``,
+       circuit-level noise at ``p = 0.1%`` from stim, 200 rounds at the
+       533-cycle period with output stalls, in shots of 10 rounds, two
+       probe rounds and a final readout (READOUT_LIMIT 1,200 and its gap).
+       No overrun, every beat equal to the model's, parities equal to the
+       model's, each residual checked with galois and logical failures
+       counted. A shot whose rounds were all whole must also end with the
+       frame of the model's uncut decode.
+
+The host register testbench checks the register in a build without the
+window (``nowindow``), where a write of 2 answers SLVERR, and the lane
+testbench has a tracker configuration without it (``tracker_single``).
 
 Use cases (``test_usecases``)
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -1976,17 +2105,21 @@ the BP tests below.
 every planned flip over 300 case 1 rounds and prints the flip counts against
 the 16-flip budget of the architecture, without failing on a miss.
 
-The sliding-window model (``dv/model/window.py``), with circuit-level and
+The window model (``dv/model/window.py``), with circuit-level and
 phenomenological noise from stim (``dv/model/noise.py``), has tests of its
-own, ``test_window`` and ``test_noise``, 34 tests that took 18 s. At
-``W = 1`` the window model runs beside the single-shot block model and must
-match it on every output bit, in rounds with cuts, framing and no-code
-rounds, reloads, readouts and rounds with BP. The window's order of flips
-is checked against an exhaustive search on small lanes.
-``make model-window`` runs the benefit study (``dv/model/window_study.py``)
-outside CI. Its target is not met: ``W = 2`` and ``W = 3`` fail on more
-shots than ``W = 1`` at every point, and the README gives the figures. The
-window is not built in the RTL.
+own, ``test_window`` (28 tests) and ``test_noise`` (14). At ``W = 1`` the
+window model runs beside the single-shot block model and must match it on
+every output bit, in rounds with cuts, flip caps, clears, framing and
+no-code rounds, reloads, readouts and rounds with BP. Its order of flips
+is checked against ``ssf_plan`` at one layer and against an exhaustive
+search with exact fractions at one, two and three layers. The ``W = 2``
+cases are the directed ones of the specification (first round after a
+clear, a data error seen twice, a lone measurement error, an error split
+across two rounds, ties, cuts, framing rounds, register rules, both BP
+syndromes), and random runs with BP off and on assert the three invariants
+in window form. ``make model-window`` runs the benefit study
+(``dv/model/window_study.py``) outside CI, and the README gives its
+figures.
 
 BP model and figures
 ~~~~~~~~~~~~~~~~~~~~
@@ -2144,7 +2277,7 @@ Bound checkers
      - Properties
    * - ``bol_lane_chk``
      - ``a_live_matches_frame``, ``a_toggle_hits_both``,
-       ``a_weight_counts_live``, ``a_zero_flag``, ``a_tracker_one_job``,
+       ``a_weight_counts_pos``, ``a_zero_flag``, ``a_tracker_one_job``,
        ``a_commit_gain_positive``, ``a_commit_lowers_weight``,
        ``a_scored_once``, ``a_start_when_idle``, ``a_start_clean``,
        ``a_push_with_room``
@@ -2410,6 +2543,13 @@ testbench.
        ``cp_readout_round``, ``cp_readout_limit`` (a readout that reaches
        READOUT_LIMIT)
      - ``test_bp``, ``test_readout::test_readout_limit_reached``
+   * - ``bol_window_cover_chk``
+     - ``cp_window_commit`` (a commit at ``W = 2``),
+       ``cp_window_zero_one_layer`` (the zero fast path at ``W = 2`` with
+       checks left set in one layer), ``cp_window_first_after_clear``,
+       ``cp_window_bp_seed``, ``cp_window_deadline_stop``,
+       ``cp_window_then_readout`` (a readout after window rounds)
+     - ``test_window``, ``test_window_events``
 
 ``cp_bp_off_by_register`` is bound in ``bol_bp`` and counts a start that
 reaches the BP unit while the unit's own enable is low. The termination
@@ -2548,7 +2688,7 @@ properties are ``checker.property``.
    * - SPEC-INV-1
      - ``bol_lane_chk.a_live_matches_frame``,
        ``bol_lane_chk.a_toggle_hits_both``,
-       ``bol_lane_chk.a_weight_counts_live`` in every top-level and lane
+       ``bol_lane_chk.a_weight_counts_pos`` in every top-level and lane
        test, tracker ``test_tracker::test_tracker_random``, and
        ``frame_syndrome_is_code`` and ``live_matches_frame`` on the tracker
        in ``make formal``, and ``live_matches_frame``, ``toggle_hits_both``,
@@ -2567,7 +2707,7 @@ properties are ``checker.property``.
        the unit rules that the lane proof's stand-ins keep: the engine's
        ``result_rank``, ``result_subset`` and ``result_gain_is_drop``
        (``make formal-full``), the selector's ``names_best`` and the
-       commit's ``checks_toggled`` and ``weight_follows_live``
+       commit's ``checks_toggled`` and ``weight_follows_scores``
        (``make formal``), with their bound checkers
      - The lane proof holds 80 cycles, which hold the second commit, for
        one round from reset with one fill or held-back lane of the hash set
@@ -2811,6 +2951,60 @@ properties are ``checker.property``.
      - Every schedule detail, including a beat in which two ports name one
        bank, a check whose reads span more than three beats, and exactly
        the build's checks per processor (accepted) and one more (refused).
+   * - SPEC-WIN-1
+     - ``test_window::test_first_round_after_clear``,
+       ``test_window_events::test_window_register_refusals``,
+       ``test_window_write_timing``, ``test_no_code_applies_no_window``,
+       ``test_window_written_in_load_mode``,
+       ``test_reset_in_window_traffic``, ``test_ports::test_register_reset_values``,
+       host register ``test_host_regs::test_window_register``,
+       ``test_window_across_clears`` and ``test_window_timing`` (with the
+       ``nowindow`` configuration), ``bol_top_chk`` (same value to both
+       lanes, changed only at a frame clear), model ``test_window``
+       register tests
+     - A write in the same cycle as a clear is checked only in the host
+       register testbench.
+   * - SPEC-WIN-2
+     - ``bol_tracker_chk.a_newer_layer``, ``a_older_layer``,
+       ``a_scores_swapped`` in every top-level and lane test, the tracker
+       proof in ``make formal`` (``live_matches_frame``,
+       ``window_pos_in_both``, ``window_neg_in_neither``),
+       ``test_window::test_window_framing_and_no_code``,
+       ``test_window_events::test_framing_readout_at_window``,
+       ``test_smaller_code_after_window_rounds``, lane
+       ``test_tracker::test_window_shift``, ``test_window_random``
+     -
+   * - SPEC-WIN-3
+     - Every test at ``W = 2`` (each beat against the model), score engine
+       testbench at two-layer scores, ``test_window::test_window_exact_ties``,
+       the engine proof over free scores (``make formal-full``), model
+       ``test_window`` exhaustive search at two layers
+     -
+   * - SPEC-WIN-4
+     - ``test_window::test_first_round_after_clear``,
+       ``test_window_stops_then_next_rounds``,
+       ``bol_lane_chk.a_commit_lowers_weight`` and ``a_weight_counts_pos``
+       at ``W = 2``, ``cp_window_zero_one_layer``, model ``test_window``
+       (ZERO with a live syndrome left)
+     -
+   * - SPEC-WIN-5
+     - ``bol_lane_chk.a_scored_once`` (the checks with score +1 as the
+       changed set of the first epoch) in every test at ``W = 2``,
+       ``test_window::test_window_hash_set_burst``
+     -
+   * - SPEC-WIN-6
+     - ``test_window_events::test_bp_seed_at_window``,
+       ``test_window_usecases::test_window_streaming``,
+       ``cp_window_bp_seed``, model ``test_window`` (both BP syndromes)
+     - The choice of syndrome rests on the study of ``make model-window``.
+   * - SPEC-WIN-7
+     - ``test_window::test_data_error_in_two_rounds``,
+       ``test_measurement_error_alone``, ``test_error_between_measurements``,
+       ``test_window_usecases::test_window_latency`` (the plan's latency
+       case), ``test_window_streaming``, ``test_usecases::test_case1_latency``
+       (epochs at ``W = 1``)
+     - The epoch figures at ``W = 2`` are logged, not compared with those at
+       ``W = 1`` by a test.
    * - SPEC-COL-1 to SPEC-COL-4
      - collector ``test_collector`` (every test),
        ``test_corners::test_hash_set_burst``,
@@ -3082,9 +3276,10 @@ bounded one, and its depth is given below.
    * - ``bol_commit`` ``prove``
      - A commit toggles exactly the frame bits of its subset and the checks
        that its adjacency entry says they cover, reports those checks once,
-       and changes the live weight by the change of live weight
+       and changes the count of checks with score +1 by the change of that
+       count, with the round's ``W`` free
        (``reads_own_entries``, ``frame_toggled``, ``checks_toggled``,
-       ``weight_follows_live``, ``changes_reported_once``,
+       ``weight_follows_scores``, ``changes_reported_once``,
        ``changes_are_toggles``, ``idle_between_commits``)
      - k-induction (depth 14), unbounded
      - Commit and tracker, ``MAX_QUBITS`` 8, ``MAX_GENS`` 8, any entries
