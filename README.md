@@ -69,10 +69,14 @@ decoder under a per-round deadline. The RTL is Verilog-2005 for ASAP7 at
   lane counts its own output FIFO's free entries (credits), the deadline
   counts the border's cycles, and reset reaches each block through a
   register of its own.
-
-Sliding-window decoding, the first of the later work, is not built in the
-RTL. Its reference model, circuit-level noise from stim and a study of its
-benefit are in `dv/model` (see Known issues).
+- Sliding-window decoding in two layers, chosen by the WINDOW register
+  (`W = 1` or 2, taking effect at the next frame clear): each lane keeps the
+  syndrome of the last decoded round beside the current one, scores every
+  check +1 when both layers show it unsatisfied, 0 when one does and -1 when
+  neither does, and flips only candidates whose summed score is positive.
+  `W = 1` is single-shot decoding bit for bit, and a final readout is always
+  decoded single shot. The build parameter `HAS_WINDOW` (1 in all three
+  builds) can leave the window out.
 
 Three builds are offered, each with its own file list:
 
@@ -127,9 +131,44 @@ block can be laid out with each lane as a hard block:
   found the status up to 13 cycles late with BP_RESERVE under 13, also on
   release 1.0's RTL.
 
-The features are unchanged, and no data corruption or hang is known.
+The latest feature is window decoding in two layers (Window decoding in
+the specification):
 
-On the current RTL these were run: CI's six targets in a clean clone with an
+- The WINDOW register (0x78) holds the written `W` as pending. The top loads
+  it as the effective `W` at every frame clear (a load request's clear,
+  FRAME_CLEAR, the end of a decoded readout) and sends it with each round
+  through the lane border registers, so both lanes always decode a round at
+  the same `W`. A readout is sent with `W = 1`.
+- The tracker keeps, beside the live syndrome, a +1 and a -1 score bit per
+  check in flops. At a round start at `W = 2` the new live syndrome is
+  paired with the one the last decode left, every commit and seeded qubit
+  swaps the two bits of each check it toggles, and a frame clear resets
+  them. Its weight counter counts the checks of score +1, which the zero
+  fast path, the stop after a flip and the checkers read.
+- Each scoring engine gathers the two score bits of every adjacent check
+  and masks the checks of score 0 out of each subset's change, so one count
+  per subset still gives the gain. The engine keeps its six stages.
+- The collector's first epoch walks the checks of score +1. BP takes the
+  newer layer at either `W`, which failed fewer shots than the checks of
+  score +1 in the window study, and its seed toggles both layers.
+
+Every earlier test runs at `W = 1` on the builds with the window, on a
+model that is the single-shot model bit for bit there. No data corruption
+or hang is known.
+
+The window was built on the border RTL, and most figures of that RTL were
+not taken again; the Measured results table says for each figure on which
+RTL it was taken. On the window RTL these were run: the window's top-level
+tests (`test_window`, `test_window_events`, `test_window_usecases`), `make synth-units` for the scoring
+engine alone and `make model-window`. Not run on the window RTL: `make synth`, `make synth-cells`,
+the other units of `make synth-units`, `make pnr`, `make eq`,
+`make gate-sim`, `make gate-sim-four-state`, `make test-bp-full`,
+`make test-case4-full`, `make test-case3-full`, `make test-readout-196`,
+`make test-case1-check`, `make formal-full`, `make pnr-unit` and `.ci/run`
+(see Known issues).
+
+On the border RTL before the window these were run: CI's six targets in a
+clean clone with an
 empty HOME, `make synth` twice, `make synth-units`,
 `make test-case1-check`, `make test-bp-full`, `make mutants-prove` (M21,
 M24 and M39 proved again, since the header that their proofs read
@@ -236,9 +275,10 @@ test module names the model of each of its tests.
 | BP convergence within 8 iterations, use case 1 noise (model) | none stated | tuning seed (1600): 599 of 600 lane rounds; check seed (16001): 600 of 600; projected 99th percentile of use case 1 with BP 220 cycles for both | `make model-figures` |
 | Decode at the build limits, lean build (2,048 qubits, 1,024 generators per type, every generator of weight 8 with 16 adjacent checks) | bit for bit | 4 rounds at 0.5% and a probe, equal to the model, all CONVERGED or ZERO | `make test` (`test_decode_at_build_limits`) |
 | Zero syndrome, last syndrome beat to Z status beat | 40 cycles | 12 cycles (8 before the lane borders) | `make test` (`test_zero_syndrome_latency`, `test_border` probes) |
+| Window benefit, model (400-qubit code, stim circuit-level noise, shots of 10 rounds and a final readout, 2,000 shots a point) | BP off: `W = 2` fails on at most 0.7 times as many shots as `W = 1` at `p` = 0.01% and 0.02%, and on fewer at 0.05% | met. Failed shots at `p` = 0.01%, 0.02%, 0.05%, 0.1%, 0.2%, BP off: `W = 1` 347, 778, 1,658, 1,993, 2,000; `W = 2` 105, 365, 1,422, 1,982, 2,000 (0.30, 0.47 and 0.86 times `W = 1` at the first three); three layers 109, 375, 1,457, 1,991, 2,000. BP on: `W = 1` 205, 402, 1,060, 1,823, 2,000; `W = 2` with BP on the checks of score +1 72, 210, 1,018, 1,892, 2,000; `W = 2` with BP on the newer layer 38, 120, 697, 1,642, 1,999 (the choice built); three layers 51, 152, 884, 1,868, 2,000. 2,264 s on three processes | `make model-window` |
 | Full build (BP, readout, four engines), slow corner, 1.876 ns | no negative slack | two runs of the current RTL (three and four threads), identical: the timing of the whole netlist with ideal clocks and wires by fan-out lists no endpoint with negative slack, and the synthesis estimate meets the clock by 9 ps; 2,492,979 cells, 390,141 registers, 499,833.1 um2. With the border registers but before the collector's two cuts the same target listed 14 endpoints, in the collector's walk (-64.0 ps) and hash set (-59.2 ps), with the estimate at +29 ps | `make synth` |
 | Layout build (512 qubits, 256 generators, two engines, BP and readout), cells after synthesis | none stated | one lane 484,914 cells and the top with the two lanes as black boxes 368,265, so 1,338,093 in all, against 1,573,976 for release 1.0, whose BP check processors held 64 check states | `make pnr` (its synthesis steps) |
-| Scoring engine alone (1,024 generators), slow corner | no negative slack | +122 ps (estimate), 40,770 cells, no endpoint with negative slack in the whole-netlist timing | `make synth-units` |
+| Scoring engine alone (1,024 generators), slow corner | no negative slack | window RTL: +119 ps (estimate), 48,753 cells, no endpoint with negative slack in the whole-netlist timing; with `HAS_WINDOW = 0` +293 ps, 40,742 cells; release 1.0 +122 ps, 40,770 cells | `make synth-units` |
 | Selector alone (1,024 generators, four engines), slow corner | no negative slack | +100 ps (estimate), 135,942 cells, no endpoint with negative slack in the whole-netlist timing | `make synth-units` |
 | BP pre-decoder alone (2,048 qubits), slow corner | no negative slack | +21 ps (estimate), 488,666 cells, no endpoint with negative slack in the whole-netlist timing | `make synth-units` |
 | Readout decoder alone (2,048 qubits, 256 operators), slow corner | no negative slack | +60 ps (estimate), 357,245 cells, no endpoint with negative slack in the whole-netlist timing (35 endpoints at up to -64.8 ps before the toggle queue planned its drain at the push) | `make synth-units` |
@@ -473,7 +513,12 @@ each must fail with, so that `make test` counts them apart from new failures.
 | Item | Reason |
 |---|---|
 | Routed top not proved equal to its RTL | The equivalence check of the routed top with the lanes as black boxes ended with no answer (exit 2) in both attempts on the current RTL, the second with the reset held for four cycles. Before the border registers the same check proved the top equal over 1,937 compare points in about 2 minutes. The routed lane block is proved equal. `make pnr` and `make eq` were not run as one command: their steps were run as make targets in separate build folders, and the top's GDS merge was run again after the disk filled during it (see Layout) |
-| Sliding-window decoding not built | The first of the later work. The RTL has none of it: no window register, layers, measurement flips or window beat. Its reference model (`dv/model/window.py`, at `W = 1` equal to the single-shot model on every output bit), circuit-level noise from stim and a benefit study are in `dv/model`. The study (`make model-window`, 2,000 shots a point, 400-qubit code, shots of 10 rounds and a readout) misses the plan's target at every point: with BP off `W = 1` failed 1,683, 1,995 and 2,000 shots at `p` = 0.05%, 0.1% and 0.2%, against 1,893, 2,000, 2,000 at `W = 2` and 1,912, 2,000, 2,000 at `W = 3`; with BP on 1,097, 1,838, 2,000 at `W = 1` against 1,866, 1,997, 2,000 and 1,887, 1,997, 2,000. The circuit noise as the plan states it gives about 9, 17 and 31 detection events per lane per round, so single shot already fails most shots, and in the window a measurement error can leave its events in layers that no one candidate joins, so SSF stops with a residual that a single-shot decode would have cleared. The plan's window order is not yet shown to help under this noise |
+| Window not closed at full size and in layout | The window RTL is tested in simulation and its engine was synthesized alone, but on the window RTL `make synth` (two runs at full size), `make synth-cells`, the other units of `make synth-units`, `make pnr`, `make eq`, `make gate-sim` (with rounds at `W = 2`) and `make gate-sim-four-state` were not run, so the full build's clock margin (9 ps before the window) and the layout build's routing with the doubled fan-out of the check bits are not known. The routed top's equivalence check also still ended with no answer on the border RTL (row below) |
+| Window proofs at `W = 2` on the lane not made | The tracker proof covers both layers without a bound and the engine proof takes free score bits, but the lane proof by parts of SPEC-INV-2 and SPEC-INV-3 runs at `W = 1` only; at `W = 2` these invariants are checked by the bound checkers in every simulation. `make formal-full` was not run on the window RTL |
+| Full-size tests not rerun on the window RTL | `make test-bp-full`, `make test-case4-full`, `make test-case3-full` and `make test-readout-196` ran on the border RTL before the window and were not run again; CI runs use case 4 at 100 patterns and use case 3 at two shots on the window RTL |
+| No mutant rows on the window's lines | The mutant table was drawn before the window and the lane border units existed, so the engine's score bits, the tracker's layers, the zero path, the first-epoch walk and the register's take-effect logic have no rows |
+| Window streaming runs close to the round period | In `test_window_streaming` (layout build, `p = 0.1%` circuit-level noise, BP on) BP runs all 8 iterations in most rounds, so rounds under output stalls take about 630 cycles on average against the 533-cycle period and the probe rounds at the end of a shot start 130 to 230 cycles late. No round overruns, but BP's reserve cuts 46 to 57 rounds and the deadline stops a few, so the test compares the frame with the model's uncut decode only in shots with no cut; every beat is still compared with the model that follows the cuts. At `W = 1` the same noise gives the same BP load |
+| Window engine area | The -1 bits need sixteen more 1,024:1 gather multiplexers per engine, so the engine alone grew from 40,770 to 48,753 cells (+21% area) at full size (`make synth-units`) |
 | Full build meets the clock with little margin (`make synth`) | Two runs on the current RTL list no endpoint with negative slack and meet the estimate by 9 ps. Unrelated changes have moved paths across the clock before: the border registers, which touched no collector logic, put 14 collector endpoints at up to -64.0 ps until the collector's two cuts |
 | A buffered round starts 4 cycles after the lanes finish | The lanes' idle flags cross the border before the next start does, so a round waiting in the round buffer starts 4 cycles after both lanes are done, where it started in the same cycle before the borders (SPEC-RND-9). No target is affected: use case 2 streams at 533 cycles with no overrun, and use case 1 sends each round after the last status |
 | Unit layouts not taken on the current RTL | `make pnr-unit` was not run on the current RTL, and the figures of release 1.0 were taken out (see Layout, Unit by unit) |
