@@ -320,6 +320,11 @@ tool-gate-rounds-four-state: tool-gate-inputs
 # so it runs in the real folder EQ_DIR with every input copied into in/.
 EQ_DIR = $(PNR_DIR)/eq
 EQ_WALL_S ?= 1800
+# The top's check of the window RTL ran out of a 40-minute budget with
+# 86,262 compare points undecided, which eqcheck reports as budget-exhausted
+# (budget wall), so the top gets two hours.
+EQ_WALL_S_bol_top ?= 7200
+EQ_BUDGET = $(or $(EQ_WALL_S_$(PNR_UNIT)),$(EQ_WALL_S))
 EQ_LIBS = $(ASAP7_SLOW_LIBS) $(ASAP7_MACRO_LIBS)
 # The top's units take their reset from registers behind rst_n, so its
 # check holds rst_n low for the first cycles, in which those registers load
@@ -354,7 +359,7 @@ tool-eq:
 	  echo "hints: ['in/stages']"; \
 	  if [ -n "$(EQ_RESET_$(PNR_UNIT))" ]; then echo "reset: {$(EQ_RESET_$(PNR_UNIT)): 0}"; echo "reset_cycles: 4"; fi; \
 	  echo "report_json: 'report.json'"; \
-	  echo "budget_wall_s: $(EQ_WALL_S)"; \
+	  echo "budget_wall_s: $(EQ_BUDGET)"; \
 	  echo "threads: $(PNR_THREADS)"; } > $(EQ_DIR)/job.yaml
 	@grep -v -E '^(wire|memory|module|file|box) ' $(EQ_DIR)/in/findings.txt > $(EQ_DIR)/findings.txt; \
 	  echo "eq: $$(wc -l < $(EQ_DIR)/findings.txt) findings of the reference besides names"; \
