@@ -2690,13 +2690,18 @@ properties are ``checker.property``.
        ``bol_lane_chk.a_toggle_hits_both``,
        ``bol_lane_chk.a_weight_counts_pos`` in every top-level and lane
        test, tracker ``test_tracker::test_tracker_random``, and
-       ``frame_syndrome_is_code`` and ``live_matches_frame`` on the tracker
+       ``frame_syndrome_is_code``, ``live_matches_frame``,
+       ``window_pos_in_both`` and ``window_neg_in_neither`` on the tracker
        in ``make formal``, and ``live_matches_frame``, ``toggle_hits_both``,
        ``weight_counts_live`` and ``frame_syndrome_is_code`` in the lane
        proof by parts (``bol_lane`` tasks of ``make formal`` and
+       ``make formal-full``), with ``window_pos_in_both``,
+       ``window_neg_in_neither`` and ``weight_counts_scores`` at ``W = 2``
+       (``parts_window_prove`` and ``parts_window_free_prove`` in
        ``make formal-full``)
-     - The tracker proof is unbounded. The lane proof is bounded to
-       80 cycles on one code (see Formal proof).
+     - The tracker proof is unbounded, for both layers. The lane proof is
+       bounded to 80 cycles on one code at either ``W`` (see Formal
+       proof).
    * - SPEC-INV-2
      - ``bol_lane_chk.a_commit_gain_positive``,
        ``bol_lane_chk.a_commit_lowers_weight`` in every top-level and lane
@@ -2708,11 +2713,17 @@ properties are ``checker.property``.
        ``result_rank``, ``result_subset`` and ``result_gain_is_drop``
        (``make formal-full``), the selector's ``names_best`` and the
        commit's ``checks_toggled`` and ``weight_follows_scores``
-       (``make formal``), with their bound checkers
+       (``make formal``), with their bound checkers. At ``W = 2`` the
+       same assertions on the count of checks with score +1 in
+       ``parts_window_prove`` and ``parts_window_free_prove``
+       (``make formal-full``)
      - The lane proof holds 80 cycles, which hold the second commit, for
        one round from reset with one fill or held-back lane of the hash set
        or one stretch of short output room, and 27 cycles, which hold no
-       commit, with every input free (see Formal proof). The engine and
+       commit, with every input free (see Formal proof). At ``W = 2`` it
+       holds 80 cycles for one round from reset with one hash set event,
+       which hold both commits (steps 31 and 55), and 27 cycles with every
+       input free, in ``make formal-full`` only. The engine and
        commit proofs are unbounded, and the selector's is bounded to 8
        cycles (10 on two generators).
    * - SPEC-INV-3
@@ -2721,7 +2732,9 @@ properties are ``checker.property``.
        ``bol_collector_chk.a_dispatch_all``, model
        ``test_ssf::test_incremental_matches_full_rescore``, and
        ``scored_once`` in the lane proof by parts (``make formal-full``
-       and ``make formal``), the collector and hash set proofs in
+       and ``make formal``, at ``W = 2`` in ``parts_window_prove`` and
+       ``parts_window_free_prove`` of ``make formal-full``), the collector
+       and hash set proofs in
        ``make formal``, ``test_corners::test_hash_set_burst``
        (the set fills on both lanes, every beat equal to the model),
        ``test_sweep_fallback::test_sweep_after_commit`` and
@@ -2732,7 +2745,7 @@ properties are ``checker.property``.
        after the set fills)
      - The lane proof holds 80 cycles, which hold the rescore after the
        second commit, under the narrowed inputs of SPEC-INV-2, and the
-       first epoch with every input free. The collector proof is bounded
+       first epoch with every input free, at either ``W``. The collector proof is bounded
        to 13 cycles, with two generators in ``make formal`` and four in
        ``make formal-full``. The share of epochs after a commit that fall
        back to a sweep is reported by ``test_usecases::test_case1_latency``
@@ -2968,7 +2981,9 @@ properties are ``checker.property``.
      - ``bol_tracker_chk.a_newer_layer``, ``a_older_layer``,
        ``a_scores_swapped`` in every top-level and lane test, the tracker
        proof in ``make formal`` (``live_matches_frame``,
-       ``window_pos_in_both``, ``window_neg_in_neither``),
+       ``window_pos_in_both``, ``window_neg_in_neither``), the same
+       assertions in the lane proof at ``W = 2``
+       (``parts_window_prove``, ``make formal-full``),
        ``test_window::test_window_framing_and_no_code``,
        ``test_window_events::test_framing_readout_at_window``,
        ``test_smaller_code_after_window_rounds``, lane
@@ -2984,12 +2999,16 @@ properties are ``checker.property``.
      - ``test_window::test_first_round_after_clear``,
        ``test_window_stops_then_next_rounds``,
        ``bol_lane_chk.a_commit_lowers_weight`` and ``a_weight_counts_pos``
-       at ``W = 2``, ``cp_window_zero_one_layer``, model ``test_window``
+       at ``W = 2``, ``commit_lowers_weight`` and ``weight_counts_scores``
+       in ``parts_window_prove`` (``make formal-full``),
+       ``cp_window_zero_one_layer``, model ``test_window``
        (ZERO with a live syndrome left)
      -
    * - SPEC-WIN-5
      - ``bol_lane_chk.a_scored_once`` (the checks with score +1 as the
        changed set of the first epoch) in every test at ``W = 2``,
+       ``scored_once`` in ``parts_window_prove`` and
+       ``parts_window_free_prove`` (``make formal-full``),
        ``test_window::test_window_hash_set_burst``
      -
    * - SPEC-WIN-6
@@ -3168,12 +3187,16 @@ bounded one, and its depth is given below.
      - Size and assumptions
      - Target
    * - ``bol_tracker``
-     - SPEC-INV-1 on the tracker alone (``frame_syndrome_is_code``,
-       ``live_matches_frame``)
+     - SPEC-INV-1 on the tracker alone, for both layers
+       (``frame_syndrome_is_code``, ``live_matches_frame``), and the
+       scores that follow from the layers at either ``W``
+       (``window_pos_in_both``, ``window_neg_in_neither``,
+       ``single_pos_is_live``, ``single_neg_is_clear``)
      - k-induction, unbounded
-     - ``MAX_QUBITS`` 8, ``MAX_GENS`` 4, any check matrix. Every toggle's
-       checks are the syndrome of its qubits, and a load or a frame clear
-       comes only with no toggle in flight.
+     - ``MAX_QUBITS`` 8, ``MAX_GENS`` 4, any check matrix, any sequence of
+       round loads at ``W = 1`` or 2, toggles, frame clears and resets.
+       Every toggle's checks are the syndrome of its qubits, and a load or
+       a frame clear comes only with no toggle in flight.
      - ``make formal``
    * - ``bol_readout_lane``
      - The toggle queue never overflows (``queue_no_overflow``)
@@ -3335,6 +3358,30 @@ bounded one, and its depth is given below.
      - The real scoring engine and selector, with the hash set stand-in, on
        one guided round (below).
      - ``make formal-full``
+   * - ``bol_lane`` ``parts_window_prove``
+     - As ``parts_prove`` at ``W = 2``: SPEC-INV-1 for both layers
+       (``window_pos_in_both``, ``window_neg_in_neither``,
+       ``weight_counts_scores``), SPEC-INV-2 over the window
+       (``commit_gain_positive``, ``commit_lowers_weight`` on the count of
+       checks with score +1), SPEC-INV-3 with the checks of score +1 as the
+       changed checks of the first epoch (``scored_once``), progress and
+       the stand-ins' rules
+     - BMC, 80 cycles
+     - As ``parts_prove``, with the round decoded at ``W = 2`` and any
+       older layer (see below).
+     - ``make formal-full``
+   * - ``bol_lane`` ``parts_window_cover``
+     - As ``parts_cover`` at ``W = 2``, and a commit while a check has
+       score 0 (``mixed_commit``)
+     - cover, 80 cycles
+     - As ``parts_window_prove``.
+     - ``make formal-full``
+   * - ``bol_lane`` ``parts_window_free_prove``
+     - As ``parts_window_prove``
+     - BMC, 27 cycles
+     - As ``parts_free_prove``, with every round of kind decode taken at
+       ``W = 2``.
+     - ``make formal-full``
 
 The lane harness (``dv/formal/bol_lane_formal.sv``) runs the lane on one
 code, a CSS code of six qubits that encodes one logical qubit. Its three X
@@ -3480,8 +3527,9 @@ assumes that each generator keeps one pair of candidate buckets, which the
 hash functions of the specification give. The lane proof assumes the
 interface rules in the table below and, in its deep tasks, the narrowed
 inputs described next. The hash set and tracker proofs have no bound. The
-lane proof runs to 80 cycles in ``parts_prove`` and
-``parts_room_prove``, and to 27 cycles in ``parts_free_prove``. The depths
+lane proof runs to 80 cycles in ``parts_prove``, ``parts_room_prove`` and
+``parts_window_prove``, and to 27 cycles in ``parts_free_prove`` and
+``parts_window_free_prove``. The depths
 of the engine, selector and commit proofs are given with their tasks, and
 the run times of every task under Results.
 
@@ -3499,6 +3547,21 @@ leave the frame, the measured syndrome, the flip cap and the deadline free,
 so a deadline can expire in any cycle, between a selection and its commit
 included. ``parts_free_prove`` leaves every input free, to a depth that
 holds the first selection only.
+
+The window tasks set ``WINDOW`` to 2, so every decode round of the lane is
+taken at ``W = 2``. The older layer is the live syndrome that the last
+decode left. The harness reads its measured syndrome off live and the
+frame syndrome at each round load, and a frame clear zeroes it. Live holds
+through reset, so the first round from reset finds any older layer, which
+stands for any earlier round under the same frame. ``commit_lowers_weight``
+then compares the count of checks with score +1, and ``scored_once`` takes
+the checks of score +1 as the changed checks of the first epoch
+(SPEC-WIN-5). The stand-ins are those of the tasks at ``W = 1``, because
+the engine stand-in already scores from the +1 and -1 bits and the
+engine's own proof takes free score bits. Where the two layers are equal a
+round at ``W = 2`` decodes as at ``W = 1``, so ``parts_window_cover`` also
+reaches a commit while some check is set in one layer alone
+(``mixed_commit``).
 
 The table write port is held idle, and its data bits that no entry of the
 code sets are tied to zero. Synthesis then folds those bits of the table
@@ -3707,6 +3770,160 @@ result, so the gain is positive.
 
 Results
 ~~~~~~~
+
+On the window RTL, ``make formal-full`` ran all 25 tasks with
+``FORMAL_JOBS=3`` under ``taskset -c 2-7`` on the shared eight-core
+machine (load average 12 to 14), and every task passed with every cover
+reached inside its proof's depth. The run took 2,424 s. Run times are
+wall-clock times of each task under that load. ``make formal`` was not run
+as a whole on the window RTL, but its 14 tasks are part of this run.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 32 18 32 18
+
+   * - Task
+     - Mode and depth
+     - Result
+     - Run time
+   * - ``bol_tracker``
+     - k-induction, unbounded
+     - proved
+     - 8 s
+   * - ``bol_readout_lane``
+     - PDR, unbounded
+     - proved
+     - 8 s
+   * - ``bol_hash_set`` ``prove``
+     - k-induction, unbounded
+     - proved
+     - 71 s
+   * - ``bol_hash_set`` ``cover``
+     - cover, 12 cycles
+     - lookup answer and replay at step 3, set fill at step 7
+     - 12 s
+   * - ``bol_collector`` ``prove``
+     - BMC, 13 cycles
+     - no assertion fails
+     - 62 s
+   * - ``bol_collector`` ``cover``
+     - cover, 13 cycles
+     - walk end at step 10, sweep end at step 12
+     - 16 s
+   * - ``bol_collector`` ``prove_full``
+     - BMC (Bitwuzla), 13 cycles
+     - no assertion fails
+     - 556 s
+   * - ``bol_collector`` ``cover_full``
+     - cover, 13 cycles
+     - walk end at step 10, sweep end at step 12
+     - 56 s
+   * - ``bol_cor_output`` ``prove``
+     - BMC, 12 cycles
+     - no assertion fails
+     - 52 s
+   * - ``bol_cor_output`` ``cover``
+     - cover, 12 cycles
+     - a round close at step 5
+     - 1 s
+   * - ``bol_commit`` ``prove``
+     - k-induction, unbounded
+     - proved
+     - 379 s
+   * - ``bol_commit`` ``cover``
+     - cover, 14 cycles
+     - a commit applied and a two-beat commit, both at step 9
+     - 19 s
+   * - ``bol_selector`` ``prove``
+     - BMC, 8 cycles
+     - no assertion fails
+     - 93 s
+   * - ``bol_selector`` ``cover``
+     - cover, 8 cycles
+     - a clear in flight at step 6, a tie and a higher rank at step 7
+     - 41 s
+   * - ``bol_selector`` ``prove_small``
+     - BMC, 10 cycles
+     - no assertion fails
+     - 219 s
+   * - ``bol_score_engine`` ``prove``
+     - k-induction (depth 8), unbounded
+     - proved
+     - 728 s
+   * - ``bol_score_engine`` ``cover``
+     - cover, 9 cycles
+     - a subset of two or more qubits and a rank-0 result, both at step 8
+     - 63 s
+   * - ``bol_lane`` ``parts_prove``
+     - BMC, 80 cycles
+     - no assertion fails
+     - 159 s
+   * - ``bol_lane`` ``parts_room_prove``
+     - BMC, 80 cycles
+     - no assertion fails
+     - 1,411 s
+   * - ``bol_lane`` ``parts_cover``
+     - cover, 80 cycles
+     - deadline stop at step 6, sweep fallback at step 12, first selection
+       at step 22, first commit at step 31, second commit at step 56,
+       selection after the second commit at step 70
+     - 543 s
+   * - ``bol_lane`` ``parts_free_prove``
+     - BMC, 27 cycles
+     - no assertion fails
+     - 109 s
+   * - ``bol_lane`` ``cover_commits``
+     - cover, 77 cycles
+     - first commit at step 32, second commit at step 56, selection after
+       the second commit at step 70
+     - 378 s
+   * - ``bol_lane`` ``parts_window_prove``
+     - BMC, 80 cycles
+     - no assertion fails
+     - 310 s (278 s of process time)
+   * - ``bol_lane`` ``parts_window_cover``
+     - cover, 80 cycles
+     - deadline stop at step 6, sweep fallback at step 12, first selection
+       at step 22, a commit with a check of score 0 starting at step 27,
+       first commit at step 31, second commit at step 55, selection after
+       the second commit at step 70
+     - 959 s
+   * - ``bol_lane`` ``parts_window_free_prove``
+     - BMC, 27 cycles
+     - no assertion fails
+     - 153 s of process time, 192 s in all
+
+At ``W = 2`` the lane reaches its events at the steps of ``W = 1``, except
+that the second commit of the cover's trace completes one step earlier, so
+the 80 cycles of ``parts_window_prove`` hold the first commit, the
+rescore after it, the second commit and the selection after the second
+commit. The 27 cycles of ``parts_window_free_prove`` hold the first
+selection and the rescore of the first epoch, but no commit. The window
+tasks stay in ``make formal-full``. In this run the 14 tasks of
+``make formal`` took 1,030 s of task time together, which on two cores is
+about 8.5 minutes under this load, so the 192 s of
+``parts_window_free_prove`` would leave CI's formal time no longer well
+under 10 minutes.
+
+As a check that the window proof can fail, ``parts_window_prove`` was run
+on a copy of the tracker whose count of checks that rise to score +1 takes
+every toggled check not at +1 (``effective_reg & ~old_pos_reg``), which
+equals the correct count at ``W = 1`` only. ``commit_lowers_weight``
+failed at step 34, after the first commit had toggled a check of score 0.
+On the same copy ``parts_prove`` at ``W = 1`` passed its 80 cycles, as
+expected.
+
+A proof of the tracker's count of checks with score +1 against its scores
+was tried and not kept. With the count's two pipeline stages and the load
+adder as terms of the induction, k-induction had not finished its
+induction step after ten minutes, PDR had not decided every count
+assertion after 17 minutes, and a bounded proof from reset took 4 s to
+reach step 4 and more than 20 s for step 5 alone. The count is asserted in the lane proofs
+(``weight_counts_live``, ``weight_counts_scores``) and in every simulation
+(``bol_lane_chk.a_weight_counts_pos``).
+
+The runs below were made on earlier RTL, and "present" in them means the
+RTL with the lane borders before the window.
 
 Since the lane borders were added, the tasks of ``make formal`` have been
 run in parts, and ``make formal`` has not been run as a whole. Eight of its

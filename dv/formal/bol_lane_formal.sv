@@ -11,7 +11,8 @@ module bol_lane_formal #(
     parameter integer ONE_SET_EVENT = 0,
     parameter integer ONE_ROOM_STRETCH = 0,
     parameter integer FULL_ROOM = 0,
-    parameter integer SET_TAKES_ALL = 0
+    parameter integer SET_TAKES_ALL = 0,
+    parameter integer WINDOW = 1
 ) (
     input logic clk,
     input logic round_start,
@@ -331,7 +332,7 @@ module bol_lane_formal #(
       .frame_clear         (frame_clear),
       .round_start         (round_start),
       .round_kind          (round_kind),
-      .round_window        (1'b0),
+      .round_window        (WINDOW == 2),
       .round_number        (round_number),
       .round_params        (round_params),
       .round_elapsed       (round_elapsed),
@@ -368,6 +369,9 @@ module bol_lane_formal #(
   // Lane internals read by the proof
   // These are the only names inside the lane that the harness uses.
   logic [MAX_GENS-1:0] live;
+  logic [MAX_GENS-1:0] score_pos;
+  logic [MAX_GENS-1:0] score_neg;
+  logic window_on;
   logic [BOL_NG_W-1:0] live_weight;
   logic track_busy;
   logic track_load;
@@ -385,8 +389,10 @@ module bol_lane_formal #(
   logic expired;
 
   assign live = u_lane.live;
-  // Every round is decoded on one layer, where the count of checks with
-  // score +1 is the live weight
+  assign score_pos = u_lane.score_pos;
+  assign score_neg = u_lane.score_neg;
+  assign window_on = u_lane.window_on;
+  // At W = 1 the count of checks with score +1 is the live weight
   assign live_weight = u_lane.pos_weight;
   assign track_busy = u_lane.track_busy;
   assign track_load = u_lane.track_load;
@@ -490,6 +496,8 @@ module bol_lane_formal #(
     end
     if (!first_cycle && measured_valid && !track_busy) begin
       live_matches_frame : assert (live == (measured ^ frame_syndrome_bits));
+    end
+    if (!first_cycle && measured_valid && !track_busy && WINDOW != 2) begin
       weight_counts_live : assert (live_weight == BOL_NG_W'($countones(live)));
     end
     if (!first_cycle && !reload_before) begin
@@ -498,7 +506,43 @@ module bol_lane_formal #(
     end
   end
 
+  // Older layer at W = 2
+  // The older layer is the live syndrome that the last decode left, so its
+  // measured syndrome is read off live and the frame syndrome at each round
+  // load. The first round after reset takes any such layer, because live
+  // holds through reset and any earlier measured syndrome was possible.
+  logic [MAX_GENS-1:0] older_measured;
+  logic older_valid = 1'b0;
+
+  always_ff @(posedge clk) begin
+    if (frame_clear) begin
+      older_measured <= '0;
+      older_valid <= 1'b1;
+    end else if (track_load) begin
+      older_measured <= live ^ frame_syndrome_bits;
+      older_valid <= 1'b1;
+    end
+  end
+
+  wire [MAX_GENS-1:0] newer_layer = measured ^ frame_syndrome_bits;
+  wire [MAX_GENS-1:0] older_layer = older_measured ^ frame_syndrome_bits;
+
+  // Invariant 1 in window form, and the count of checks with score +1
+  if (WINDOW == 2) begin : g_window_layers
+    always_ff @(posedge clk) begin
+      if (!first_cycle && measured_valid && older_valid && window_on && !track_busy) begin
+        window_pos_in_both : assert (score_pos == (newer_layer & older_layer));
+        window_neg_in_neither : assert (score_neg == (~newer_layer & ~older_layer));
+      end
+      if (!first_cycle && measured_valid && !track_busy) begin
+        weight_counts_scores : assert (live_weight == BOL_NG_W'($countones(score_pos)));
+      end
+    end
+  end
+
   // Invariant 2: every commit lowers the weight by its positive gain
+  // The weight is the count of checks with score +1, which at W = 1 is the
+  // live weight.
   logic [BOL_RANK_W-1:0] chosen_rank;
   logic [BOL_GAIN_W-1:0] commit_gain;
   logic [BOL_NG_W-1:0] weight_before;
@@ -537,6 +581,8 @@ module bol_lane_formal #(
   logic [1:0] score_count[MAX_GENS];
   logic [1:0] score_count_next[MAX_GENS];
   logic [MAX_GENS-1:0] live_at_select;
+  logic [MAX_GENS-1:0] changed;
+  logic first_epoch = 1'b1;
   logic overflow_seen;
   logic all_once;
   wire restart = first_cycle || sel_start || (round_start && idle);
@@ -564,10 +610,17 @@ module bol_lane_formal #(
     end
     if (first_cycle || (round_start && idle)) begin
       live_at_select <= '0;
+      first_epoch <= 1'b1;
     end else if (sel_start) begin
       live_at_select <= live;
+      first_epoch <= 1'b0;
     end
   end
+
+  // Take the checks of score +1 as changed in the first epoch of a round
+  // At W = 1 these are the live bits. At W = 2 a check set in one layer
+  // alone is not walked, since no positive gain can come from it.
+  assign changed = WINDOW == 2 && first_epoch ? score_pos : live ^ live_at_select;
 
   // A generator next to a changed check is scored once, any other at most
   // once, and every one once after a set overflow
@@ -578,7 +631,7 @@ module bol_lane_formal #(
         if (score_count[gen] != 2'd0) begin
           all_once = 1'b0;
         end
-      end else if ((|(adjacent[gen] & (live ^ live_at_select))) || overflow_seen) begin
+      end else if ((|(adjacent[gen] & changed)) || overflow_seen) begin
         if (score_count[gen] != 2'd1) begin
           all_once = 1'b0;
         end
@@ -741,6 +794,15 @@ module bol_lane_formal #(
       rescore_after_second : cover (sel_start && commits == 2'd2);
       sweep_fallback : cover (collector_overflow);
       deadline_stop : cover (ev_deadline_stop);
+    end
+  end
+
+  // Reach a commit at W = 2 with a check of score 0
+  if (WINDOW == 2) begin : g_window_cover
+    always_ff @(posedge clk) begin
+      if (!first_cycle) begin
+        mixed_commit : cover (commit_start && window_on && (score_pos | score_neg) != '1);
+      end
     end
   end
 
