@@ -4219,7 +4219,9 @@ name), and picks each line's fault from a fixed list of operators: ``==`` and
 off by one, an inverted condition, swapped ternary arms, a stuck reset value,
 ``<`` to ``<=``, ``>=`` to ``>`` and a dropped negation. The table is
 committed before any run. A row leaves it only when it does not build or its
-line is gone, and later draws only add rows. The table holds 42 rows:
+line is gone, and later draws only add rows. The table's first line says
+that it is generated and that the test column is set after each draw. It
+holds 63 rows:
 
 - M01 to M32 from the first draw, less M15 and M22, whose lines are gone.
 - M33 to M39 and M41 from a second draw of ten (``--add --count 10``,
@@ -4232,6 +4234,17 @@ line is gone, and later draws only add rows. The table holds 42 rows:
   (``bol_readout.v`` and ``bol_readout_lane.v``), made when the readout
   decoder landed: the lane start after the walk (M43), the row counter of
   the table clear (M44 and M45) and the reset value of the walk row (M46).
+- M47 to M67 from a fourth draw of 21, made after the window and the lane
+  borders landed, in six parts limited to ranges of lines (``--lines``) so
+  that every part of the window has rows. Three fall on the engine's +1 and
+  -1 gather and half-subset stage (M47 to M49), four on the tracker's layer
+  scores, toggle swap and count of checks with score +1 (M50 to M53), two
+  on the zero fast path of the termination control (M54 and M55), three on
+  the collector's first-epoch walk (M56 to M58) and three on the WINDOW
+  register's pending value and the top level's take-effect register (M59 to
+  M61). The last six fall on ``bol_lane_border.v`` and ``bol_lane_link.v``
+  (M62 to M67). Eleven of the 21 are control lines. The engine's ranges hold
+  no control line, so its part has none.
 
 .. list-table::
    :header-rows: 1
@@ -4378,13 +4391,15 @@ is not known whether this is an effect of the cut partition or a real
 difference. The run was stopped, the script is not committed, and the row
 stays waived.
 
-Three rows are proved equivalent by eqy at the test-size build: M21, M24
-and M39 (below). Their fingerprints in ``proved.tsv`` were recorded before
-the lane borders, and none of them matches the present files. Each proof
-reads ``rtl/bol_defs.vh``, which the borders changed, and the proof of M39
-also reads the walk and the hash set, which changed after the borders.
-Until ``make mutants-prove`` is run again and its record committed,
-``make mutants-ci`` counts the three rows as survivors and fails. M24 was
+Five rows are proved equivalent by eqy at the test-size build: M21, M24,
+M39, M48 and M52 (below). The fingerprint of each in ``proved.tsv`` matches
+the present files. M48 and M52 change only the width of a zero padding.
+Their proofs were run with ``python3 scripts/run_mutants.py --prove --ids
+M48 --record`` (and likewise M52) on a shared machine. M48 split the
+scoring engine into 13,760 partitions and passed in 1,718 s with three eqy
+jobs, and M52 passed on the tracker in 431 s with two. A first script for
+each put the whole unit in one partition for PDR, which had not finished
+after 9 and 20 minutes and was stopped. M24 was
 proved again after the host registers and the table loader were split into smaller modules, because its script reads
 their files. M39 was run again alone in full mode after the two-stage
 hash-set probe and the split of the collector (``python3
@@ -4424,13 +4439,39 @@ file (the lane bench for the termination control and lane, the collector
 bench at 64x4 for the collector and hash set, the BP bench at ``small`` for
 the BP files and the table check bench for the table check) and
 lists the tests that fail, fastest first. ``--tests`` runs other tests
-instead of each row's own, for example a top-level module.
+instead of each row's own, for example a top-level module. An assertion
+that stops the simulator fails every later test of the bench with no time
+taken, so the fastest failing test can be one that never ran. M56 was
+listed as killed by ``test_first_epochs`` while ``test_walk_lengths`` had
+stopped the run, so confirm a killer with a run of the row alone.
+
+``--lines`` limits a draw to ranges of lines (``FILE:FIRST-LAST``, comma
+separated) and ``--control`` sets how many drawn lines are control lines.
+The fourth draw ran these commands in this order, each on the table that
+the one before wrote:
+
+.. code-block:: sh
+
+   python3 scripts/draw_mutants.py --add --count 3 --lines bol_score_engine.v:163-320
+   python3 scripts/draw_mutants.py --add --count 4 --control 2 \
+     --lines bol_tracker.v:115-167,bol_tracker.v:217-239,bol_tracker.v:270-272,bol_tracker.v:343-359
+   python3 scripts/draw_mutants.py --add --count 2 --control 2 --lines bol_term_ctrl.v:255-258
+   python3 scripts/draw_mutants.py --add --count 3 --control 2 \
+     --lines bol_collector_walk.v:104-115,bol_collector_walk.v:160-260,bol_collector_walk.v:328-372
+   python3 scripts/draw_mutants.py --add --count 3 --control 2 \
+     --lines bol_top.v:348-362,bol_host_regs_file.v:165-170,bol_host_regs_file.v:191,bol_host_regs_file.v:254-259,bol_host_regs_file.v:282,bol_host_regs_file.v:298,bol_host_regs_file.v:301-304,bol_host_regs_file.v:340-343
+   python3 scripts/draw_mutants.py --add --count 6 --files bol_lane_border.v,bol_lane_link.v
+
+The ranges of the zero fast path cover only the load state's zero check of
+the termination control, because its other zero checks stop a round after a
+BP seed or a commit. The tracker's count and its zero flag are in the
+tracker's ranges.
 
 Results
 ~~~~~~~
 
 ``dv/mutants/results.tsv`` holds the latest recorded result of every row,
-written by the script. The whole table of 42 rows was last run in CI mode
+written by the script. The table of 42 rows was run whole in CI mode
 (test-size build, seed 1, budget 5,400 s) on the RTL before the lane
 borders. In that run 38 rows were killed,
 M21, M24 and M39 were equivalent by their recorded proofs, and M46 was
@@ -4446,6 +4487,53 @@ new lines with ``--repoint``. The 17 with a test were run again in full
 mode, and each was killed by its own test. M24 and M39 were proved
 equivalent again. The lines of those rows in ``results.tsv`` come from
 these runs.
+
+The 21 rows of the fourth draw were run in full mode with three mutants at
+once on six cores of a shared machine (``python3 scripts/run_mutants.py
+--ids M47,...,M67 --jobs 3 --make-jobs 2 --record``, 1,588 s of wall time),
+with every baseline run passing. Fourteen were killed by their own tests, M56
+after its test was moved to ``test_walk_lengths`` and run again. M48 and
+M52 survived their tests and are proved equivalent (below). M63 to M67
+survived. None of them was killed by its own test or by any test of
+``test_reset`` (``--tests "test_reset::*"``), and none has a proof or a
+waiver, so ``make mutants-ci`` fails on these five rows. In that search
+``test_reset::test_random_initial_state`` failed without the mutant too,
+because the runner does not pass the plusarg that gives the flops a random
+start, so it decided nothing.
+
+M63 to M67 change the reset value of five registers of ``bol_lane_link.v``.
+They are the table check's violation flag from the lane (M63), and to the
+lane the table write strobe (M64), the check count (M65), the table check
+start (M66) and the generator count (M67). The lane leaves reset two cycles
+after ``rst_n`` rises and the link's registers three cycles after, so the
+lane sees the link's reset values in its first two cycles out of reset.
+The shared units in turn see the link's reset value of M63 in their first
+cycle, where SPEC-RST-4 asks for the reset value of every flag. No test
+looks at the border in those cycles. M64 and M66 put a table write and a
+table check start on the lane there. In a BP build the check of M66 runs
+on the tables kept across the reset, but M66 was run only against tests of
+the test-size build, which has no table check, and the BP build's reset
+test (``test_window_events::test_reset_in_window_traffic``) was not run
+against it. The loader takes the violation flag of M63 only with the
+check's done strobe, whose reset value is unchanged, and the lane is idle
+while it sees the counts of M65 and M67, so these three are expected to
+be equivalent at the ports. This was reasoned from the RTL and not proved.
+
+``make mutants-ci`` on the 63 rows was timed twice on two cores of the
+eight-core machine (``taskset -c 2,3``), each time with its baseline on
+top-level models built beforehand as ``make test`` leaves them. The first
+run, with a cold compiler cache while other jobs held a load average of 15
+to 21, spent its 1,800 s budget and ended after 1,830 s. It had decided 39
+rows, cut two at the budget and not reached 24 short unit-bench rows.
+M48 counted as a survivor in it, because its proof was recorded during the
+run. The second run, with the cache that the first had filled and a load
+average of 3 to 4, ended after 864 s with every row decided: 52 killed, 5
+equivalent by their recorded proofs, M46 waived and M63 to M67 survived.
+Its rows took 1,382 s of one core, 803 s of them in the 21 new rows, and
+most of that in the eight new rows with a top-level test, each of which
+builds the top level. The target's cost on two cores thus lies between
+these two runs, and on a loaded machine with a cold cache it exceeds the
+budget.
 
 Every row names a test of its own unit's bench, except those below.
 
@@ -4480,8 +4568,27 @@ Every row names a test of its own unit's bench, except those below.
    * - M46
      - ``unit/readout/small::test_reset_mid_walk``
      - Waived as equivalent by reasoning (above).
+   * - M48
+     - ``unit/score_engine/64::window_random``
+     - Equivalent. The wider zero padding of the +1 vector is cut back to
+       the same padded vector (eqy on ``bol_score_engine``).
+   * - M52
+     - ``unit/lane/tracker::test_tracker_window_weight``
+     - Equivalent. The wider zero extension of the falling count widens the
+       sum, whose low bits are the same modulo the weight's width (eqy on
+       ``bol_tracker``).
+   * - M59, M60
+     - ``test_window::test_first_round_after_clear``
+     - The take-effect register of the window is in ``bol_top``, which has
+       no bench of its own.
+   * - M62
+     - ``test_border::test_credits_at_commit``
+     - The lane border has no bench of its own.
+   * - M63 to M67
+     - ``test_border::test_reset_mid_traffic_credits``
+     - Survived (above). The lane link has no bench of its own.
 
 M02 is killed by the lane bench (``unit/lane/engines2``) and M13 by the
 host register bench, now that their waits are bounded. The draw is thin in
-places: the termination control has two rows, the readout decoder four, and
-the tracker and code tables none.
+places: the termination control, the readout decoder and the tracker have
+four rows each, and the code tables none.
