@@ -162,10 +162,14 @@ RTL it was taken. On the window RTL these were run: the window's top-level
 tests (`test_window`, `test_window_events`, `test_window_usecases`), `make synth-units` for the scoring
 engine alone and `make model-window`. Not run on the window RTL: `make synth`, `make synth-cells`,
 the other units of `make synth-units`, `make pnr`, `make eq`,
-`make gate-sim`, `make gate-sim-four-state`, `make test-bp-full`,
-`make test-case4-full`, `make test-case3-full`, `make test-readout-196`,
-`make test-case1-check`, `make formal-full`, `make pnr-unit` and `.ci/run`
-(see Known issues).
+`make gate-sim-four-state`, `make pnr-unit` and `.ci/run` on the final tree
+(see Known issues). `.ci/run` passed on two cores in 4,772 s (663 tests,
+46 of 46 cover points) on the window RTL before the fourth mutant draw.
+`make test-bp-full`, `make test-case4-full` (2,000 of 2,000 equal),
+`make test-case3-full` (50 shots, no logical failure, parities equal),
+`make test-readout-196`, `make test-case1-check`, `make formal-full` and
+`make gate-sim` (rounds at `W = 1` and 2) passed on the window RTL with the
+same figures as before.
 
 On the border RTL before the window these were run: CI's six targets in a
 clean clone with an
@@ -514,9 +518,11 @@ each must fail with, so that `make test` counts them apart from new failures.
 |---|---|
 | Routed top not proved equal to its RTL | The equivalence check of the routed top with the lanes as black boxes ended with no answer (exit 2) in both attempts on the current RTL, the second with the reset held for four cycles. Before the border registers the same check proved the top equal over 1,937 compare points in about 2 minutes. The routed lane block is proved equal. `make pnr` and `make eq` were not run as one command: their steps were run as make targets in separate build folders, and the top's GDS merge was run again after the disk filled during it (see Layout) |
 | Window not closed at full size and in layout | The window RTL is tested in simulation and its engine was synthesized alone, but on the window RTL `make synth` (two runs at full size), `make synth-cells`, the other units of `make synth-units`, `make pnr`, `make eq`, `make gate-sim` (with rounds at `W = 2`) and `make gate-sim-four-state` were not run, so the full build's clock margin (9 ps before the window) and the layout build's routing with the doubled fan-out of the check bits are not known. The routed top's equivalence check also still ended with no answer on the border RTL (row below) |
-| Window proofs at `W = 2` on the lane not made | The tracker proof covers both layers without a bound and the engine proof takes free score bits, but the lane proof by parts of SPEC-INV-2 and SPEC-INV-3 runs at `W = 1` only; at `W = 2` these invariants are checked by the bound checkers in every simulation. `make formal-full` was not run on the window RTL |
-| Full-size tests not rerun on the window RTL | `make test-bp-full`, `make test-case4-full`, `make test-case3-full` and `make test-readout-196` ran on the border RTL before the window and were not run again; CI runs use case 4 at 100 patterns and use case 3 at two shots on the window RTL |
-| No mutant rows on the window's lines | The mutant table was drawn before the window and the lane border units existed, so the engine's score bits, the tracker's layers, the zero path, the first-epoch walk and the register's take-effect logic have no rows |
+| Mutants M63 to M67 survive, so `make mutants-ci` fails | A draw of 21 rows (M47 to M67) on the window's lines and the lane border: 14 killed, M48 and M52 proved equivalent, and M63 to M67 survive. They change the reset values of five registers in `bol_lane_link`, which the lane sees in its first two cycles out of reset, and no test looks at the lane border in those cycles. Until a border assertion or a proof settles them, `make mutants-ci` (864 s on two quiet cores, 1,830 s with 24 rows unreached on two loaded cores) fails on these five rows |
+| Full build misses the clock by 10.5 ps on the window RTL | One `make synth` run at full size on the window RTL: 2,646,939 cells, 394,399 registers, 517,881.3 um2, estimate +2 ps, and the whole-netlist timing lists 14 endpoints at -10.5 ps in the Z lane's collector (hash set `lane_kept_reg` to the walk's `active_gens_reg`). No fix was tried and the second run was not made; `make synth-cells` and the tracker and collector in `make synth-units` were not run |
+| Lane block misses hold at BC by 2.9 ps on the window RTL | `make pnr`'s lane block on the window RTL missed hold at the fast corner by 2.9 ps on the BP beat inputs; a second attempt with a 80 ps minimum input delay missed by 5.3 ps and was reverted. The top's layout and `make eq` were not finished on the window RTL, and the top's equivalence check with a 40-minute budget ended with no answer (86,262 points undecided) |
+| No test of a two-beat commit against short output room | Commuting CSS codes never commit more than 4 qubits, since a subset and the rest of a generator's support toggle the same checks, so the test needs tables with non-commuting weight-8 generators. It was not written |
+| Lane proof at `W = 2` bounded and outside CI | The lane proof by parts at `W = 2` passes 80 cycles for one round from reset with one hash set event (both commits and the selection after them) and 27 cycles with every input free, in `make formal-full` only (25 tasks passed, 2,424 s on three jobs). The tracker's count of checks with score +1 has no unbounded proof |
 | Window streaming runs close to the round period | In `test_window_streaming` (layout build, `p = 0.1%` circuit-level noise, BP on) BP runs all 8 iterations in most rounds, so rounds under output stalls take about 630 cycles on average against the 533-cycle period and the probe rounds at the end of a shot start 130 to 230 cycles late. No round overruns, but BP's reserve cuts 46 to 57 rounds and the deadline stops a few, so the test compares the frame with the model's uncut decode only in shots with no cut; every beat is still compared with the model that follows the cuts. At `W = 1` the same noise gives the same BP load |
 | Window engine area | The -1 bits need sixteen more 1,024:1 gather multiplexers per engine, so the engine alone grew from 40,770 to 48,753 cells (+21% area) at full size (`make synth-units`) |
 | Full build meets the clock with little margin (`make synth`) | Two runs on the current RTL list no endpoint with negative slack and meet the estimate by 9 ps. Unrelated changes have moved paths across the clock before: the border registers, which touched no collector logic, put 14 collector endpoints at up to -64.0 ps until the collector's two cuts |
