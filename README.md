@@ -534,7 +534,6 @@ each must fail with, so that `make test` counts them apart from new failures.
 | Readout toggle queue proof rests on an assumption | The proof that the twelve-entry queue never overflows assumes that at most ten toggles reach it after the last cycle in which it showed room (six from the lane's handling of seeds and commits, four for the border's round trip), which is read from the lane and the border and is not proved on the lane. A bound assertion checks the queue in every test |
 | Output credits of a two-beat commit not reached at the top level | The codes of the top-level tests never commit more than four qubits, so the border tests reach a commit one and two entries short of its room, a seed and a status, but never a commit that needs two beats and its status |
 | Output FIFO and toggle queue depths not powers of two | The output FIFOs hold 36 beats and the readout toggle queues 12, so their read pointers have unused values (up to 63 and 15). The pointers wrap at the last entry and reset to zero, so no read passes the end after reset, but the equivalence reference warns that such a read would give an unknown value, and a fault that corrupted a pointer would read past the array rather than wrap |
-| No mutant rows in the border units | The mutant table's rows were drawn before `bol_lane_border` and `bol_lane_link` existed, and no rows were drawn for them |
 | Full-size tests mostly outside CI | Use case 1 with BP, the BP iteration length, use case 4 on all 2,000 patterns, use case 3 on the 1,600-qubit code and the 196-operator readout run by `make test-bp-full`, `make test-case4-full`, `make test-case3-full` and `make test-readout-196`, so CI builds no full-size BP model. CI runs use case 3 with two shots on the 400-qubit code. |
 | Mutant M46 waived | The fault changes only the reset value of the readout walk row, which the idle state overwrites before any walk; it is equivalent by reasoning. An eqy proof was tried and did not finish, because induction does not settle the readout state machine once the row is left unmatched. A second eqy attempt at the readout bench's small build left the partitions that hold the state machine undecided, and its PDR engine reported counterexamples that were not traced |
 | `bol_top.v` and `bol_lane.v` past 600 lines | They stay whole (1,040 and 645 lines), because about 90 lines of each are logic and the rest are ports, declarations and instances; the top names every border signal of each lane's link and block |
