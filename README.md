@@ -323,7 +323,7 @@ the lanes as black boxes, against its RTL. `tools/README.rst` names the
 tools.
 
 Synthesis writes a black box that has parameters under a name made from
-their values (`bol_lane_border__900e30309eb211e1` for the layout build), because
+their values (`bol_lane_border__5869d7163a3913a8` for the layout build with the window), because
 the router refuses a box instance that carries a parameter list. `make pnr`
 reads that name from an elaboration of the top and gives it to the lane's
 netlist, so the top's instances find the block's views.
@@ -375,16 +375,49 @@ router DRC violation, or a missing or unparsed report.
 
 ### Lane block and top
 
-The figures below were taken on the current RTL by running the steps of
-`make pnr` and `make eq` as their own make targets, on an eight-core machine
-that ran other work beside them (CI, simulations and the other layouts), with
-three to six threads each. `make pnr-check` printed the rows, and `make eq`
-the last column.
+The figures below were taken on the window RTL (`HAS_WINDOW` 1) by running
+`make pnr` and then the steps it had not finished as their own make
+targets, on an eight-core machine shared with CI and other runs, with two
+to four threads each. `make pnr-check` printed the rows, and `make eq` the
+last column.
 
 | Block | Cells | Area (um2) | Setup WNS/TNS, WC | Hold WNS/TNS, WC | Setup WNS/TNS, BC | Hold WNS/TNS, BC | DRC, unrouted nets | Equivalence |
 |---|---|---|---|---|---|---|---|---|
-| `bol_lane_border` (MAX_QUBITS 512, MAX_GENS 256, NUM_ENGINES 2, HAS_BP 1, HAS_READOUT 1, 154 RAM macros, 6 um macro halo), as `bol_lane_border__900e30309eb211e1` | 639,961 | 113,709.2 | +155.8 / 0 ps | +61.6 / 0 ps | +920.2 / 0 ps | +7.4 / 0 ps | 0, 0 | equivalent |
-| `bol_top` (`PARAMS_layout`, two lane blocks) | 560,502 | 648,539.8 | +244.8 / 0 ps | +43.9 / 0 ps | +587.1 / 0 ps | +9.0 / 0 ps | 0, 0 | not proved: no answer (exit 2) in two attempts |
+| `bol_lane_border` (MAX_QUBITS 512, MAX_GENS 256, NUM_ENGINES 2, HAS_BP 1, HAS_READOUT 1, 154 RAM macros, 6 um macro halo), as `bol_lane_border__5869d7163a3913a8` | 650,433 | 114,959.8 | +327.7 / 0 ps | +67.6 / 0 ps | +1,018.2 / 0 ps | **-2.9 / -5.1 ps** (missed) | 0, 0 | equivalent |
+| `bol_top` (`PARAMS_layout`, two lane blocks) | 565,233 | 656,809.3 | +232.1 / 0 ps | +40.2 / 0 ps | +607.3 / 0 ps | +9.6 / 0 ps | 0, 0 | running at the time of writing (two-hour budget) |
+
+The lane misses hold at the fast corner on two endpoints, `bp_beats_reg[0]`
+(-2.9 ps) and `bp_beats_reg[2]` (-2.2 ps), the registers behind its BP beat
+inputs. The repair after global routing left every hold path at its 20 ps
+margin or above, and detailed routing then took about 23 ps from these
+two. One attempt to mend it, with the lane's minimum input delay at 80 ps
+before its reference register's clock instead of 50 ps, was laid out from
+the same placement and missed on the same inputs by 5.3 ps, so the setting
+stays at 50 ps and the row above is the better layout. You can expect a
+larger hold margin for the lane, or a hold repair after detailed routing,
+to close it. The top was laid out against this lane block and passes.
+
+The window lane synthesizes to 496,496 cells (99,562.2 um2, 86,465
+registers, estimate +7 ps) and the top to 381,841 cells (55,178.1 um2,
+90,096 registers, estimate +1 ps). The lane's layout steps took about 35
+minutes on four threads, and the top's 29 minutes in all, with a peak of
+7.7 GB in a step. `make eq`'s check of the lane (`make tool-eq
+PNR_UNIT=bol_lane_border`, two threads) proved the routed lane equal to its
+RTL, with the 154 RAM macros compared at their pins, in 528 s with a peak
+of 5.0 GB. A first check of the top's synthesized netlist with a 40-minute
+budget ended with no answer (exit 2), with the reason that the checker
+gives as its wall budget exhausted and 86,262 compare points undecided, so
+the top's check now has a two-hour budget (`tools/README.rst`). That check
+of the routed top was started and had not ended when this section was
+written. The top's check was not split into parts.
+
+The rows of the border RTL before the window follow, with the history of
+that layout.
+
+| Block | Cells | Area (um2) | Setup WNS/TNS, WC | Hold WNS/TNS, WC | Setup WNS/TNS, BC | Hold WNS/TNS, BC | DRC, unrouted nets | Equivalence |
+|---|---|---|---|---|---|---|---|---|
+| `bol_lane_border`, border RTL, as `bol_lane_border__900e30309eb211e1` | 639,961 | 113,709.2 | +155.8 / 0 ps | +61.6 / 0 ps | +920.2 / 0 ps | +7.4 / 0 ps | 0, 0 | equivalent |
+| `bol_top`, border RTL | 560,502 | 648,539.8 | +244.8 / 0 ps | +43.9 / 0 ps | +587.1 / 0 ps | +9.0 / 0 ps | 0, 0 | not proved: no answer (exit 2) in two attempts |
 
 Cells and area count every placed cell but taps and fillers, after repair
 and clock tree synthesis, and include the RAM macros (and, at the top, the
