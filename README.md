@@ -384,7 +384,7 @@ last column.
 | Block | Cells | Area (um2) | Setup WNS/TNS, WC | Hold WNS/TNS, WC | Setup WNS/TNS, BC | Hold WNS/TNS, BC | DRC, unrouted nets | Equivalence |
 |---|---|---|---|---|---|---|---|---|
 | `bol_lane_border` (MAX_QUBITS 512, MAX_GENS 256, NUM_ENGINES 2, HAS_BP 1, HAS_READOUT 1, 154 RAM macros, 6 um macro halo), as `bol_lane_border__5869d7163a3913a8` | 650,433 | 114,959.8 | +327.7 / 0 ps | +67.6 / 0 ps | +1,018.2 / 0 ps | **-2.9 / -5.1 ps** (missed) | 0, 0 | equivalent |
-| `bol_top` (`PARAMS_layout`, two lane blocks) | 565,233 | 656,809.3 | +232.1 / 0 ps | +40.2 / 0 ps | +607.3 / 0 ps | +9.6 / 0 ps | 0, 0 | running at the time of writing (two-hour budget) |
+| `bol_top` (`PARAMS_layout`, two lane blocks) | 565,233 | 656,809.3 | +232.1 / 0 ps | +40.2 / 0 ps | +607.3 / 0 ps | +9.6 / 0 ps | 0, 0 | not proved: the two-hour check was stopped unfinished |
 
 The lane misses hold at the fast corner on two endpoints, `bp_beats_reg[0]`
 (-2.9 ps) and `bp_beats_reg[2]` (-2.2 ps), the registers behind its BP beat
@@ -553,7 +553,7 @@ each must fail with, so that `make test` counts them apart from new failures.
 | Window not closed at full size and in layout | The window RTL is tested in simulation and its engine was synthesized alone, but on the window RTL `make synth` (two runs at full size), `make synth-cells`, the other units of `make synth-units`, `make pnr`, `make eq`, `make gate-sim` (with rounds at `W = 2`) and `make gate-sim-four-state` were not run, so the full build's clock margin (9 ps before the window) and the layout build's routing with the doubled fan-out of the check bits are not known. The routed top's equivalence check also still ended with no answer on the border RTL (row below) |
 | Mutants M63 to M67 survive, so `make mutants-ci` fails | A draw of 21 rows (M47 to M67) on the window's lines and the lane border: 14 killed, M48 and M52 proved equivalent, and M63 to M67 survive. They change the reset values of five registers in `bol_lane_link`, which the lane sees in its first two cycles out of reset, and no test looks at the lane border in those cycles. Until a border assertion or a proof settles them, `make mutants-ci` (864 s on two quiet cores, 1,830 s with 24 rows unreached on two loaded cores) fails on these five rows |
 | Full build misses the clock by 10.5 ps on the window RTL | One `make synth` run at full size on the window RTL: 2,646,939 cells, 394,399 registers, 517,881.3 um2, estimate +2 ps, and the whole-netlist timing lists 14 endpoints at -10.5 ps in the Z lane's collector (hash set `lane_kept_reg` to the walk's `active_gens_reg`). No fix was tried and the second run was not made; `make synth-cells` and the tracker and collector in `make synth-units` were not run |
-| Lane block misses hold at BC by 2.9 ps on the window RTL | `make pnr`'s lane block on the window RTL missed hold at the fast corner by 2.9 ps on the BP beat inputs; a second attempt with a 80 ps minimum input delay missed by 5.3 ps and was reverted. The top's layout and `make eq` were not finished on the window RTL, and the top's equivalence check with a 40-minute budget ended with no answer (86,262 points undecided) |
+| Lane block misses hold at BC by 2.9 ps on the window RTL | `make pnr`'s lane block on the window RTL missed hold at the fast corner by 2.9 ps on the BP beat inputs; a second attempt with a 80 ps minimum input delay missed by 5.3 ps and was reverted. The top's layout passes and the routed lane is proved equal, but the top's equivalence check ended with no answer with a 40-minute budget (86,262 points undecided) and its two-hour run was stopped unfinished |
 | No test of a two-beat commit against short output room | Commuting CSS codes never commit more than 4 qubits, since a subset and the rest of a generator's support toggle the same checks, so the test needs tables with non-commuting weight-8 generators. It was not written |
 | Lane proof at `W = 2` bounded and outside CI | The lane proof by parts at `W = 2` passes 80 cycles for one round from reset with one hash set event (both commits and the selection after them) and 27 cycles with every input free, in `make formal-full` only (25 tasks passed, 2,424 s on three jobs). The tracker's count of checks with score +1 has no unbounded proof |
 | Window streaming runs close to the round period | In `test_window_streaming` (layout build, `p = 0.1%` circuit-level noise, BP on) BP runs all 8 iterations in most rounds, so rounds under output stalls take about 630 cycles on average against the 533-cycle period and the probe rounds at the end of a shot start 130 to 230 cycles late. No round overruns, but BP's reserve cuts 46 to 57 rounds and the deadline stops a few, so the test compares the frame with the model's uncut decode only in shots with no cut; every beat is still compared with the model that follows the cuts. At `W = 1` the same noise gives the same BP load |
