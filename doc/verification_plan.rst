@@ -2299,6 +2299,17 @@ Bound checkers
      - ``credits_within_depth`` (a lane's credits never exceed the depth of
        its FIFO), ``no_push_without_credit``, ``no_release_at_full`` (no
        credit comes back while every entry is free)
+   * - ``bol_lane_link_chk``
+     - One assertion per flag and table size with a reset value that
+       crosses the border, named ``<signal>_passed``: while the lane listens
+       (one cycle after its reset register rises), each value it sees is
+       the shared units' value of the cycle before, and while the shared
+       units are out of reset each lane flag they see is the lane's flag of
+       the cycle before. The lane leaves reset a cycle before the link, so
+       in its first cycle it sees the link's reset values, which must equal
+       what the shared units drive in reset. The readout's room is high in
+       reset, so ``ro_room_given`` only asserts that the lane sees no room
+       the shared side did not give
    * - ``bol_table_loader_chk``
      - ``aw_held``, ``aw_stable``, ``w_held``, ``w_stable``,
        ``wlast_on_count``, ``b_held``, ``b_stable``, ``b_error_on_drop``,
@@ -4494,30 +4505,30 @@ once on six cores of a shared machine (``python3 scripts/run_mutants.py
 with every baseline run passing. Fourteen were killed by their own tests, M56
 after its test was moved to ``test_walk_lengths`` and run again. M48 and
 M52 survived their tests and are proved equivalent (below). M63 to M67
-survived. None of them was killed by its own test or by any test of
-``test_reset`` (``--tests "test_reset::*"``), and none has a proof or a
-waiver, so ``make mutants-ci`` fails on these five rows. In that search
-``test_reset::test_random_initial_state`` failed without the mutant too,
-because the runner does not pass the plusarg that gives the flops a random
-start, so it decided nothing.
+survived that run. None of them was killed by its own test or by any test
+of ``test_reset`` (``--tests "test_reset::*"``), and none had a proof or a
+waiver. In that search ``test_reset::test_random_initial_state`` failed
+without the mutant too, because the runner does not pass the plusarg that
+gives the flops a random start, so it decided nothing.
 
 M63 to M67 change the reset value of five registers of ``bol_lane_link.v``.
 They are the table check's violation flag from the lane (M63), and to the
 lane the table write strobe (M64), the check count (M65), the table check
 start (M66) and the generator count (M67). The lane leaves reset two cycles
 after ``rst_n`` rises and the link's registers three cycles after, so the
-lane sees the link's reset values in its first two cycles out of reset.
-The shared units in turn see the link's reset value of M63 in their first
-cycle, where SPEC-RST-4 asks for the reset value of every flag. No test
-looks at the border in those cycles. M64 and M66 put a table write and a
-table check start on the lane there. In a BP build the check of M66 runs
-on the tables kept across the reset, but M66 was run only against tests of
-the test-size build, which has no table check, and the BP build's reset
-test (``test_window_events::test_reset_in_window_traffic``) was not run
-against it. The loader takes the violation flag of M63 only with the
-check's done strobe, whose reset value is unchanged, and the lane is idle
-while it sees the counts of M65 and M67, so these three are expected to
-be equivalent at the ports. This was reasoned from the RTL and not proved.
+lane sees the link's reset values in its first cycle out of reset, and the
+shared units see the link's reset value of M63 in theirs. No port shows
+these values in any test, because the lane is idle in that cycle and the
+loader takes the violation flag only with the check's done strobe.
+
+The border's rule is that the receiving side only ever sees the sending
+side's value of the cycle before (R24), so ``bol_lane_link_chk`` now
+asserts it for each flag and count with a reset value, in every top-level
+test. The five rows were run again in full mode against their test
+(``python3 scripts/run_mutants.py --ids M63,M64,M65,M66,M67 --jobs 2``,
+1,247 s of wall time on two cores, baseline passing), and each was killed
+by ``test_border::test_reset_mid_traffic_credits`` through that checker.
+Their lines in ``results.tsv`` come from this run.
 
 ``make mutants-ci`` on the 63 rows was timed twice on two cores of the
 eight-core machine (``taskset -c 2,3``), each time with its baseline on
@@ -4528,7 +4539,8 @@ rows, cut two at the budget and not reached 24 short unit-bench rows.
 M48 counted as a survivor in it, because its proof was recorded during the
 run. The second run, with the cache that the first had filled and a load
 average of 3 to 4, ended after 864 s with every row decided: 52 killed, 5
-equivalent by their recorded proofs, M46 waived and M63 to M67 survived.
+equivalent by their recorded proofs, M46 waived and M63 to M67 survived
+(before the link checker).
 Its rows took 1,382 s of one core, 803 s of them in the 21 new rows, and
 most of that in the eight new rows with a top-level test, each of which
 builds the top level. The target's cost on two cores thus lies between

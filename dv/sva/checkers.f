@@ -13,6 +13,7 @@ bol_tracker_chk.sv
 bol_collector_chk.sv
 bol_lane_chk.sv
 bol_lane_border_chk.sv
+bol_lane_link_chk.sv
 bol_term_ctrl_chk.sv
 bol_cover_chk.sv
 bol_hash_set_formal_chk.sv

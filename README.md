@@ -551,7 +551,6 @@ each must fail with, so that `make test` counts them apart from new failures.
 |---|---|
 | Routed top not proved equal to its RTL | The equivalence check of the routed top with the lanes as black boxes ended with no answer (exit 2) in both attempts on the current RTL, the second with the reset held for four cycles. Before the border registers the same check proved the top equal over 1,937 compare points in about 2 minutes. The routed lane block is proved equal. `make pnr` and `make eq` were not run as one command: their steps were run as make targets in separate build folders, and the top's GDS merge was run again after the disk filled during it (see Layout) |
 | Window not closed at full size and in layout | The window RTL is tested in simulation and its engine was synthesized alone, but on the window RTL `make synth` (two runs at full size), `make synth-cells`, the other units of `make synth-units`, `make pnr`, `make eq`, `make gate-sim` (with rounds at `W = 2`) and `make gate-sim-four-state` were not run, so the full build's clock margin (9 ps before the window) and the layout build's routing with the doubled fan-out of the check bits are not known. The routed top's equivalence check also still ended with no answer on the border RTL (row below) |
-| Mutants M63 to M67 survive, so `make mutants-ci` fails | A draw of 21 rows (M47 to M67) on the window's lines and the lane border: 14 killed, M48 and M52 proved equivalent, and M63 to M67 survive. They change the reset values of five registers in `bol_lane_link`, which the lane sees in its first two cycles out of reset, and no test looks at the lane border in those cycles. Until a border assertion or a proof settles them, `make mutants-ci` (864 s on two quiet cores, 1,830 s with 24 rows unreached on two loaded cores) fails on these five rows |
 | Full build misses the clock by 10.5 ps on the window RTL | One `make synth` run at full size on the window RTL: 2,646,939 cells, 394,399 registers, 517,881.3 um2, estimate +2 ps, and the whole-netlist timing lists 14 endpoints at -10.5 ps in the Z lane's collector (hash set `lane_kept_reg` to the walk's `active_gens_reg`). No fix was tried and the second run was not made; `make synth-cells` and the tracker and collector in `make synth-units` were not run |
 | Lane block misses hold at BC by 2.9 ps on the window RTL | `make pnr`'s lane block on the window RTL missed hold at the fast corner by 2.9 ps on the BP beat inputs; a second attempt with a 80 ps minimum input delay missed by 5.3 ps and was reverted. The top's layout passes and the routed lane is proved equal, but the top's equivalence check ended with no answer with a 40-minute budget (86,262 points undecided) and its two-hour run was stopped unfinished |
 | No test of a two-beat commit against short output room | Commuting CSS codes never commit more than 4 qubits, since a subset and the rest of a generator's support toggle the same checks, so the test needs tables with non-commuting weight-8 generators. It was not written |
