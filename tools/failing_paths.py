@@ -35,6 +35,8 @@ def main():
     parser.add_argument("ends", help="endpoint report, one line for each endpoint")
     parser.add_argument("--limit", type=int, default=0,
                         help="the number of endpoints that the report was asked for")
+    parser.add_argument("--fail", action="store_true",
+                        help="exit 2 if any endpoint has negative slack")
     args = parser.parse_args()
 
     groups = {}
@@ -58,11 +60,15 @@ def main():
         group["worst"] = min(group["worst"], slack)
         count += 1
 
+    worst = min((group["worst"] for group in groups.values()), default=0.0)
     print(f"failing paths: {count} endpoints with negative slack in {len(groups)} groups")
     if args.limit and count >= args.limit:
         print(f"failing paths: the report stopped at {args.limit} endpoints, so more may fail")
     for (where, start, end), group in sorted(groups.items(), key=lambda item: item[1]["worst"]):
         print(f"{group['worst']:9.1f} ps  {group['ends']:6d} ends  {where}: {start} -> {end}")
+    if args.fail and count:
+        print(f"failing paths: FAILED, {count} endpoints with negative slack, worst {worst:.1f} ps")
+        return 2
     return 0
 
 
