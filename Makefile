@@ -156,17 +156,20 @@ mutants-prove:
 # Elaboration checks of every shipped build
 elab: tool-elab
 
-# Synthesis of the full build, and of the engine, selector, BP and readout alone
+# Synthesis of the full build
 synth: tool-synth
 
 # The full build again with its module borders kept, for the cells of each unit
 synth-cells: tool-synth-cells
 
+# The engine, selector, tracker, collector, BP and readout alone, at full size
 # Each unit runs even if an earlier one misses the clock
 synth-units:
 	@status=0; \
 	$(MAKE) tool-synth-unit UNIT=bol_score_engine UNIT_PARAMS=-GMAX_GENS=1024 || status=1; \
 	$(MAKE) tool-synth-unit UNIT=bol_selector UNIT_PARAMS="-GMAX_GENS=1024 -GNUM_ENGINES=4" || status=1; \
+	$(MAKE) tool-synth-unit UNIT=bol_tracker UNIT_PARAMS="-GMAX_QUBITS=2048 -GMAX_GENS=1024" || status=1; \
+	$(MAKE) tool-synth-unit UNIT=bol_collector UNIT_PARAMS="-GMAX_GENS=1024 -GNUM_ENGINES=4" || status=1; \
 	$(MAKE) tool-synth-unit UNIT=bol_bp UNIT_PARAMS="-GMAX_QUBITS=2048 -GMAX_GENS=1024" \
 	  UNIT_LIST=$(FULL_LIST) || status=1; \
 	$(MAKE) tool-synth-unit UNIT=bol_readout UNIT_PARAMS="-GMAX_QUBITS=2048 -GMAX_GENS=1024 -GMAX_LOGICALS=256" \
