@@ -1347,13 +1347,96 @@ so no epoch was longer, with the same flips and stops in every round. No
 test repeats it.
 
 The tests leave these gaps. The product codes never commit more than 4
-qubits, so a commit of two beats never meets short room at the top level.
-Each credit test accepts one entry more or less for the lane whose beat
-waits at the port. The cut-point offset is read from the lane's internal
-``commit_start`` probe. No cover point counts a commit or seed two entries
-short of its room. The tests' own counts found, in the X and Z lanes, 16
-and 15 commits one entry short and 1 and 2 two entries short, and 6 and 5
-seeded qubits one entry short and 1 and 2 two entries short.
+qubits, so these tests never meet a commit of two beats, which
+``test_two_beat_credits`` (below) covers. Each credit test accepts one entry
+more or less for the lane whose beat waits at the port. The cut-point offset
+is read from the lane's internal ``commit_start`` probe. No cover point
+counts a commit or seed two entries short of its room. The tests' own counts
+found, in the X and Z lanes, 16 and 15 commits one entry short and 1 and 2
+two entries short, and 6 and 5 seeded qubits one entry short and 1 and 2 two
+entries short.
+
+Two-beat commits against output credits (``test_two_beat_credits``)
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+A commit of 5 to 8 qubits needs two correction beats and its status beat,
+so it waits for three free entries of its lane's FIFO. A CSS code never
+commits more than 4 qubits on a weight-8 generator, because a subset and
+the rest of the support toggle the same checks, so these tests load a code
+whose X and Z generators do not commute, which the loader accepts because
+it does not check the tables against each other (Bollard-SSF interface,
+Table port).
+With ``G`` the (4,8)-regular Gallager code of length 96 and seed 1
+(``codes.regular_ldpc``), the code has ``H_X = [[G, 0], [0, I]]`` and
+``H_Z = [[I, 0], [0, G]]``, 192 qubits and 144 generators of each type.
+In each lane the generators of ``G`` meet single-qubit checks, so a
+syndrome on ``s`` qubits of one such generator is a single commit of ``s``
+qubits, and the generators of weight 1 meet four checks of ``G`` each,
+which gives a one-beat commit of gain 4 that comes first.
+
+Each scenario names a lane under test, the commits of its round (8
+qubits, 5 qubits, or one qubit and then 8 or 5) and the free entries that
+its two-beat commit meets (1, 2 or 3). The output is held from before the round. Short frames
+fill both FIFOs with FRAMING status beats, and a stall controller lets
+exactly ``r`` of them leave at random cycles while they arrive. The beats
+leave X first, so an odd ``r`` leaves a Z beat waiting at the port and an
+even ``r`` an X beat. That beat may already have given its entry back, so
+the lane under test is always the other lane, and its free count is exact:
+``36`` minus the prefill plus its released beats. The round under test is
+then sent without a deadline and held for 400 cycles, and the lane's
+``commit_start`` and ``epoch_start`` probes are read. The lane must have
+started an epoch, and it must have started exactly the commits that its
+count allows when each commit takes its beats and keeps one entry for the
+status beat. The other lane must have started the commits that its count
+or one more allows. The port then takes beats at random with probability
+0.35 until the round is answered, and the scoreboard compares every beat
+with the model. At ``W = 2`` each scenario first sends the round's syndrome
+once with the output open, so that the round under test sees it in both
+layers.
+
+A case is counted only when the probe count equals the count that the
+room allows: the two-beat commit waiting one or two entries short, and the
+two-beat commit started with exactly its three entries. A test fails when
+any of the six counts (three per lane) is zero. ``make test`` runs both
+tests in the suite ``top``.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 32 8 60
+
+   * - Test
+     - Build
+     - What it checks
+   * - ``test_two_beat_commit_short_room``
+     - test
+     - The 20 scenarios (10 per lane under test) at ``W = 1``.
+   * - ``test_two_beat_commit_short_room_window``
+     - test
+     - The same 20 scenarios at ``W = 2``.
+
+Both tests pass on seed 1, each with these cases, confirmed by the probe:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 30 30
+
+   * - Two-beat commit
+     - X lane
+     - Z lane
+   * - Waiting one entry short
+     - 4
+     - 4
+   * - Waiting two entries short
+     - 4
+     - 4
+   * - Started at exactly its room
+     - 2
+     - 2
+
+The two tests simulate 46,000 cycles and took 42 s of simulation on two
+shared cores (``dv/tb/run.py --module test_two_beat_credits``). Every beat
+of their 716 and 746 rounds, short frames included, was compared with the
+model.
 
 Window decoding (``test_window``, ``test_window_events``, ``test_window_usecases``)
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -2863,8 +2946,10 @@ properties are ``checker.property``.
        ``test_usecases::test_case2_streaming``, lane
        ``test_lane::test_output_stall``, correction output
        ``cor_output_tests::random_traffic``, ``full_throughput``,
-       ``test_border::test_credits_stall_identical_beats`` and the three
-       credit tests of ``test_border``
+       ``test_border::test_credits_stall_identical_beats``, the three
+       credit tests of ``test_border`` and
+       ``test_two_beat_credits::test_two_beat_commit_short_room`` and
+       ``test_two_beat_commit_short_room_window`` (commits of two beats)
      -
    * - SPEC-OUT-4
      - ``test_border::test_credits_at_commit``,
@@ -2872,13 +2957,16 @@ properties are ``checker.property``.
        (each lane makes exactly the flips and seeds that its room allows),
        the room restored after reset in ``test_reset_ports_closed``,
        ``test_reset_mid_traffic_credits`` and ``test_reset_pulse_mid_round``,
+       ``test_two_beat_credits::test_two_beat_commit_short_room`` and
+       ``test_two_beat_commit_short_room_window`` (a two-beat commit one and
+       two entries short and at exactly its room, at ``W = 1`` and 2),
        ``bol_lane_border_chk.credits_within_depth``,
        ``no_push_without_credit`` and ``no_release_at_full``,
        ``bol_fifo_chk.no_push_when_full``
-     - A commit of two beats never meets short room at the top level,
-       because the product codes commit at most 4 qubits. Each credit test
-       accepts one entry more or less for the lane whose beat waits at the
-       port, and no cover point counts a commit two entries short.
+     - The credit tests of ``test_border`` accept one entry more or less
+       for the lane whose beat waits at the port, and
+       ``test_two_beat_credits`` checks only the other lane exactly. No
+       cover point counts a commit two entries short.
    * - SPEC-HOST-1
      - ``test_ports::test_register_reset_values``,
        ``test_ports::test_register_access``,

@@ -553,7 +553,6 @@ each must fail with, so that `make test` counts them apart from new failures.
 | Window not closed at full size and in layout | The window RTL is tested in simulation and its engine was synthesized alone, but on the window RTL `make synth` (two runs at full size), `make synth-cells`, the other units of `make synth-units`, `make pnr`, `make eq`, `make gate-sim` (with rounds at `W = 2`) and `make gate-sim-four-state` were not run, so the full build's clock margin (9 ps before the window) and the layout build's routing with the doubled fan-out of the check bits are not known. The routed top's equivalence check also still ended with no answer on the border RTL (row below) |
 | Full build misses the clock by 10.5 ps on the window RTL | One `make synth` run at full size on the window RTL: 2,646,939 cells, 394,399 registers, 517,881.3 um2, estimate +2 ps, and the whole-netlist timing lists 14 endpoints at -10.5 ps in the Z lane's collector (hash set `lane_kept_reg` to the walk's `active_gens_reg`). No fix was tried and the second run was not made; `make synth-cells` and the tracker and collector in `make synth-units` were not run |
 | Lane block misses hold at BC by 2.9 ps on the window RTL | `make pnr`'s lane block on the window RTL missed hold at the fast corner by 2.9 ps on the BP beat inputs; a second attempt with a 80 ps minimum input delay missed by 5.3 ps and was reverted. The top's layout passes and the routed lane is proved equal, but the top's equivalence check ended with no answer with a 40-minute budget (86,262 points undecided) and its two-hour run was stopped unfinished |
-| No test of a two-beat commit against short output room | Commuting CSS codes never commit more than 4 qubits, since a subset and the rest of a generator's support toggle the same checks, so the test needs tables with non-commuting weight-8 generators. It was not written |
 | Lane proof at `W = 2` bounded and outside CI | The lane proof by parts at `W = 2` passes 80 cycles for one round from reset with one hash set event (both commits and the selection after them) and 27 cycles with every input free, in `make formal-full` only (25 tasks passed, 2,424 s on three jobs). The tracker's count of checks with score +1 has no unbounded proof |
 | Window streaming runs close to the round period | In `test_window_streaming` (layout build, `p = 0.1%` circuit-level noise, BP on) BP runs all 8 iterations in most rounds, so rounds under output stalls take about 630 cycles on average against the 533-cycle period and the probe rounds at the end of a shot start 130 to 230 cycles late. No round overruns, but BP's reserve cuts 46 to 57 rounds and the deadline stops a few, so the test compares the frame with the model's uncut decode only in shots with no cut; every beat is still compared with the model that follows the cuts. At `W = 1` the same noise gives the same BP load |
 | Window engine area | The -1 bits need sixteen more 1,024:1 gather multiplexers per engine, so the engine alone grew from 40,770 to 48,753 cells (+21% area) at full size (`make synth-units`) |
@@ -564,7 +563,6 @@ each must fail with, so that `make test` counts them apart from new failures.
 | Gate-level rounds of the 400-qubit code in two states only | The rounds tests of `make gate-sim` run on a compiled two-state model of the netlists, so an unknown value that reaches an output during a round cannot show there. The reset check and `make gate-sim-four-state`, the 13-qubit rounds, run in four states; the reset check passed on the current netlists, and `make gate-sim-four-state` was last run on the netlists before the lane borders. The four-state simulator took about 2.9 cycles per second on that netlist, so the 400-qubit rounds (24,324 cycles) would take about 2.3 hours in it and were not run |
 | Lane proof of SPEC-INV-2 and SPEC-INV-3 narrowed | The lane proof by parts holds the second commit and the rescore after it (80 cycles) only for one round from reset, with at most one fill or held-back lane of the hash set or one stretch of short output room, never both. With every input free it reaches 27 cycles, which hold the first selection but no commit. Either choice left free in every cycle made each step cost about twice the one before. The proof rests on the rules of the scoring engine and selector, which their own proofs show on the real units, is on one fixed code, and uses the hash-set stand-in, whose rules the unbounded hash set proof shows the real set keeps. |
 | Readout toggle queue proof rests on an assumption | The proof that the twelve-entry queue never overflows assumes that at most ten toggles reach it after the last cycle in which it showed room (six from the lane's handling of seeds and commits, four for the border's round trip), which is read from the lane and the border and is not proved on the lane. A bound assertion checks the queue in every test |
-| Output credits of a two-beat commit not reached at the top level | The codes of the top-level tests never commit more than four qubits, so the border tests reach a commit one and two entries short of its room, a seed and a status, but never a commit that needs two beats and its status |
 | Output FIFO and toggle queue depths not powers of two | The output FIFOs hold 36 beats and the readout toggle queues 12, so their read pointers have unused values (up to 63 and 15). The pointers wrap at the last entry and reset to zero, so no read passes the end after reset, but the equivalence reference warns that such a read would give an unknown value, and a fault that corrupted a pointer would read past the array rather than wrap |
 | Full-size tests mostly outside CI | Use case 1 with BP, the BP iteration length, use case 4 on all 2,000 patterns, use case 3 on the 1,600-qubit code and the 196-operator readout run by `make test-bp-full`, `make test-case4-full`, `make test-case3-full` and `make test-readout-196`, so CI builds no full-size BP model. CI runs use case 3 with two shots on the 400-qubit code. |
 | Mutant M46 waived | The fault changes only the reset value of the readout walk row, which the idle state overwrites before any walk; it is equivalent by reasoning. An eqy proof was tried and did not finish, because induction does not settle the readout state machine once the row is left unmatched. A second eqy attempt at the readout bench's small build left the partitions that hold the state machine undecided, and its PDR engine reported counterexamples that were not traced |
