@@ -140,11 +140,16 @@ module bol_hash_set (
   reg [PROBES*WAYS-1:0] kept_second_ways_reg;
 
   // Pick each lane's contents
+  // These picks feed the merge and the kept rows alone. The lookup below
+  // reads both row sets and picks its outcome late.
   reg [PROBES*WAYS-1:0] stage_first_valid;
   reg [PROBES*WAYS-1:0] stage_second_valid;
   reg [PROBES*ROW_W-1:0] stage_first_gens;
   reg [PROBES*ROW_W-1:0] stage_second_gens;
+  // Generator matches of the picked rows, read by the bound checker
+  /* verilator lint_off UNUSEDSIGNAL */
   reg [PROBES*PROBES-1:0] forward_same;
+  /* verilator lint_on UNUSEDSIGNAL */
   reg [PROBES*WAYS-1:0] forward_first_ways;
   reg [PROBES*WAYS-1:0] forward_second_ways;
 
@@ -234,6 +239,9 @@ module bol_hash_set (
   // A lane is stored when a row of the stage or a forwarded write holds its
   // generator. The forwarded writes are matched by generator alone, from
   // compares registered a cycle ahead, which keeps the merge off this path.
+  // The taken and kept rows are looked up side by side and lane_kept_reg
+  // picks the outcome, because as a select of every row bit it fanned out
+  // widely at the head of the grant path.
   wire fire = stage_valid_reg && result_room;
   reg [PROBES-1:0] stored;
   reg [PROBES-1:0] repeated;
@@ -244,34 +252,64 @@ module bol_hash_set (
   reg [PROBES*BUCKET_W-1:0] target;
   reg [PROBES*WAYS-1:0] target_way;
 
+  // Find a generator in a lane's two rows and its forwarded writes
+  function row_holds;
+    input [INDEX_W-1:0] gen;
+    input [WAYS-1:0] first_valid;
+    input [ROW_W-1:0] first_gens;
+    input [WAYS-1:0] second_valid;
+    input [ROW_W-1:0] second_gens;
+    input [PROBES-1:0] forward_match;
+    integer w;
+    begin
+      row_holds = |forward_match;
+      for (w = 0; w < WAYS; w = w + 1) begin
+        if (first_valid[w] && first_gens[w*INDEX_W+:INDEX_W] == gen) begin
+          row_holds = 1'b1;
+        end
+        if (second_valid[w] && second_gens[w*INDEX_W+:INDEX_W] == gen) begin
+          row_holds = 1'b1;
+        end
+      end
+    end
+  endfunction
+
   always @(*) begin : p_lookup
     integer p;
     integer q;
-    integer w;
     integer pair;
     reg [BOL_GEN_W-1:0] gen;
-    reg [WAYS-1:0] first_valid;
-    reg [WAYS-1:0] second_valid;
+    reg stored_taken;
+    reg stored_kept;
+    reg [WAYS-1:0] taken_first;
+    reg [WAYS-1:0] taken_second;
+    reg [WAYS-1:0] kept_first;
+    reg [WAYS-1:0] kept_second;
+    reg take_second_taken;
+    reg take_second_kept;
+    reg [WAYS-1:0] way_taken;
+    reg [WAYS-1:0] way_kept;
     reg [1:0] choice;
     reg [3:0] same;
     for (p = 0; p < PROBES; p = p + 1) begin
       gen = stage_gen_reg[p*BOL_GEN_W+:BOL_GEN_W];
-      stored[p] = 1'b0;
-      for (w = 0; w < WAYS; w = w + 1) begin
-        if (stage_first_valid[p*WAYS+w] &&
-            stage_first_gens[(p*WAYS+w)*INDEX_W+:INDEX_W] == gen[INDEX_W-1:0]) begin
-          stored[p] = 1'b1;
-        end
-        if (stage_second_valid[p*WAYS+w] &&
-            stage_second_gens[(p*WAYS+w)*INDEX_W+:INDEX_W] == gen[INDEX_W-1:0]) begin
-          stored[p] = 1'b1;
-        end
-      end
-      for (q = 0; q < PROBES; q = q + 1) begin
-        if (forward_valid_reg[q] && forward_same[p*PROBES+q]) begin
-          stored[p] = 1'b1;
-        end
-      end
+      stored_taken = row_holds(
+        gen[INDEX_W-1:0],
+        taken_first_valid_reg[p*WAYS+:WAYS],
+        taken_first_gens_reg[p*ROW_W+:ROW_W],
+        taken_second_valid_reg[p*WAYS+:WAYS],
+        taken_second_gens_reg[p*ROW_W+:ROW_W],
+        forward_valid_reg & taken_same_reg[p*PROBES+:PROBES]
+      );
+      stored_kept = row_holds(
+        gen[INDEX_W-1:0],
+        kept_first_valid_reg[p*WAYS+:WAYS],
+        kept_first_gens_reg[p*ROW_W+:ROW_W],
+        kept_second_valid_reg[p*WAYS+:WAYS],
+        kept_second_gens_reg[p*ROW_W+:ROW_W],
+        forward_valid_reg & kept_same_reg[p*PROBES+:PROBES]
+      );
+      stored[p] = lane_kept_reg[p] ? stored_kept : stored_taken;
 
       // Drop a copy of a generator that an earlier lane carries
       repeated[p] = 1'b0;
@@ -282,13 +320,20 @@ module bol_hash_set (
       end
 
       // Take the emptier bucket, the first on a tie
-      first_valid = merged_first_valid[p*WAYS+:WAYS];
-      second_valid = merged_second_valid[p*WAYS+:WAYS];
-      both_full[p] = (&first_valid) && (&second_valid);
-      take_second[p] = |(first_valid & ~second_valid);
+      taken_first = taken_first_valid_reg[p*WAYS+:WAYS] | taken_first_ways_reg[p*WAYS+:WAYS];
+      taken_second = taken_second_valid_reg[p*WAYS+:WAYS] | taken_second_ways_reg[p*WAYS+:WAYS];
+      kept_first = kept_first_valid_reg[p*WAYS+:WAYS] | kept_first_ways_reg[p*WAYS+:WAYS];
+      kept_second = kept_second_valid_reg[p*WAYS+:WAYS] | kept_second_ways_reg[p*WAYS+:WAYS];
+      take_second_taken = |(taken_first & ~taken_second);
+      take_second_kept = |(kept_first & ~kept_second);
+      way_taken = free_way(take_second_taken ? taken_second : taken_first);
+      way_kept = free_way(take_second_kept ? kept_second : kept_first);
+      both_full[p] = lane_kept_reg[p] ? (&kept_first) && (&kept_second) :
+          (&taken_first) && (&taken_second);
+      take_second[p] = lane_kept_reg[p] ? take_second_kept : take_second_taken;
       target[p*BUCKET_W+:BUCKET_W] = take_second[p] ? stage_second_reg[p*BUCKET_W+:BUCKET_W] :
           stage_first_reg[p*BUCKET_W+:BUCKET_W];
-      target_way[p*WAYS+:WAYS] = free_way(take_second[p] ? second_valid : first_valid);
+      target_way[p*WAYS+:WAYS] = lane_kept_reg[p] ? way_kept : way_taken;
       wants[p] = stage_lanes_reg[p] && stage_insert_reg && !stored[p] && !repeated[p] && !both_full[p];
     end
 
