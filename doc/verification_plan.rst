@@ -2785,7 +2785,8 @@ properties are ``checker.property``.
        ``bol_lane_chk.a_weight_counts_pos`` in every top-level and lane
        test, tracker ``test_tracker::test_tracker_random``, and
        ``frame_syndrome_is_code``, ``live_matches_frame``,
-       ``window_pos_in_both`` and ``window_neg_in_neither`` on the tracker
+       ``window_pos_in_both``, ``window_neg_in_neither``,
+       ``weight_counts_scores`` and ``weight_counts_live`` on the tracker
        in ``make formal``, and ``live_matches_frame``, ``toggle_hits_both``,
        ``weight_counts_live`` and ``frame_syndrome_is_code`` in the lane
        proof by parts (``bol_lane`` tasks of ``make formal`` and
@@ -2793,7 +2794,8 @@ properties are ``checker.property``.
        ``window_neg_in_neither`` and ``weight_counts_scores`` at ``W = 2``
        (``parts_window_prove`` and ``parts_window_free_prove`` in
        ``make formal-full``)
-     - The tracker proof is unbounded, for both layers. The lane proof is
+     - The tracker proof is unbounded, for both layers and for the count
+       of checks with score +1 at either ``W``. The lane proof is
        bounded to 80 cycles on one code at either ``W`` (see Formal
        proof).
    * - SPEC-INV-2
@@ -3290,8 +3292,17 @@ bounded one, and its depth is given below.
        (``frame_syndrome_is_code``, ``live_matches_frame``), and the
        scores that follow from the layers at either ``W``
        (``window_pos_in_both``, ``window_neg_in_neither``,
-       ``single_pos_is_live``, ``single_neg_is_clear``)
-     - k-induction, unbounded
+       ``single_pos_is_live``, ``single_neg_is_clear``). The count of
+       checks with score +1 equals the number of such checks whenever the
+       tracker is idle (``weight_counts_scores``), which at ``W = 1`` is
+       the live weight (``weight_counts_live``), and the zero flag follows
+       the count (``zero_flag_is_count``). The induction rests on
+       invariants of the count pipelines, proved with them: a toggle's
+       change is owed at every stage (``weight_owes_toggles``), a load's
+       sum is the count (``load_count_is_scores``), loads and toggles never
+       overlap (``pipelines_apart``), and each toggled check is named by
+       exactly one counted slot that carries its scores.
+     - k-induction (depth 4), unbounded, 27 s on one core
      - ``MAX_QUBITS`` 8, ``MAX_GENS`` 4, any check matrix, any sequence of
        round loads at ``W = 1`` or 2, toggles, frame clears and resets.
        Every toggle's checks are the syndrome of its qubits, and a load or

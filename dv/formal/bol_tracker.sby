@@ -1,10 +1,13 @@
-# Tracker, first invariant in window form, unbounded
+# Tracker, first invariant in window form and the count of checks with
+# score +1, unbounded
 [options]
 mode prove
 depth 4
 
 [engines]
-smtbmc yices
+# Bitwuzla finishes this job in about 30 s on one core and yices in about
+# three minutes, nearly all of it in the count's induction step.
+smtbmc bitwuzla
 
 [script]
 read_slang --top bol_tracker_formal bol_tracker.v bol_tracker_formal.sv

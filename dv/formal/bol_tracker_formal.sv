@@ -197,6 +197,90 @@ module bol_tracker_formal #(
     end
   end
 
+  // Toggle as sampled for the count
+  // These shadows take the check set and the scores that the toggle meets,
+  // in the same edge as the tracker samples its slots.
+  logic [BOL_MAX_ADJ*BOL_CHECK_W-1:0] sample_checks;
+  logic [MAX_GENS-1:0] sample_toggle;
+  logic [MAX_GENS-1:0] sample_pos;
+  logic [MAX_GENS-1:0] sample_neg;
+
+  always_ff @(posedge clk) begin
+    if (u_tracker.tog_input_valid_reg) begin
+      sample_checks <= u_tracker.tog_checks_reg;
+      sample_toggle <= check_set(u_tracker.tog_checks_reg, u_tracker.tog_check_mask_reg);
+      sample_pos <= score_pos;
+      sample_neg <= score_neg;
+    end
+  end
+
+  function automatic logic [BOL_MAX_ADJ-1:0] slots_naming(input integer check);
+    for (int slot = 0; slot < BOL_MAX_ADJ; slot++) begin
+      slots_naming[slot] = sample_checks[slot*BOL_CHECK_W+:BOL_CHECK_W] == BOL_CHECK_W'(check);
+    end
+  endfunction
+
+  // Count of checks with score +1
+  // Every stage of the toggle pipeline holds a change that the count has not
+  // taken yet. The load pipeline replaces the count when it ends, and no
+  // toggle or clear meets it.
+  wire [BOL_NG_W-1:0] pos_count = BOL_NG_W'($countones(score_pos));
+  wire [BOL_NG_W-1:0] live_count = BOL_NG_W'($countones(live));
+  wire load_counting = u_tracker.load_group_valid_reg || u_tracker.load_block_valid_reg;
+  wire toggle_counting = u_tracker.tog_input_valid_reg || u_tracker.tog_sample_valid_reg ||
+      u_tracker.tog_count_valid_reg;
+  logic [BOL_NG_W-1:0] count_owed;
+
+  always_comb begin
+    count_owed = '0;
+    if (u_tracker.tog_count_valid_reg) begin
+      count_owed = BOL_NG_W'(u_tracker.rise_count_reg) - BOL_NG_W'(u_tracker.fall_count_reg);
+    end
+    if (u_tracker.tog_sample_valid_reg) begin
+      count_owed = count_owed + BOL_NG_W'($countones(sample_toggle & sample_neg)) -
+          BOL_NG_W'($countones(sample_toggle & sample_pos));
+    end
+  end
+
+  // Sampled slots match the toggled checks
+  // Each toggled check is named by exactly one counted slot, and a counted
+  // slot carries the scores of its check. The induction needs these to get
+  // from the slot counts to the count of checks.
+  always_ff @(posedge clk) begin
+    if (!first_cycle && u_tracker.tog_sample_valid_reg) begin
+      for (int check = 0; check < MAX_GENS; check++) begin
+        assert ($countones(u_tracker.effective_reg & slots_naming(check)) == sample_toggle[check]);
+      end
+      for (int slot = 0; slot < BOL_MAX_ADJ; slot++) begin
+        assert (!u_tracker.effective_reg[slot] ||
+                (sample_checks[slot*BOL_CHECK_W+:BOL_CHECK_W] < MAX_GENS &&
+                 u_tracker.old_pos_reg[slot] == sample_pos[sample_checks[slot*BOL_CHECK_W+:BOL_CHECK_W]] &&
+                 u_tracker.old_neg_reg[slot] == sample_neg[sample_checks[slot*BOL_CHECK_W+:BOL_CHECK_W]]));
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!first_cycle) begin
+      pipelines_apart :
+      assert (!(u_tracker.load_group_valid_reg && u_tracker.load_block_valid_reg) &&
+              !(load_counting && toggle_counting));
+      zero_flag_is_count : assert (pos_zero == (pos_weight == '0));
+    end
+    if (!first_cycle && measured_valid && u_tracker.load_block_valid_reg) begin
+      load_count_is_scores : assert (u_tracker.load_weight_next == pos_count);
+    end
+    if (!first_cycle && measured_valid && !load_counting) begin
+      weight_owes_toggles : assert (pos_weight + count_owed == pos_count);
+    end
+    if (!first_cycle && measured_valid && !busy) begin
+      weight_counts_scores : assert (pos_weight == pos_count);
+    end
+    if (!first_cycle && measured_valid && !busy && !window_on) begin
+      weight_counts_live : assert (pos_weight == live_count);
+    end
+  end
+
   // Toggle held for the frame is the code's
   // This step of the induction ties the registered toggle to the code.
   always_ff @(posedge clk) begin

@@ -553,7 +553,7 @@ each must fail with, so that `make test` counts them apart from new failures.
 | Window not closed at full size and in layout | The window RTL is tested in simulation and its engine was synthesized alone, but on the window RTL `make synth` (two runs at full size), `make synth-cells`, the other units of `make synth-units`, `make pnr`, `make eq`, `make gate-sim` (with rounds at `W = 2`) and `make gate-sim-four-state` were not run, so the full build's clock margin (9 ps before the window) and the layout build's routing with the doubled fan-out of the check bits are not known. The routed top's equivalence check also still ended with no answer on the border RTL (row below) |
 | Full build misses the clock by 10.5 ps on the window RTL | One `make synth` run at full size on the window RTL: 2,646,939 cells, 394,399 registers, 517,881.3 um2, estimate +2 ps, and the whole-netlist timing lists 14 endpoints at -10.5 ps in the Z lane's collector (hash set `lane_kept_reg` to the walk's `active_gens_reg`). No fix was tried and the second run was not made; `make synth-cells` and the tracker and collector in `make synth-units` were not run |
 | Lane block misses hold at BC by 2.9 ps on the window RTL | `make pnr`'s lane block on the window RTL missed hold at the fast corner by 2.9 ps on the BP beat inputs; a second attempt with a 80 ps minimum input delay missed by 5.3 ps and was reverted. The top's layout passes and the routed lane is proved equal, but the top's equivalence check ended with no answer with a 40-minute budget (86,262 points undecided) and its two-hour run was stopped unfinished |
-| Lane proof at `W = 2` bounded and outside CI | The lane proof by parts at `W = 2` passes 80 cycles for one round from reset with one hash set event (both commits and the selection after them) and 27 cycles with every input free, in `make formal-full` only (25 tasks passed, 2,424 s on three jobs). The tracker's count of checks with score +1 has no unbounded proof |
+| Lane proof at `W = 2` bounded and outside CI | The lane proof by parts at `W = 2` passes 80 cycles for one round from reset with one hash set event (both commits and the selection after them) and 27 cycles with every input free, in `make formal-full` only (25 tasks passed, 2,424 s on three jobs). The tracker's count of checks with score +1 is proved without a bound on the tracker alone (`MAX_QUBITS` 8, `MAX_GENS` 4, `make formal`) |
 | Window streaming runs close to the round period | In `test_window_streaming` (layout build, `p = 0.1%` circuit-level noise, BP on) BP runs all 8 iterations in most rounds, so rounds under output stalls take about 630 cycles on average against the 533-cycle period and the probe rounds at the end of a shot start 130 to 230 cycles late. No round overruns, but BP's reserve cuts 46 to 57 rounds and the deadline stops a few, so the test compares the frame with the model's uncut decode only in shots with no cut; every beat is still compared with the model that follows the cuts. At `W = 1` the same noise gives the same BP load |
 | Window engine area | The -1 bits need sixteen more 1,024:1 gather multiplexers per engine, so the engine alone grew from 40,770 to 48,753 cells (+21% area) at full size (`make synth-units`) |
 | Full build meets the clock with little margin (`make synth`) | Two runs on the current RTL list no endpoint with negative slack and meet the estimate by 9 ps. Unrelated changes have moved paths across the clock before: the border registers, which touched no collector logic, put 14 collector endpoints at up to -64.0 ps until the collector's two cuts |
