@@ -159,9 +159,8 @@ or hang is known.
 The window was built on the border RTL, and most figures of that RTL were
 not taken again; the Measured results table says for each figure on which
 RTL it was taken. On the window RTL these were run: the window's top-level
-tests (`test_window`, `test_window_events`, `test_window_usecases`), `make synth-units` for the scoring
-engine alone and `make model-window`. Not run on the window RTL: `make synth`, `make synth-cells`,
-the other units of `make synth-units`, `make pnr`, `make eq`,
+tests (`test_window`, `test_window_events`, `test_window_usecases`), `make synth` twice,
+`make synth-cells`, `make synth-units` and `make model-window`. Not run on the window RTL: `make pnr`, `make eq`,
 `make gate-sim-four-state`, `make pnr-unit` and `.ci/run` on the final tree
 (see Known issues). `.ci/run` passed on two cores in 4,772 s (663 tests,
 46 of 46 cover points) on the window RTL before the fourth mutant draw.
@@ -208,7 +207,7 @@ make mutants-ci       # the mutant table on copies of the RTL, one mutant per co
 make ci               # the six targets above in the order CI runs them
 make synth            # full build synthesized at the slow corner (not in CI)
 make synth-cells      # full build with its module borders kept, for the cells by unit (not in CI)
-make synth-units      # scoring engine, selector, BP and readout alone (not in CI)
+make synth-units      # scoring engine, selector, tracker, collector, BP and readout alone (not in CI)
 make test-bp-full     # use case 1 with BP and the BP iteration length at full size (not in CI)
 make test-case1-check # use case 1 on its check seed set (not in CI)
 make test-case4-full  # use case 4 on all 2,000 patterns (not in CI)
@@ -280,10 +279,12 @@ test module names the model of each of its tests.
 | Decode at the build limits, lean build (2,048 qubits, 1,024 generators per type, every generator of weight 8 with 16 adjacent checks) | bit for bit | 4 rounds at 0.5% and a probe, equal to the model, all CONVERGED or ZERO | `make test` (`test_decode_at_build_limits`) |
 | Zero syndrome, last syndrome beat to Z status beat | 40 cycles | 12 cycles (8 before the lane borders) | `make test` (`test_zero_syndrome_latency`, `test_border` probes) |
 | Window benefit, model (400-qubit code, stim circuit-level noise, shots of 10 rounds and a final readout, 2,000 shots a point) | BP off: `W = 2` fails on at most 0.7 times as many shots as `W = 1` at `p` = 0.01% and 0.02%, and on fewer at 0.05% | met. Failed shots at `p` = 0.01%, 0.02%, 0.05%, 0.1%, 0.2%, BP off: `W = 1` 347, 778, 1,658, 1,993, 2,000; `W = 2` 105, 365, 1,422, 1,982, 2,000 (0.30, 0.47 and 0.86 times `W = 1` at the first three); three layers 109, 375, 1,457, 1,991, 2,000. BP on: `W = 1` 205, 402, 1,060, 1,823, 2,000; `W = 2` with BP on the checks of score +1 72, 210, 1,018, 1,892, 2,000; `W = 2` with BP on the newer layer 38, 120, 697, 1,642, 1,999 (the choice built); three layers 51, 152, 884, 1,868, 2,000. 2,264 s on three processes | `make model-window` |
-| Full build (BP, readout, four engines), slow corner, 1.876 ns | no negative slack | two runs of the current RTL (three and four threads), identical: the timing of the whole netlist with ideal clocks and wires by fan-out lists no endpoint with negative slack, and the synthesis estimate meets the clock by 9 ps; 2,492,979 cells, 390,141 registers, 499,833.1 um2. With the border registers but before the collector's two cuts the same target listed 14 endpoints, in the collector's walk (-64.0 ps) and hash set (-59.2 ps), with the estimate at +29 ps | `make synth` |
+| Full build (BP, readout, four engines), slow corner, 1.876 ns | no negative slack | two runs of the current RTL (four threads), identical: the timing of the whole netlist with ideal clocks and wires by fan-out lists no endpoint with negative slack (worst +43.4 ps), and the synthesis estimate meets the clock by 2 ps; 2,649,066 cells, 394,399 registers, 518,002.6 um2. Before the hash set looked up its taken and kept rows side by side, the window RTL listed 14 endpoints at -10.5 ps in the Z lane's collector, from the hash set's `lane_kept_reg` to the walk's `active_gens_reg` | `make synth` |
 | Layout build (512 qubits, 256 generators, two engines, BP and readout), cells after synthesis | none stated | one lane 484,914 cells and the top with the two lanes as black boxes 368,265, so 1,338,093 in all, against 1,573,976 for release 1.0, whose BP check processors held 64 check states | `make pnr` (its synthesis steps) |
 | Scoring engine alone (1,024 generators), slow corner | no negative slack | window RTL: +119 ps (estimate), 48,753 cells, no endpoint with negative slack in the whole-netlist timing; with `HAS_WINDOW = 0` +293 ps, 40,742 cells; release 1.0 +122 ps, 40,770 cells | `make synth-units` |
 | Selector alone (1,024 generators, four engines), slow corner | no negative slack | +100 ps (estimate), 135,942 cells, no endpoint with negative slack in the whole-netlist timing | `make synth-units` |
+| Frame and syndrome tracker alone (2,048 qubits, 1,024 generators), slow corner | no negative slack | +9 ps (estimate), 138,963 cells, no endpoint with negative slack in the whole-netlist timing (worst +208.3 ps) | `make synth-units` |
+| Collector alone (1,024 generators, four engines), slow corner | no negative slack | +18 ps (estimate), 73,717 cells, no endpoint with negative slack in the whole-netlist timing (worst +46.6 ps, against +20.2 ps before the hash-set lookup was split) | `make synth-units` |
 | BP pre-decoder alone (2,048 qubits), slow corner | no negative slack | +21 ps (estimate), 488,666 cells, no endpoint with negative slack in the whole-netlist timing | `make synth-units` |
 | Readout decoder alone (2,048 qubits, 256 operators), slow corner | no negative slack | +60 ps (estimate), 357,245 cells, no endpoint with negative slack in the whole-netlist timing (35 endpoints at up to -64.8 ps before the toggle queue planned its drain at the push) | `make synth-units` |
 | Mutant table (42 one-line faults, deliberate test bugs on copies of the RTL) | every row killed, or proved equivalent, at most two waived | 38 killed, 3 proved equivalent (M21, M24 and M39, proved again on the current RTL by `make mutants-prove` in 1,544, 884 and 921 s), 1 waived (M46), none survived or undecided; 526 s on eight loaded cores | `make mutants-ci` |
@@ -500,44 +501,44 @@ release 1.0, so no unit figures are given here.
 
 `make synth-cells` synthesizes the full build with its module borders kept,
 so that the cells can be counted by unit. Logic is still optimised across
-the borders. The table below was taken on the RTL before the lane borders
-and was not taken again. The flat run of `make synth` went from 366,160
-registers to 390,141 with the border registers and the collector's two
-cuts, which the table does not show. On that RTL the run gave
-2,441,396 cells, 1.0% fewer
+the borders. On the current RTL the run gave 2,625,517 cells, 0.9% fewer
 than the flat run of `make synth`, and its estimate met the clock by
-96 ps, but its timing is not that of the flat build and is not used as a
-figure of the design. RAM wrappers and FIFOs are counted in the unit that
-holds them, the parts of a split unit are counted together, and each row
-covers every instance in both lanes.
+118 ps, but its timing is not that of the flat build and is not used as a
+figure of the design (its whole-netlist timing, which the target does not
+judge, lists 1,891 endpoints with negative slack that the flat run does
+not). RAM wrappers and FIFOs are counted in the unit that holds them, the
+parts of a split unit are counted together, and each row covers every
+instance in both lanes.
 
 | Unit | Module | Instances | Cells | Flip-flops | RAM macros | Share |
 |---|---|---|---|---|---|---|
-| BP check processors | `bol_bp_proc*` | 64 | 616,504 | 143,442 | 0 | 25.3% |
-| Scoring engines | `bol_score_engine` | 8 | 350,568 | 31,928 | 0 | 14.4% |
-| Readout datapath | `bol_readout_lane` | 2 | 349,344 | 19,506 | 128 | 14.3% |
-| Selector | `bol_selector` | 2 | 268,162 | 37,288 | 0 | 11.0% |
-| BP posterior store | `bol_bp_store` | 2 | 253,316 | 61,186 | 0 | 10.4% |
-| Frame and syndrome tracker | `bol_tracker` | 2 | 210,542 | 9,622 | 0 | 8.6% |
-| Collector hash set | `bol_hash_set` | 2 | 95,132 | 8,262 | 0 | 3.9% |
-| BP table commit check | `bol_bp_check` | 2 | 56,104 | 8,080 | 0 | 2.3% |
-| Collector walk and dispatch | `bol_collector*` | 2 | 43,018 | 6,688 | 0 | 1.8% |
-| Table loader | `bol_table_loader*` | 1 | 38,713 | 9,989 | 0 | 1.6% |
-| Lane glue | `bol_lane` | 2 | 37,638 | 98 | 0 | 1.5% |
-| BP control | `bol_bp` | 2 | 36,514 | 170 | 0 | 1.5% |
-| Syndrome ingest | `bol_syn_ingest` | 1 | 19,468 | 8,682 | 0 | 0.8% |
-| Correction output | `bol_cor_output` | 1 | 15,579 | 4,335 | 0 | 0.6% |
-| Code tables | `bol_code_tables` | 2 | 14,994 | 8,914 | 192 | 0.6% |
-| Top-level glue | `bol_top` | 1 | 13,044 | 1 | 0 | 0.5% |
-| BP schedule and placement tables | `bol_bp_tables` | 2 | 9,470 | 5,022 | 144 | 0.4% |
-| BP seed | `bol_bp_seed` | 2 | 4,796 | 724 | 0 | 0.2% |
-| Commit | `bol_commit` | 2 | 2,762 | 768 | 0 | 0.1% |
-| Readout control | `bol_readout` | 1 | 2,485 | 134 | 0 | 0.1% |
-| Host registers | `bol_host_regs*` | 1 | 2,151 | 469 | 0 | 0.1% |
-| Termination control | `bol_term_ctrl` | 2 | 1,092 | 294 | 0 | 0.0% |
-| Total | | | 2,441,396 | 365,602 | 464 | 100% |
+| BP check processors | `bol_bp_proc*` | 64 | 614,802 | 143,818 | 0 | 23.4% |
+| Scoring engines | `bol_score_engine` | 8 | 439,280 | 32,056 | 0 | 16.7% |
+| Readout datapath | `bol_readout_lane` | 2 | 356,770 | 20,876 | 128 | 13.6% |
+| Selector | `bol_selector` | 2 | 263,870 | 37,288 | 0 | 10.1% |
+| Frame and syndrome tracker | `bol_tracker` | 2 | 263,460 | 13,750 | 0 | 10.0% |
+| BP posterior store | `bol_bp_store` | 2 | 250,056 | 61,186 | 0 | 9.5% |
+| Collector hash set | `bol_hash_set` | 2 | 96,900 | 9,774 | 0 | 3.7% |
+| BP table commit check | `bol_bp_check` | 2 | 56,102 | 8,080 | 0 | 2.1% |
+| Collector walk and dispatch | `bol_collector*` | 2 | 43,960 | 6,752 | 0 | 1.7% |
+| Table loader | `bol_table_loader*` | 1 | 39,251 | 9,989 | 0 | 1.5% |
+| BP control | `bol_bp` | 2 | 36,606 | 170 | 0 | 1.4% |
+| Lane glue | `bol_lane` | 2 | 30,662 | 98 | 0 | 1.2% |
+| Lane border | `bol_lane_border` | 2 | 24,792 | 9,862 | 0 | 0.9% |
+| Syndrome ingest | `bol_syn_ingest` | 1 | 18,885 | 8,682 | 0 | 0.7% |
+| Correction output | `bol_cor_output` | 1 | 17,469 | 4,867 | 0 | 0.7% |
+| Code tables | `bol_code_tables` | 2 | 15,238 | 8,914 | 192 | 0.6% |
+| Top-level glue | `bol_top` | 1 | 14,064 | 8 | 0 | 0.5% |
+| Lane link | `bol_lane_link` | 2 | 12,800 | 10,506 | 0 | 0.5% |
+| Readout control | `bol_readout` | 1 | 10,196 | 135 | 0 | 0.4% |
+| BP schedule and placement tables | `bol_bp_tables` | 2 | 9,514 | 5,022 | 144 | 0.4% |
+| BP seed | `bol_bp_seed` | 2 | 4,910 | 724 | 0 | 0.2% |
+| Commit | `bol_commit` | 2 | 2,732 | 768 | 0 | 0.1% |
+| Host registers | `bol_host_regs*` | 1 | 2,090 | 470 | 0 | 0.1% |
+| Termination control | `bol_term_ctrl` | 2 | 1,108 | 294 | 0 | 0.0% |
+| Total | | | 2,625,517 | 394,089 | 464 | 100% |
 
-BP takes about 40% of the build. Most flip-flops of its check processors
+BP takes about 37% of the build. Most flip-flops of its check processors
 are their 128 message RAMs of 32 by 22 bits (8 by 22 in the layout build), which the RAM wrapper keeps in
 flops because they are under its 4,096-bit limit.
 
@@ -550,16 +551,14 @@ each must fail with, so that `make test` counts them apart from new failures.
 | Item | Reason |
 |---|---|
 | Routed top not proved equal to its RTL | The equivalence check of the routed top with the lanes as black boxes ended with no answer (exit 2) in both attempts on the current RTL, the second with the reset held for four cycles. Before the border registers the same check proved the top equal over 1,937 compare points in about 2 minutes. The routed lane block is proved equal. `make pnr` and `make eq` were not run as one command: their steps were run as make targets in separate build folders, and the top's GDS merge was run again after the disk filled during it (see Layout) |
-| Window not closed at full size and in layout | The window RTL is tested in simulation and its engine was synthesized alone, but on the window RTL `make synth` (two runs at full size), `make synth-cells`, the other units of `make synth-units`, `make pnr`, `make eq`, `make gate-sim` (with rounds at `W = 2`) and `make gate-sim-four-state` were not run, so the full build's clock margin (9 ps before the window) and the layout build's routing with the doubled fan-out of the check bits are not known. The routed top's equivalence check also still ended with no answer on the border RTL (row below) |
-| Full build misses the clock by 10.5 ps on the window RTL | One `make synth` run at full size on the window RTL: 2,646,939 cells, 394,399 registers, 517,881.3 um2, estimate +2 ps, and the whole-netlist timing lists 14 endpoints at -10.5 ps in the Z lane's collector (hash set `lane_kept_reg` to the walk's `active_gens_reg`). No fix was tried and the second run was not made; `make synth-cells` and the tracker and collector in `make synth-units` were not run |
+| Window not closed in layout | The window RTL is tested in simulation and closes the clock at full size (`make synth`, `make synth-units`), but on the window RTL `make pnr`, `make eq`, `make gate-sim` (with rounds at `W = 2`) and `make gate-sim-four-state` were not run, so the layout build's routing with the doubled fan-out of the check bits is not known. The routed top's equivalence check also still ended with no answer on the border RTL (row below) |
 | Lane block misses hold at BC by 2.9 ps on the window RTL | `make pnr`'s lane block on the window RTL missed hold at the fast corner by 2.9 ps on the BP beat inputs; a second attempt with a 80 ps minimum input delay missed by 5.3 ps and was reverted. The top's layout passes and the routed lane is proved equal, but the top's equivalence check ended with no answer with a 40-minute budget (86,262 points undecided) and its two-hour run was stopped unfinished |
 | Lane proof at `W = 2` bounded and outside CI | The lane proof by parts at `W = 2` passes 80 cycles for one round from reset with one hash set event (both commits and the selection after them) and 27 cycles with every input free, in `make formal-full` only (25 tasks passed, 2,424 s on three jobs). The tracker's count of checks with score +1 is proved without a bound on the tracker alone (`MAX_QUBITS` 8, `MAX_GENS` 4, `make formal`) |
 | Window streaming runs close to the round period | In `test_window_streaming` (layout build, `p = 0.1%` circuit-level noise, BP on) BP runs all 8 iterations in most rounds, so rounds under output stalls take about 630 cycles on average against the 533-cycle period and the probe rounds at the end of a shot start 130 to 230 cycles late. No round overruns, but BP's reserve cuts 46 to 57 rounds and the deadline stops a few, so the test compares the frame with the model's uncut decode only in shots with no cut; every beat is still compared with the model that follows the cuts. At `W = 1` the same noise gives the same BP load |
 | Window engine area | The -1 bits need sixteen more 1,024:1 gather multiplexers per engine, so the engine alone grew from 40,770 to 48,753 cells (+21% area) at full size (`make synth-units`) |
-| Full build meets the clock with little margin (`make synth`) | Two runs on the current RTL list no endpoint with negative slack and meet the estimate by 9 ps. Unrelated changes have moved paths across the clock before: the border registers, which touched no collector logic, put 14 collector endpoints at up to -64.0 ps until the collector's two cuts |
+| Full build meets the clock with little margin (`make synth`) | Two runs on the current RTL list no endpoint with negative slack (worst +43.4 ps) and meet the estimate by 2 ps. Unrelated changes have moved paths across the clock before: the border registers, which touched no collector logic, put 14 collector endpoints at up to -64.0 ps until the collector's two cuts, and a trial of the hash-set fix that also duplicated `lane_kept_reg` put 133 endpoints at up to -47.3 ps in the syndrome ingest, the table loader and the dispatch window, none of which it touched |
 | A buffered round starts 4 cycles after the lanes finish | The lanes' idle flags cross the border before the next start does, so a round waiting in the round buffer starts 4 cycles after both lanes are done, where it started in the same cycle before the borders (SPEC-RND-9). No target is affected: use case 2 streams at 533 cycles with no overrun, and use case 1 sends each round after the last status |
 | Unit layouts not taken on the current RTL | `make pnr-unit` was not run on the current RTL, and the figures of release 1.0 were taken out (see Layout, Unit by unit) |
-| Cells by unit from the RTL before the lane borders | `make synth-cells` was not run again (see Cells by unit) |
 | Gate-level rounds of the 400-qubit code in two states only | The rounds tests of `make gate-sim` run on a compiled two-state model of the netlists, so an unknown value that reaches an output during a round cannot show there. The reset check and `make gate-sim-four-state`, the 13-qubit rounds, run in four states; the reset check passed on the current netlists, and `make gate-sim-four-state` was last run on the netlists before the lane borders. The four-state simulator took about 2.9 cycles per second on that netlist, so the 400-qubit rounds (24,324 cycles) would take about 2.3 hours in it and were not run |
 | Lane proof of SPEC-INV-2 and SPEC-INV-3 narrowed | The lane proof by parts holds the second commit and the rescore after it (80 cycles) only for one round from reset, with at most one fill or held-back lane of the hash set or one stretch of short output room, never both. With every input free it reaches 27 cycles, which hold the first selection but no commit. Either choice left free in every cycle made each step cost about twice the one before. The proof rests on the rules of the scoring engine and selector, which their own proofs show on the real units, is on one fixed code, and uses the hash-set stand-in, whose rules the unbounded hash set proof shows the real set keeps. |
 | Readout toggle queue proof rests on an assumption | The proof that the twelve-entry queue never overflows assumes that at most ten toggles reach it after the last cycle in which it showed room (six from the lane's handling of seeds and commits, four for the border's round trip), which is read from the lane and the border and is not proved on the lane. A bound assertion checks the queue in every test |
@@ -567,7 +566,7 @@ each must fail with, so that `make test` counts them apart from new failures.
 | Full-size tests mostly outside CI | Use case 1 with BP, the BP iteration length, use case 4 on all 2,000 patterns, use case 3 on the 1,600-qubit code and the 196-operator readout run by `make test-bp-full`, `make test-case4-full`, `make test-case3-full` and `make test-readout-196`, so CI builds no full-size BP model. CI runs use case 3 with two shots on the 400-qubit code. |
 | Mutant M46 waived | The fault changes only the reset value of the readout walk row, which the idle state overwrites before any walk; it is equivalent by reasoning. An eqy proof was tried and did not finish, because induction does not settle the readout state machine once the row is left unmatched. A second eqy attempt at the readout bench's small build left the partitions that hold the state machine undecided, and its PDR engine reported counterexamples that were not traced |
 | `bol_top.v` and `bol_lane.v` past 600 lines | They stay whole (1,040 and 645 lines), because about 90 lines of each are logic and the rest are ports, declarations and instances; the top names every border signal of each lane's link and block |
-| Size | BP takes about 488,000 cells per lane and the readout decoder about 357,000 in all, mostly the 64-slot check decode of the walk into 1,024 checks per lane, so the full build is about 2.49 million cells against the plan's 0.9 million (see Cells by unit) |
+| Size | BP takes about 488,000 cells per lane and the readout decoder about 357,000 in all, mostly the 64-slot check decode of the walk into 1,024 checks per lane, so the full build is about 2.65 million cells against the plan's 0.9 million (see Cells by unit) |
 | BP_PRIOR reset of 16 | It was chosen on the tuning seeds after a prior of 32 missed both BP targets there. A second seed set, apart from that choice, meets the use case 4 ratio at 16 as well, but no prior other than 16 and 32 was tried, so 16 is not shown to be the best value |
 | Schedules of codes that are not hypergraph products | The schedule compiler stops its search for them on a time limit, so their schedule length can depend on machine load |
 | Selector masks held in flops, not in a RAM | Up to four engine results write them in one cycle. This costs about 8 kbit of flops per lane at full size |
