@@ -4629,6 +4629,12 @@ test. The five rows were run again in full mode against their test
 by ``test_border::test_reset_mid_traffic_credits`` through that checker.
 Their lines in ``results.tsv`` come from this run.
 
+The hash set's lookup was then changed for the full build's clock, and
+M39's proof reads ``bol_hash_set.v``, so it was run again
+(``python3 scripts/run_mutants.py --prove --ids M39``) and passed in
+1,645 s on two cores. Its record and its line in ``results.tsv`` come from
+that run.
+
 ``make mutants-ci`` on the 63 rows was timed twice on two cores of the
 eight-core machine (``taskset -c 2,3``), each time with its baseline on
 top-level models built beforehand as ``make test`` leaves them. The first
