@@ -76,17 +76,18 @@ module bol_lane_link_chk #(
   // register, so it listens to the link one cycle after lane_rst_n rises
   // and stops one cycle after it falls.
   logic lane_live;
+  logic reset_seen_before;
   always @(posedge clk) begin
     lane_live <= lane_rst_n;
+    reset_seen_before <= reset_seen;
   end
 
   // Towards the lane, every value it listens to is the shared side's value
   // of one cycle before. The lane leaves reset a cycle before the link, so
   // in its first cycle it sees the link's reset values, which must match
   // what the shared units drive in reset.
-  sequence towards_lane_live;
-    reset_seen && lane_live && $past(reset_seen);
-  endsequence
+  logic towards_lane_live;
+  assign towards_lane_live = reset_seen && reset_seen_before && lane_live;
 
   num_qubits_passed :
   assert property (@(posedge clk) towards_lane_live |-> lane_num_qubits == $past(num_qubits))
@@ -134,9 +135,8 @@ module bol_lane_link_chk #(
   // Towards the shared units, every flag they listen to is the lane's flag
   // of one cycle before, so no request reaches them that the lane did not
   // raise
-  sequence towards_shared_live;
-    reset_seen && rst_n && $past(reset_seen);
-  endsequence
+  logic towards_shared_live;
+  assign towards_shared_live = reset_seen && reset_seen_before && rst_n;
 
   // Optional parts of the border
   generate
