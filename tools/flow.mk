@@ -325,10 +325,6 @@ tool-gate-rounds-four-state: tool-gate-inputs
 # so it runs in the real folder EQ_DIR with every input copied into in/.
 EQ_DIR = $(PNR_DIR)/eq
 EQ_WALL_S ?= 1800
-# The top's check of the window RTL ran out of a 40-minute budget with
-# 86,262 compare points undecided, which eqcheck reports as budget-exhausted
-# (budget wall), so the top gets two hours.
-EQ_WALL_S_bol_top ?= 7200
 EQ_BUDGET = $(or $(EQ_WALL_S_$(PNR_UNIT)),$(EQ_WALL_S))
 EQ_LIBS = $(ASAP7_SLOW_LIBS) $(ASAP7_MACRO_LIBS)
 # The top's units take their reset from registers behind rst_n, so its
@@ -337,14 +333,15 @@ EQ_LIBS = $(ASAP7_SLOW_LIBS) $(ASAP7_MACRO_LIBS)
 EQ_RESET_bol_top = rst_n
 
 # Unknown values of the reference
-# The output FIFOs (36 entries) and the readout toggle queues (12) read x
-# past their last entry in the reference, and the netlist may hold any value
-# there. Under golden_x free the checker must show that no such read reaches
-# a compare point, which needs an invariant on the read pointers, and the
-# top's check ended with no answer (86,262 points undecided after 40
-# minutes). The top is therefore checked with dont_care, so that an x of the
-# reference may be any value. Its findings name every x, and tool-eq prints
-# them. The lane's x findings hold no such read, and it keeps free.
+# The top's reference reads the output FIFOs (36 entries) and the readout
+# toggle queues (12) as x past their last entry, where the netlist may hold
+# any value. Under golden_x free the netlist must agree whatever that x
+# holds, so the checker must also show that no such read ever reaches a
+# compare point, and the top's check ended with no answer (86,262 points
+# undecided after 40 minutes, unfinished after two hours). Under dont_care
+# an x of the reference may take any value, and the routed top is proved in
+# about four minutes. The findings that tool-eq prints name every x. The
+# lane's check passes under free and keeps it.
 EQ_GOLDEN_X ?= free
 EQ_GOLDEN_X_bol_top ?= dont_care
 EQ_X = $(or $(EQ_GOLDEN_X_$(PNR_UNIT)),$(EQ_GOLDEN_X))
