@@ -83,9 +83,12 @@ endif
 # 5.6 ps, from its table write ports into the BP tables' input registers,
 # after the last repair had left those paths positive, as the BP pre-decoder
 # did when laid out alone. Repair hold with a margin, so the routed wires do
-# not take them below zero.
+# not take them below zero. With 20 ps, detailed routing took about 23 ps
+# from the BP beat inputs at the fast corner and left them 2.9 ps short, so
+# the margin is 35 ps. The repair after clock tree synthesis then stops at
+# its buffer limit, and the one after global routing puts in the rest.
 ifeq ($(DESIGN_NAME),$(PNR_LANE_BLOCK))
-export HOLD_SLACK_MARGIN = 20
+export HOLD_SLACK_MARGIN = 35
 endif
 
 # Top with the lane blocks
@@ -115,7 +118,7 @@ endif
 # The top's first routed layout missed hold by up to 26.7 ps at the slow
 # corner, from the X lane block into the readout decoder's registers, after
 # the last repair had left those paths positive, as the lane's own table
-# write paths did. Repair hold with the lane's margin. A margin of 40 ps
+# write paths did. Repair hold with a margin of 20 ps. A margin of 40 ps
 # made the repair stop at its buffer limit with the lanes' inputs still
 # 33 ps short at the fast corner, so the lane takes the rest (below).
 ifeq ($(DESIGN_NAME),bol_top)
