@@ -3881,12 +3881,16 @@ result, so the gain is positive.
 Results
 ~~~~~~~
 
-On the window RTL, ``make formal-full`` ran all 25 tasks with
-``FORMAL_JOBS=3`` under ``taskset -c 2-7`` on the shared eight-core
-machine (load average 12 to 14), and every task passed with every cover
-reached inside its proof's depth. The run took 2,424 s. Run times are
-wall-clock times of each task under that load. ``make formal`` was not run
-as a whole on the window RTL, but its 14 tasks are part of this run.
+On the final RTL, ``make formal-full`` ran all 25 tasks two at a time
+under ``taskset -c 4,5`` on the shared eight-core machine, and every task
+passed with every cover reached inside its proof's depth, in 2,804 s. The
+tracker task, which now also proves the count of checks of score +1, took
+31 s and the longest task, ``bol_lane_parts_room_prove``, 1,356 s.
+
+The run times in the table are wall-clock times from the earlier run on
+the window RTL before the hash set's lookup change, with ``FORMAL_JOBS=3``
+under ``taskset -c 2-7`` (load average 12 to 14), which passed every task
+in 2,424 s. The tracker's row gives its own run after the count proof.
 
 .. list-table::
    :header-rows: 1
