@@ -228,7 +228,7 @@ gate-sim:
 	$(MAKE) --no-print-directory tool-pnr-synth PNR_UNIT=bol_top
 	$(MAKE) --no-print-directory tool-gate-sim
 
-# Rounds of the small code in four states on the netlist of make gate-sim, 16 minutes on the current netlist
+# Rounds of the small code in four states on the netlist of make gate-sim, 968 s on the netlists before the lane borders
 gate-sim-four-state:
 	$(MAKE) --no-print-directory tool-gate-rounds-four-state
 

@@ -224,8 +224,8 @@ make eq               # equivalence of the routed lane, and of the routed top wi
 make pnr-unit         # layout of the layout build unit by unit, then make pnr-unit-check (not in CI)
 make pnr-unit-check   # figures of the units already laid out, fails on a miss (not in CI)
 make eq-unit          # equivalence of each routed unit and its RTL (not in CI)
-make gate-sim         # synthesized layout build: reset from unknown state, three decoded rounds of the 400-qubit and the 13-qubit code (not in CI)
-make gate-sim-four-state # the 13-qubit rounds in four states on the netlist of make gate-sim, 16 minutes on the current netlist (not in CI)
+make gate-sim         # synthesized layout build: reset from unknown state, decoded rounds at W = 1 and 2 of the 400-qubit and the 13-qubit code (not in CI)
+make gate-sim-four-state # the 13-qubit rounds in four states on the netlist of make gate-sim (not in CI)
 ```
 
 CI runs `bash .ci/run` in a fresh clone. It installs ccache from Debian and
@@ -280,7 +280,9 @@ test module names the model of each of its tests.
 | Zero syndrome, last syndrome beat to Z status beat | 40 cycles | 12 cycles (8 before the lane borders) | `make test` (`test_zero_syndrome_latency`, `test_border` probes) |
 | Window benefit, model (400-qubit code, stim circuit-level noise, shots of 10 rounds and a final readout, 2,000 shots a point) | BP off: `W = 2` fails on at most 0.7 times as many shots as `W = 1` at `p` = 0.01% and 0.02%, and on fewer at 0.05% | met. Failed shots at `p` = 0.01%, 0.02%, 0.05%, 0.1%, 0.2%, BP off: `W = 1` 347, 778, 1,658, 1,993, 2,000; `W = 2` 105, 365, 1,422, 1,982, 2,000 (0.30, 0.47 and 0.86 times `W = 1` at the first three); three layers 109, 375, 1,457, 1,991, 2,000. BP on: `W = 1` 205, 402, 1,060, 1,823, 2,000; `W = 2` with BP on the checks of score +1 72, 210, 1,018, 1,892, 2,000; `W = 2` with BP on the newer layer 38, 120, 697, 1,642, 1,999 (the choice built); three layers 51, 152, 884, 1,868, 2,000. 2,264 s on three processes | `make model-window` |
 | Full build (BP, readout, four engines), slow corner, 1.876 ns | no negative slack | two runs of the current RTL (four threads), identical: the timing of the whole netlist with ideal clocks and wires by fan-out lists no endpoint with negative slack (worst +43.4 ps), and the synthesis estimate meets the clock by 2 ps; 2,649,066 cells, 394,399 registers, 518,002.6 um2. Before the hash set looked up its taken and kept rows side by side, the window RTL listed 14 endpoints at -10.5 ps in the Z lane's collector, from the hash set's `lane_kept_reg` to the walk's `active_gens_reg` | `make synth` |
-| Layout build (512 qubits, 256 generators, two engines, BP and readout), cells after synthesis | none stated | one lane 484,914 cells and the top with the two lanes as black boxes 368,265, so 1,338,093 in all, against 1,573,976 for release 1.0, whose BP check processors held 64 check states | `make pnr` (its synthesis steps) |
+| Layout build (512 qubits, 256 generators, two engines, BP and readout), cells after synthesis | none stated | one lane 497,282 cells and the top with the two lanes as black boxes 381,841, so 1,376,405 in all, against 1,573,976 for release 1.0, whose BP check processors held 64 check states | `make pnr` (its synthesis steps) |
+| Layout build routed at 1.876 ns, lane block and top, slow (WC) and fast (BC) corners | no negative setup or hold slack, no DRC violation or unrouted net | lane: setup +268.1 ps and hold +48.0 ps at WC, +921.7 and +5.1 ps at BC; top: +251.3 and +38.1 ps at WC, +610.1 and +8.8 ps at BC; no DRC violation or unrouted net (see Layout) | `make pnr` (`make pnr-check`) |
+| Routed lane block and top against their RTL | equivalent | both equivalent in one command of 761 s: the lane in 557 s, and the top, with the lanes as black boxes, in 197 s with an x of the reference as don't care (see Layout) | `make eq` |
 | Scoring engine alone (1,024 generators), slow corner | no negative slack | window RTL: +119 ps (estimate), 48,753 cells, no endpoint with negative slack in the whole-netlist timing; with `HAS_WINDOW = 0` +293 ps, 40,742 cells; release 1.0 +122 ps, 40,770 cells | `make synth-units` |
 | Selector alone (1,024 generators, four engines), slow corner | no negative slack | +100 ps (estimate), 135,942 cells, no endpoint with negative slack in the whole-netlist timing | `make synth-units` |
 | Frame and syndrome tracker alone (2,048 qubits, 1,024 generators), slow corner | no negative slack | +9 ps (estimate), 138,963 cells, no endpoint with negative slack in the whole-netlist timing (worst +208.3 ps) | `make synth-units` |
@@ -288,10 +290,10 @@ test module names the model of each of its tests.
 | BP pre-decoder alone (2,048 qubits), slow corner | no negative slack | +21 ps (estimate), 488,666 cells, no endpoint with negative slack in the whole-netlist timing | `make synth-units` |
 | Readout decoder alone (2,048 qubits, 256 operators), slow corner | no negative slack | +60 ps (estimate), 357,245 cells, no endpoint with negative slack in the whole-netlist timing (35 endpoints at up to -64.8 ps before the toggle queue planned its drain at the push) | `make synth-units` |
 | Mutant table (42 one-line faults, deliberate test bugs on copies of the RTL) | every row killed, or proved equivalent, at most two waived | 38 killed, 3 proved equivalent (M21, M24 and M39, proved again on the current RTL by `make mutants-prove` in 1,544, 884 and 921 s), 1 waived (M46), none survived or undecided; 526 s on eight loaded cores | `make mutants-ci` |
-| Synthesized layout build (the lane block's netlist, 487,430 cells, for both lanes and the top's, 381,691, as `make pnr` synthesizes them), reset from unknown state in the simulator with the kit's cell models, four states | every control output known after reset | no control output unknown at the end of 16 reset cycles or in any of the 8 cycles after it | `make gate-sim` (`test_reset_from_x`) |
-| Synthesized layout build, three decoded rounds with BP of the 400-qubit code hgp16, compiled two-state model of the netlists with the kit's cell models, every flop drawn at random before reset | bit for bit with the model | 3 rounds checked, 0 mismatches, 83 s of simulation after a model build of 52 s with a peak of 9.1 GB | `make gate-sim` (`test_gate_rounds`, hgp16) |
-| Synthesized layout build, three decoded rounds with BP of the 13-qubit code surface3, compiled two-state model | bit for bit with the model | 3 rounds checked, 0 mismatches, 12 s of simulation | `make gate-sim` (`test_gate_rounds`, surface3) |
-| Synthesized layout build, three decoded rounds of surface3, four states | bit for bit with the model | on the netlists before the lane borders: 3 rounds checked, 0 mismatches, in 2,780 cycles, 968 s in all; not run on the current netlists | `make gate-sim-four-state` |
+| Synthesized layout build (the lane block's netlist, 497,282 cells, for both lanes and the top's, 381,841, as `make pnr` synthesizes them), reset from unknown state in the simulator with the kit's cell models, four states | every control output known after reset | no control output unknown at the end of 16 reset cycles or in any of the 8 cycles after it, 89 s | `make gate-sim` (`test_reset_from_x`) |
+| Synthesized layout build, decoded rounds with BP of the 400-qubit code hgp16, three at `W = 1` and three patterns at `W = 2` in two rounds each (the second pattern with BP off), compiled two-state model of the netlists with the kit's cell models, every flop drawn at random before reset | bit for bit with the model | 9 rounds checked, 0 mismatches, 28,398 cycles in 101 s of simulation after a model build of 121 s with a peak of 9.1 GB | `make gate-sim` (`test_gate_rounds`, hgp16) |
+| Synthesized layout build, the same rounds of the 13-qubit code surface3, compiled two-state model | bit for bit with the model | 9 rounds checked, 0 mismatches, 3,125 cycles in 13 s of simulation | `make gate-sim` (`test_gate_rounds`, surface3) |
+| Synthesized layout build, three decoded rounds of surface3, four states | bit for bit with the model | on the netlists before the lane borders: 3 rounds checked, 0 mismatches, in 2,780 cycles, 968 s in all; not run on the current netlists, where the simulator passed 13.4 GB and was stopped (see Known issues) | `make gate-sim-four-state` |
 | CI time, `.ci/run` in a clean clone with an empty HOME | 90 minutes on two cores, about 30 on eight | 2,043 s (34 minutes) on eight cores shared with two layouts, an equivalence check and full-size simulations, every target passed (583 tests); a two-core run of this tree was not made, and the last one, before the lane borders, took 2,063 s; targets in the verification plan, Measured CI time | `.ci/run` |
 | Line and branch coverage of the shipped RTL over the CI tests, unit benches and top level | 90% of lines and of branches, every cover point hit | 2,174 of 2,216 lines (98.1%) and 1,030 of 1,040 branches (99.0%), with the exclusions and their reasons in `dv/cover/exclusions.tsv`; 40 of 40 cover points hit, `cp_bp_off_by_register` in the BP unit testbench only; the full-size models are not instrumented | `make coverage` (after `make test`, 583 tests passed) |
 | Formal proofs in CI (`make formal`, 14 tasks) | proved, depth stated, every cover reached | SPEC-INV-1 on the tracker, the readout toggle queue and the hash set (no generator twice, no bucket past four, forwarded rows) proved without a bound; collector exactly once bounded to 13 cycles at two generators, with its first dispatching epoch (step 10) and first sweep fallback (step 12) inside the bound; output order bounded to 12 cycles; a commit toggles exactly its subset's frame bits and covered checks, with the tracker, proved without a bound; the selector names the best entry since the last clear, bounded to 8 cycles; every cover reached within its proof's depth; the lane's invariants by parts (below); all 14 tasks passed on the current RTL in CI's run (195 s on eight loaded cores) | `make formal` |
@@ -304,6 +306,11 @@ synthesis and which is stricter than the synthesis tool's own estimate of
 the layout. It lists every endpoint with negative slack, grouped by unit
 and register, and on the current RTL it lists none. The rows of the units
 alone give the estimate.
+
+The gate-level rows of the current netlists were taken by
+`make tool-gate-model tool-gate-rounds` and `make tool-gate-reset`, the
+steps of `make gate-sim` after its own synthesis, on the netlists that
+`make pnr` synthesized, which are the same file for file.
 
 ## Layout
 
@@ -376,41 +383,56 @@ router DRC violation, or a missing or unparsed report.
 
 ### Lane block and top
 
-The figures below were taken on the window RTL (`HAS_WINDOW` 1) by running
-`make pnr` and then the steps it had not finished as their own make
-targets, on an eight-core machine shared with CI and other runs, with two
-to four threads each. `make pnr-check` printed the rows, and `make eq` the
-last column.
+The figures below were taken on the current RTL by one `make pnr` command,
+with two threads on two cores of an eight-core machine shared with other
+runs, which took 4,531 s in all. `make pnr-check` printed the rows, and
+`make eq` the last column.
 
 | Block | Cells | Area (um2) | Setup WNS/TNS, WC | Hold WNS/TNS, WC | Setup WNS/TNS, BC | Hold WNS/TNS, BC | DRC, unrouted nets | Equivalence |
 |---|---|---|---|---|---|---|---|---|
-| `bol_lane_border` (MAX_QUBITS 512, MAX_GENS 256, NUM_ENGINES 2, HAS_BP 1, HAS_READOUT 1, 154 RAM macros, 6 um macro halo), as `bol_lane_border__5869d7163a3913a8` | 650,433 | 114,959.8 | +327.7 / 0 ps | +67.6 / 0 ps | +1,018.2 / 0 ps | **-2.9 / -5.1 ps** (missed) | 0, 0 | equivalent |
-| `bol_top` (`PARAMS_layout`, two lane blocks) | 565,233 | 656,809.3 | +232.1 / 0 ps | +40.2 / 0 ps | +607.3 / 0 ps | +9.6 / 0 ps | 0, 0 | not proved: the two-hour check was stopped unfinished |
+| `bol_lane_border` (MAX_QUBITS 512, MAX_GENS 256, NUM_ENGINES 2, HAS_BP 1, HAS_READOUT 1, 154 RAM macros, 6 um macro halo), as `bol_lane_border__5869d7163a3913a8` | 709,371 | 120,380.6 | +268.1 / 0 ps | +48.0 / 0 ps | +921.7 / 0 ps | +5.1 / 0 ps | 0, 0 | equivalent |
+| `bol_top` (`PARAMS_layout`, two lane blocks) | 578,550 | 658,718.9 | +251.3 / 0 ps | +38.1 / 0 ps | +610.1 / 0 ps | +8.8 / 0 ps | 0, 0 | equivalent, with an x of the reference as don't care |
 
-The lane misses hold at the fast corner on two endpoints, `bp_beats_reg[0]`
+The lane synthesizes to 497,282 cells (99,658.0 um2, 86,465 registers,
+estimate +6 ps) and the top to 381,841 cells (55,178.1 um2, 90,096
+registers, estimate +1 ps). The lane's layout steps took 40 minutes in
+all, with a peak of 8.2 GB in a step, and the top's 30 minutes, with a
+peak of 7.7 GB.
+
+The lane repairs hold with a margin of 35 ps (`HOLD_SLACK_MARGIN` in
+`syn/layout/config.mk`). Its worst hold path at the fast corner runs from
+the input `round_syndrome[129]` to its register, at +5.1 ps. The repair
+after clock tree synthesis stopped at its buffer limit with 117,752 hold
+buffers, and the repair after global routing put in 42,021 more. With a
+margin of 20 ps, on the window RTL before the hash set's change, the lane
+had 650,433 cells and missed hold at the fast corner on `bp_beats_reg[0]`
 (-2.9 ps) and `bp_beats_reg[2]` (-2.2 ps), the registers behind its BP beat
-inputs. The repair after global routing left every hold path at its 20 ps
-margin or above, and detailed routing then took about 23 ps from these
-two. One attempt to mend it, with the lane's minimum input delay at 80 ps
-before its reference register's clock instead of 50 ps, was laid out from
-the same placement and missed on the same inputs by 5.3 ps, so the setting
-stays at 50 ps and the row above is the better layout. You can expect a
-larger hold margin for the lane, or a hold repair after detailed routing,
-to close it. The top was laid out against this lane block and passes.
+inputs, because detailed routing took about 23 ps from those paths after
+the repair had left them at the margin. A minimum input delay of 80 ps
+instead of 50 ps missed on the same inputs by 5.3 ps and was reverted. The
+margin and the hash set changed together, so these layouts do not show
+which of the two closed the miss. The top's repair after clock tree
+synthesis also stopped at its buffer limit (89,292 hold buffers), and the
+repair after global routing put in 74,764 more.
 
-The window lane synthesizes to 496,496 cells (99,562.2 um2, 86,465
-registers, estimate +7 ps) and the top to 381,841 cells (55,178.1 um2,
-90,096 registers, estimate +1 ps). The lane's layout steps took about 35
-minutes on four threads, and the top's 29 minutes in all, with a peak of
-7.7 GB in a step. `make eq`'s check of the lane (`make tool-eq
-PNR_UNIT=bol_lane_border`, two threads) proved the routed lane equal to its
-RTL, with the 154 RAM macros compared at their pins, in 528 s with a peak
-of 5.0 GB. A first check of the top's synthesized netlist with a 40-minute
-budget ended with no answer (exit 2), with the reason that the checker
-gives as its wall budget exhausted and 86,262 compare points undecided, so
-the top's check now has a two-hour budget (`tools/README.rst`). That check
-of the routed top was started and had not ended when this section was
-written. The top's check was not split into parts.
+`make eq` checks the design in two parts: the routed lane against its RTL,
+and the routed top, with the two lanes as black boxes compared at their
+pins, against its RTL. The top's check had ended with no answer on the
+border and window RTL. Its reference reads the two output FIFOs (36
+entries) and the readout decoder's two toggle queues (12 entries) as x past
+their last entry, and under the checker's default the netlist must agree
+whatever such an x holds, so the checker must also show that no read ever
+passes the end. The top is now checked with an x of the reference as don't
+care, free to take any value as it may in synthesis, and it decides whole,
+so it was not split into its units. The lane keeps the stricter default. That the
+pointers never pass the end rests on their wrap and on simulation (see
+Known issues), and `tools/README.rst` gives the checker's settings.
+
+| Check (two threads) | Result | Compare points | Time | Peak memory | Make target |
+|---|---|---|---|---|---|
+| Routed lane | equivalent | 10,723: 1,635 outputs and 9,088 pins of the 154 RAM macros | 832 s, beside the top's layout | 10.9 GB | `make eq PNR_UNIT=bol_lane_border` |
+| Routed top | equivalent | 1,931: 121 outputs and 1,810 input pins of the two lane boxes | 249 s | 9.1 GB | `make eq PNR_UNIT=bol_top` |
+| Both, as one command, alone on the two cores | equivalent, both | as above | 761 s in all: lane 557 s, top 197 s | 11.1 GB (lane) | `make eq` |
 
 The rows of the border RTL before the window follow, with the history of
 that layout.
@@ -550,16 +572,14 @@ each must fail with, so that `make test` counts them apart from new failures.
 
 | Item | Reason |
 |---|---|
-| Routed top not proved equal to its RTL | The equivalence check of the routed top with the lanes as black boxes ended with no answer (exit 2) in both attempts on the current RTL, the second with the reset held for four cycles. Before the border registers the same check proved the top equal over 1,937 compare points in about 2 minutes. The routed lane block is proved equal. `make pnr` and `make eq` were not run as one command: their steps were run as make targets in separate build folders, and the top's GDS merge was run again after the disk filled during it (see Layout) |
-| Window not closed in layout | The window RTL is tested in simulation and closes the clock at full size (`make synth`, `make synth-units`), but on the window RTL `make pnr`, `make eq`, `make gate-sim` (with rounds at `W = 2`) and `make gate-sim-four-state` were not run, so the layout build's routing with the doubled fan-out of the check bits is not known. The routed top's equivalence check also still ended with no answer on the border RTL (row below) |
-| Lane block misses hold at BC by 2.9 ps on the window RTL | `make pnr`'s lane block on the window RTL missed hold at the fast corner by 2.9 ps on the BP beat inputs; a second attempt with a 80 ps minimum input delay missed by 5.3 ps and was reverted. The top's layout passes and the routed lane is proved equal, but the top's equivalence check ended with no answer with a 40-minute budget (86,262 points undecided) and its two-hour run was stopped unfinished |
+| Top's equivalence check takes an x of the reference as don't care | `make eq` proves the routed top with every x of its reference free to take any value, because with the checker's stricter default it ended with no answer after 40 minutes and a two-hour run was stopped unfinished. The x comes from reads of the output FIFOs (36 entries) and the readout toggle queues (12) past their last entry, so the check does not show that such a read never happens; the pointers' wrap and the bound assertions in simulation do. The routed lane is proved with the stricter default |
 | Lane proof at `W = 2` bounded and outside CI | The lane proof by parts at `W = 2` passes 80 cycles for one round from reset with one hash set event (both commits and the selection after them) and 27 cycles with every input free, in `make formal-full` only (25 tasks passed, 2,424 s on three jobs). The tracker's count of checks with score +1 is proved without a bound on the tracker alone (`MAX_QUBITS` 8, `MAX_GENS` 4, `make formal`) |
 | Window streaming runs close to the round period | In `test_window_streaming` (layout build, `p = 0.1%` circuit-level noise, BP on) BP runs all 8 iterations in most rounds, so rounds under output stalls take about 630 cycles on average against the 533-cycle period and the probe rounds at the end of a shot start 130 to 230 cycles late. No round overruns, but BP's reserve cuts 46 to 57 rounds and the deadline stops a few, so the test compares the frame with the model's uncut decode only in shots with no cut; every beat is still compared with the model that follows the cuts. At `W = 1` the same noise gives the same BP load |
 | Window engine area | The -1 bits need sixteen more 1,024:1 gather multiplexers per engine, so the engine alone grew from 40,770 to 48,753 cells (+21% area) at full size (`make synth-units`) |
 | Full build meets the clock with little margin (`make synth`) | Two runs on the current RTL list no endpoint with negative slack (worst +43.4 ps) and meet the estimate by 2 ps. Unrelated changes have moved paths across the clock before: the border registers, which touched no collector logic, put 14 collector endpoints at up to -64.0 ps until the collector's two cuts, and a trial of the hash-set fix that also duplicated `lane_kept_reg` put 133 endpoints at up to -47.3 ps in the syndrome ingest, the table loader and the dispatch window, none of which it touched |
 | A buffered round starts 4 cycles after the lanes finish | The lanes' idle flags cross the border before the next start does, so a round waiting in the round buffer starts 4 cycles after both lanes are done, where it started in the same cycle before the borders (SPEC-RND-9). No target is affected: use case 2 streams at 533 cycles with no overrun, and use case 1 sends each round after the last status |
 | Unit layouts not taken on the current RTL | `make pnr-unit` was not run on the current RTL, and the figures of release 1.0 were taken out (see Layout, Unit by unit) |
-| Gate-level rounds of the 400-qubit code in two states only | The rounds tests of `make gate-sim` run on a compiled two-state model of the netlists, so an unknown value that reaches an output during a round cannot show there. The reset check and `make gate-sim-four-state`, the 13-qubit rounds, run in four states; the reset check passed on the current netlists, and `make gate-sim-four-state` was last run on the netlists before the lane borders. The four-state simulator took about 2.9 cycles per second on that netlist, so the 400-qubit rounds (24,324 cycles) would take about 2.3 hours in it and were not run |
+| Gate-level rounds of the 400-qubit code in two states only | The rounds tests of `make gate-sim` run on a compiled two-state model of the netlists, so an unknown value that reaches an output during a round cannot show there. The reset check and `make gate-sim-four-state`, the 13-qubit rounds, run in four states. The reset check passed on the current netlists, but `make gate-sim-four-state` was last run on the netlists before the lane borders: on the current netlists its simulator grew past 13.4 GB in two minutes, beside a layout on the same machine, and was stopped. The four-state simulator took about 2.9 cycles per second on the earlier netlist, so the 400-qubit rounds (28,398 cycles with those at `W = 2`) would take about 2.7 hours in it and were not run |
 | Lane proof of SPEC-INV-2 and SPEC-INV-3 narrowed | The lane proof by parts holds the second commit and the rescore after it (80 cycles) only for one round from reset, with at most one fill or held-back lane of the hash set or one stretch of short output room, never both. With every input free it reaches 27 cycles, which hold the first selection but no commit. Either choice left free in every cycle made each step cost about twice the one before. The proof rests on the rules of the scoring engine and selector, which their own proofs show on the real units, is on one fixed code, and uses the hash-set stand-in, whose rules the unbounded hash set proof shows the real set keeps. |
 | Readout toggle queue proof rests on an assumption | The proof that the twelve-entry queue never overflows assumes that at most ten toggles reach it after the last cycle in which it showed room (six from the lane's handling of seeds and commits, four for the border's round trip), which is read from the lane and the border and is not proved on the lane. A bound assertion checks the queue in every test |
 | Output FIFO and toggle queue depths not powers of two | The output FIFOs hold 36 beats and the readout toggle queues 12, so their read pointers have unused values (up to 63 and 15). The pointers wrap at the last entry and reset to zero, so no read passes the end after reset, but the equivalence reference warns that such a read would give an unknown value, and a fault that corrupted a pointer would read past the array rather than wrap |
