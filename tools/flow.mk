@@ -310,7 +310,7 @@ tool-gate-rounds:
 	done; \
 	echo "gate-sim: rounds on $(words $(GATE_CODES)) codes, $$failed failed"; test $$failed -eq 0
 
-# Rounds of the small code in four states, 16 minutes on the current netlist
+# Rounds of the small code in four states, 968 s on the netlists before the lane borders
 GATE_FOUR_STATE_CODE ?= surface3
 tool-gate-rounds-four-state: tool-gate-inputs
 	@run=$(GATE_DIR)/$(GATE_MODULE).$(GATE_FOUR_STATE_CODE).four_state; \
