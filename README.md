@@ -293,7 +293,7 @@ test module names the model of each of its tests.
 | Synthesized layout build (the lane block's netlist, 497,282 cells, for both lanes and the top's, 381,841, as `make pnr` synthesizes them), reset from unknown state in the simulator with the kit's cell models, four states | every control output known after reset | no control output unknown at the end of 16 reset cycles or in any of the 8 cycles after it, 89 s | `make gate-sim` (`test_reset_from_x`) |
 | Synthesized layout build, decoded rounds with BP of the 400-qubit code hgp16, three at `W = 1` and three patterns at `W = 2` in two rounds each (the second pattern with BP off), compiled two-state model of the netlists with the kit's cell models, every flop drawn at random before reset | bit for bit with the model | 9 rounds checked, 0 mismatches, 28,398 cycles in 101 s of simulation after a model build of 121 s with a peak of 9.1 GB | `make gate-sim` (`test_gate_rounds`, hgp16) |
 | Synthesized layout build, the same rounds of the 13-qubit code surface3, compiled two-state model | bit for bit with the model | 9 rounds checked, 0 mismatches, 3,125 cycles in 13 s of simulation | `make gate-sim` (`test_gate_rounds`, surface3) |
-| Synthesized layout build, three decoded rounds of surface3, four states | bit for bit with the model | on the netlists before the lane borders: 3 rounds checked, 0 mismatches, in 2,780 cycles, 968 s in all; not run on the current netlists, where the simulator passed 13.4 GB and was stopped (see Known issues) | `make gate-sim-four-state` |
+| Synthesized layout build, the same rounds of surface3 in four states | bit for bit with the model | 9 rounds checked, 0 mismatches, 3,124 cycles in 1,817 s of simulation (about 1.7 cycles per second), 1,854 s in all with a peak of 17.6 GB while compiling and 8.7 GB while simulating | `make gate-sim-four-state` |
 | CI time, `.ci/run` in a clean clone with an empty HOME | 90 minutes on two cores, about 30 on eight | 2,043 s (34 minutes) on eight cores shared with two layouts, an equivalence check and full-size simulations, every target passed (583 tests); a two-core run of this tree was not made, and the last one, before the lane borders, took 2,063 s; targets in the verification plan, Measured CI time | `.ci/run` |
 | Line and branch coverage of the shipped RTL over the CI tests, unit benches and top level | 90% of lines and of branches, every cover point hit | 2,174 of 2,216 lines (98.1%) and 1,030 of 1,040 branches (99.0%), with the exclusions and their reasons in `dv/cover/exclusions.tsv`; 40 of 40 cover points hit, `cp_bp_off_by_register` in the BP unit testbench only; the full-size models are not instrumented | `make coverage` (after `make test`, 583 tests passed) |
 | Formal proofs in CI (`make formal`, 14 tasks) | proved, depth stated, every cover reached | SPEC-INV-1 on the tracker, the readout toggle queue and the hash set (no generator twice, no bucket past four, forwarded rows) proved without a bound; collector exactly once bounded to 13 cycles at two generators, with its first dispatching epoch (step 10) and first sweep fallback (step 12) inside the bound; output order bounded to 12 cycles; a commit toggles exactly its subset's frame bits and covered checks, with the tracker, proved without a bound; the selector names the best entry since the last clear, bounded to 8 cycles; every cover reached within its proof's depth; the lane's invariants by parts (below); all 14 tasks passed on the current RTL in CI's run (195 s on eight loaded cores) | `make formal` |
@@ -308,8 +308,9 @@ and register, and on the current RTL it lists none. The rows of the units
 alone give the estimate.
 
 The gate-level rows of the current netlists were taken by
-`make tool-gate-model tool-gate-rounds` and `make tool-gate-reset`, the
-steps of `make gate-sim` after its own synthesis, on the netlists that
+`make tool-gate-model tool-gate-rounds`, `make tool-gate-reset` and
+`make tool-gate-rounds-four-state`, the steps of `make gate-sim` and
+`make gate-sim-four-state` after the synthesis of `make gate-sim`, on the netlists that
 `make pnr` synthesized, which are the same file for file.
 
 ## Layout
@@ -579,7 +580,7 @@ each must fail with, so that `make test` counts them apart from new failures.
 | Full build meets the clock with little margin (`make synth`) | Two runs on the current RTL list no endpoint with negative slack (worst +43.4 ps) and meet the estimate by 2 ps. Unrelated changes have moved paths across the clock before: the border registers, which touched no collector logic, put 14 collector endpoints at up to -64.0 ps until the collector's two cuts, and a trial of the hash-set fix that also duplicated `lane_kept_reg` put 133 endpoints at up to -47.3 ps in the syndrome ingest, the table loader and the dispatch window, none of which it touched |
 | A buffered round starts 4 cycles after the lanes finish | The lanes' idle flags cross the border before the next start does, so a round waiting in the round buffer starts 4 cycles after both lanes are done, where it started in the same cycle before the borders (SPEC-RND-9). No target is affected: use case 2 streams at 533 cycles with no overrun, and use case 1 sends each round after the last status |
 | Unit layouts not taken on the current RTL | `make pnr-unit` was not run on the current RTL, and the figures of release 1.0 were taken out (see Layout, Unit by unit) |
-| Gate-level rounds of the 400-qubit code in two states only | The rounds tests of `make gate-sim` run on a compiled two-state model of the netlists, so an unknown value that reaches an output during a round cannot show there. The reset check and `make gate-sim-four-state`, the 13-qubit rounds, run in four states. The reset check passed on the current netlists, but `make gate-sim-four-state` was last run on the netlists before the lane borders: on the current netlists its simulator grew past 13.4 GB in two minutes, beside a layout on the same machine, and was stopped. The four-state simulator took about 2.9 cycles per second on the earlier netlist, so the 400-qubit rounds (28,398 cycles with those at `W = 2`) would take about 2.7 hours in it and were not run |
+| Gate-level rounds of the 400-qubit code in two states only | The rounds tests of `make gate-sim` run on a compiled two-state model of the netlists, so an unknown value that reaches an output during a round cannot show there. The reset check and `make gate-sim-four-state`, the 13-qubit rounds, run in four states. Both passed on the current netlists. The four-state simulator ran the 13-qubit rounds at about 1.7 cycles per second, so the 400-qubit rounds (28,398 cycles with those at `W = 2`) would take about 4.6 hours in it and were not run |
 | Lane proof of SPEC-INV-2 and SPEC-INV-3 narrowed | The lane proof by parts holds the second commit and the rescore after it (80 cycles) only for one round from reset, with at most one fill or held-back lane of the hash set or one stretch of short output room, never both. With every input free it reaches 27 cycles, which hold the first selection but no commit. Either choice left free in every cycle made each step cost about twice the one before. The proof rests on the rules of the scoring engine and selector, which their own proofs show on the real units, is on one fixed code, and uses the hash-set stand-in, whose rules the unbounded hash set proof shows the real set keeps. |
 | Readout toggle queue proof rests on an assumption | The proof that the twelve-entry queue never overflows assumes that at most ten toggles reach it after the last cycle in which it showed room (six from the lane's handling of seeds and commits, four for the border's round trip), which is read from the lane and the border and is not proved on the lane. A bound assertion checks the queue in every test |
 | Output FIFO and toggle queue depths not powers of two | The output FIFOs hold 36 beats and the readout toggle queues 12, so their read pointers have unused values (up to 63 and 15). The pointers wrap at the last entry and reset to zero, so no read passes the end after reset, but the equivalence reference warns that such a read would give an unknown value, and a fault that corrupted a pointer would read past the array rather than wrap |
