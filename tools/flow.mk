@@ -310,7 +310,7 @@ tool-gate-rounds:
 	done; \
 	echo "gate-sim: rounds on $(words $(GATE_CODES)) codes, $$failed failed"; test $$failed -eq 0
 
-# Rounds of the small code in four states, 968 s on the netlists before the lane borders
+# Rounds of the small code in four states, 1,854 s on the current netlists
 GATE_FOUR_STATE_CODE ?= surface3
 tool-gate-rounds-four-state: tool-gate-inputs
 	@run=$(GATE_DIR)/$(GATE_MODULE).$(GATE_FOUR_STATE_CODE).four_state; \
