@@ -444,9 +444,54 @@ more than twice the CPU time.
 Measured CI time
 ~~~~~~~~~~~~~~~~
 
-``.ci/run`` was run on the present tree (commit 97b7fcf, whose later commits
-change only documents, layout settings and the tools notes) in a clean
-clone with an empty HOME and a cold ccache, on an eight-core machine that
+On the window release, ``.ci/run`` was run twice on two cores of the
+eight-core machine, each in a clean clone with an empty HOME and a cold
+ccache (``env -i PATH=$PATH HOME=<empty> taskset -c <two cores>
+.ci/run``). The machine ran layouts, full-size simulations, a full formal
+run and the other CI run beside them, with a load average of 7 to 8, so
+both runs are slower than on an idle machine.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 30 30
+
+   * - Target
+     - Two cores, commit b33e159 (s)
+     - Two cores, commit 0d28b04 (s)
+   * - ``make lint``
+     - 144
+     - 124
+   * - ``make test``
+     - 3,302, failed
+     - 3,324
+   * - ``make elab``
+     - 17
+     - 12
+   * - ``make coverage``
+     - skipped
+     - 2
+   * - ``make formal``
+     - 478
+     - 486
+   * - ``make mutants-ci``
+     - 1,692
+     - not ended
+   * - ``.ci/run`` in all
+     - 5,637, failed
+     - not ended
+
+In the run of b33e159, ``make test`` passed 659 tests and failed
+``top_sim``: the team simulator (``tools/``) rejected the lane link
+checker's sequences in an expression, which 0d28b04 replaced with plain
+flags. ``make coverage`` was therefore skipped. ``make mutants-ci`` settled
+all 63 rows (57 killed, 5 proved equivalent, M46 waived) in 1,692 s of its
+1,800 s budget. The run of 0d28b04 passed its first five targets, with 665 tests, coverage 98.1% of lines and 99.1% of branches and 46 of 46 cover points, and 14 formal tasks; its mutant step had not ended when this table was last changed.
+
+No eight-core run was made on the window release. The earlier runs below
+give the eight-core figures of the tree before the window.
+
+Before the window, ``.ci/run`` was run on the tree of commit 97b7fcf in a
+clean clone with an empty HOME and a cold ccache, on an eight-core machine that
 also ran two layouts, an equivalence check and full-size simulations, so
 its times are longer than on an idle machine. Every target passed: 583
 tests, coverage 98.1% of lines and 99.0% of branches with 40 of 40 cover
@@ -462,7 +507,7 @@ tests and the window model's tests add about 180 s of one core's time to
 
    * - Target
      - Two cores, before the lane borders (s)
-     - Eight cores, loaded, present tree (s)
+     - Eight cores, loaded, commit 97b7fcf (s)
    * - ``make lint``
      - 86
      - 101

@@ -91,7 +91,7 @@ top-level parameters of each. The testbench's `bp` configuration is the
 layout build, and its `test` configuration (512 qubits, two engines, no BP
 or readout) serves the short top-level tests.
 
-## Release 1.0 and the current RTL
+## Releases
 
 Release 1.0 had every feature above in all three builds but the lane
 borders. Since then the table write buses are registered again in each lane
@@ -103,7 +103,9 @@ the build's generators; each lane's `idle` flag comes from a register
 loaded with the next cycle's clean state; and the syndrome ingest takes the
 layout of the words after a frame's first from registers alone.
 
-The latest changes put registers at the lane borders, so that the whole
+### Lane borders
+
+The lane borders put registers between each lane and the shared units, so that the whole
 block can be laid out with each lane as a hard block:
 
 - Each lane is the block `bol_lane_border`, which registers every input and
@@ -131,6 +133,8 @@ block can be laid out with each lane as a hard block:
   found the status up to 13 cycles late with BP_RESERVE under 13, also on
   release 1.0's RTL.
 
+### Window decoding
+
 The latest feature is window decoding in two layers (Window decoding in
 the specification):
 
@@ -152,39 +156,48 @@ the specification):
   newer layer at either `W`, which failed fewer shots than the checks of
   score +1 in the window study, and its seed toggles both layers.
 
+The release closes with two changes that leave every cycle as it was:
+
+- The hash set looks up each lane in its taken and its kept rows side by
+  side and picks the outcome by the lane's flag, which took the last
+  failing path of the full build (14 endpoints of the Z lane's collector at
+  -10.5 ps) under the clock. A Yosys induction proof showed the new set
+  equal to the old one.
+- A bound checker on each lane link asserts that the lane and the shared
+  units only ever see the other side's value of the cycle before, in the
+  lane's first cycle out of reset as well (R24).
+
 Every earlier test runs at `W = 1` on the builds with the window, on a
 model that is the single-shot model bit for bit there. No data corruption
 or hang is known.
 
-The window was built on the border RTL, and most figures of that RTL were
-not taken again; the Measured results table says for each figure on which
-RTL it was taken. On the window RTL these were run: the window's top-level
-tests (`test_window`, `test_window_events`, `test_window_usecases`), `make synth` twice,
-`make synth-cells`, `make synth-units` and `make model-window`. Not run on the window RTL: `make pnr`, `make eq`,
-`make gate-sim-four-state`, `make pnr-unit` and `.ci/run` on the final tree
-(see Known issues). `.ci/run` passed on two cores in 4,772 s (663 tests,
-46 of 46 cover points) on the window RTL before the fourth mutant draw.
-`make test-bp-full`, `make test-case4-full` (2,000 of 2,000 equal),
-`make test-case3-full` (50 shots, no logical failure, parities equal),
-`make test-readout-196`, `make test-case1-check`, `make formal-full` and
-`make gate-sim` (rounds at `W = 1` and 2) passed on the window RTL with the
-same figures as before.
+### Runs on the final RTL
 
-On the border RTL before the window these were run: CI's six targets in a
-clean clone with an
-empty HOME, `make synth` twice, `make synth-units`,
-`make test-case1-check`, `make test-bp-full`, `make mutants-prove` (M21,
-M24 and M39 proved again, since the header that their proofs read
-changed), and the steps of `make pnr`, `make eq` and `make gate-sim` (see
-Layout and Measured results). `make test-case3-full` and
-`make test-readout-196` were run on the border RTL before the collector's
-two cuts and BP's reserve floor. Not run on the current RTL:
-`make test-case4-full`, `make synth-cells`, `make pnr-unit`,
-`make formal-full` beyond the 14 tasks of `make formal` and the
-four-generator collector proof (416 s), `make gate-sim-four-state`,
-`make model-figures` (the
-model's BP figures use a reserve of 300, which the reserve floor does not
-touch) and a two-core CI run.
+The final RTL is that of commit 97ecfa7. These were run on it, each in a
+clean clone or a build folder of its own:
+
+| Run | Result | Make target |
+|---|---|---|
+| CI's six targets, clean clone, empty HOME, cold compiler cache, two cores of the loaded machine | on commit b33e159: 5,637 s, `make test` failed on `top_sim` alone (659 passed), where the team simulator rejected the lane link checker's sequences, and `make coverage` was skipped; formal 478 s, mutants 1,692 s, both passed. The fix (0d28b04) passed `top_sim` and `test_reset`; on commit 0d28b04 (final), lint 124 s, `make test` 665 passed in 3,324 s, elab 12 s, coverage 2 s and formal 486 s passed, and its mutant step was still running when this row was last changed | `.ci/run` |
+| CI's six targets on all eight cores | not run on the window release (2,043 s on eight loaded cores before the window) | `.ci/run` |
+| Full build at the slow corner, twice | both runs identical: 2,649,066 cells, 394,399 registers, 518,002.6 um2, estimate +2 ps, no endpoint with negative slack in the whole-netlist timing (worst +43.4 ps) | `make synth` |
+| Cells by unit | 2,625,517 cells with the module borders kept (see Cells by unit) | `make synth-cells` |
+| Six units alone | engine +119 ps, selector +100, tracker +9, collector +18, BP +21, readout decoder +60, no endpoint with negative slack | `make synth-units` |
+| Use case 1, check seed set | 299 of 300 within 800 cycles, 99th percentile 727, maximum 824, none past 1,000, 300 of 300 equal; commit to commit mean 30.0 (X) and 31.8 (Z) | `make test-case1-check` |
+| Use case 1 with BP and the BP iteration, full build | 300 of 300 within 800 (99th percentile 338, maximum 460); 60-cycle iteration in both lanes | `make test-bp-full` |
+| Use case 4, all 2,000 patterns | 2,000 of 2,000 equal to the model, 3,443 lanes converged in BP early, 957 s | `make test-case4-full` |
+| Use case 3, 50 shots on the 1,600-qubit code | no logical failure and no nonzero residual syndrome in either lane, the parities of all 50 readouts equal to the model, readout latency mean 394.3 and maximum 441 cycles | `make test-case3-full` |
+| Readout of 196 operators | 4 parity beats per lane in each of two readouts (one realistic, one of random data), 5 rounds and 2 readouts equal to the model | `make test-readout-196` |
+| Every formal task | 25 tasks passed with every cover reached inside its depth, 2,804 s two at a time on two cores | `make formal-full` |
+| Layout of the layout build, lane block and top | both blocks routed with no DRC violation or unrouted net and no negative slack: lane 709,371 cells, setup +268.1 ps and hold +48.0 ps at WC, +921.7 and +5.1 ps at BC; top 578,550 cells, +251.3 and +38.1 ps at WC, +610.1 and +8.8 ps at BC; 4,531 s on two threads (see Layout) | `make pnr` |
+| Routed lane and top against their RTL | both equivalent in one command of 761 s, the lane in 557 s over 10,723 compare points and the top (lanes as black boxes) in 197 s with an x of the reference as don't care (see Known issues) | `make eq` |
+| Gate-level reset and rounds of the synthesized layout build | reset from unknown state passed; 9 rounds of hgp16 (3 at `W = 1`, 6 at `W = 2`) and 9 of surface3 equal to the model, on the netlists of `make pnr`, run by the steps after its synthesis | `make gate-sim` (its steps) |
+| Gate-level rounds in four states | 9 rounds of surface3 at `W = 1` and 2 equal to the model, 1,854 s | `make gate-sim-four-state` |
+
+The simulation figures equal those taken on the window RTL before the hash
+set's change. `make pnr-unit` and `make test-border-full` were not run on
+the final RTL. `make model-figures` and `make model-window` read no RTL, so
+their figures in Measured results still stand.
 
 ## Documents
 
@@ -266,13 +279,13 @@ test module names the model of each of its tests.
 | Use case 1 with BP, full build: rounds within 800 cycles, past 1,000, output | 99%, none, bit for bit | 300 of 300 within 800 (99th percentile 338, maximum 460), none past 1,000, 300 of 300 equal | `make test-bp-full` (`test_case1_with_bp`) |
 | BP iteration, 1,600-qubit code, both lanes | 60 cycles | 60 cycles in both lanes (49 beats, 8 of drain, 3 of overhead), three rounds | `make test-bp-full` (`test_iteration_length_hgp32`) |
 | Use case 2 (400-qubit code, 533-cycle period, output stalls) | no overrun, frame equal | 200 rounds at 533 cycles, no overrun, frame equal to the model | `make test` (`test_case2_streaming`) |
-| Use case 3, full BP build (1,600-qubit code, 0.5%, shots of four rounds, readouts of a random stabilizer plus the error) | parities equal to the model on every run, residuals checked with galois | 50 shots: no logical failure and no nonzero residual syndrome in either lane, the parities of all 50 readouts equal to the model's, 250 rounds and 50 readouts with no mismatch, 394.3 cycles on average and 441 at most from the readout's last beat to its last parity beat (9 more than before the lane borders); taken on the RTL before the collector's two cuts and BP's reserve floor, which leave every cycle of these rounds as it was at BP_RESERVE 300 | `make test-case3-full` |
+| Use case 3, full BP build (1,600-qubit code, 0.5%, shots of four rounds, readouts of a random stabilizer plus the error) | parities equal to the model on every run, residuals checked with galois | 50 shots: no logical failure and no nonzero residual syndrome in either lane, the parities of all 50 readouts equal to the model's, 250 rounds and 50 readouts with no mismatch, 394.3 cycles on average and 441 at most from the readout's last beat to its last parity beat (9 more than before the lane borders), on the final RTL | `make test-case3-full` |
 | Use case 3, bp build (400-qubit code, 0.5%, shots of four rounds, readouts of a random stabilizer plus the error) | parities equal to the model on every run, residuals checked with galois | two shots: no logical failure in either lane, the parities of both readouts equal to the model's, 205 cycles on average and 206 at most from the readout's last beat to its last parity beat | `make test` (`test_case3_logical_outcomes`) |
-| Readout of the 1,666-qubit product of a (3,5)-regular code, 196 operators per lane | every parity beat returned | 4 parity beats per lane in each of two readouts (one realistic, one of random data), 5 rounds and 2 readouts equal to the model, on the border RTL before the collector's two cuts and BP's reserve floor | `make test-readout-196` |
+| Readout of the 1,666-qubit product of a (3,5)-regular code, 196 operators per lane | every parity beat returned | 4 parity beats per lane in each of two readouts (one realistic, one of random data), 5 rounds and 2 readouts equal to the model, on the final RTL | `make test-readout-196` |
 | Readout walk, last readout beat taken to the decode start at the lanes | `n/8` cycles | `ceil(n/8) + 11` whatever the data (211 cycles on the 1,600-qubit code): one cycle to apply the frame, 4 for the rows' trip across the lane border and back, 2 for the start's trip into the lanes | `make test` (`test_readout` tests, scoreboard) |
 | Rounds at the 533-cycle period after a readout and the stated gap (layout build, READOUT_LIMIT 1,200) | no overrun, no deadline stop | no overrun and no deadline stop, output equal to the model | `make test` (`test_rounds_after_readout_gap`) |
 | Rounds at the 533-cycle period after a readout and the stated gap of 8,017 cycles (layout build, READOUT_LIMIT at its reset value of 8,000) | no overrun, no deadline stop | no overrun and no deadline stop in 24 rounds after two readouts, output equal to the model | `make test` (`test_rounds_after_readout_gap_at_reset_limit`) |
-| Use case 4, RTL against the bit-accurate model (400-qubit code, 2%) | bit for bit | 2,000 of 2,000 patterns equal, no deadline stop, 3,443 lanes converged in BP before the iteration limit, on the RTL before the lane borders (not run again); 100 patterns equal on the current RTL in CI | `make test-case4-full`, `make test` (`test_case4_bp_matches_model`) |
+| Use case 4, RTL against the bit-accurate model (400-qubit code, 2%) | bit for bit | 2,000 of 2,000 patterns equal, no deadline stop, 3,443 lanes converged in BP before the iteration limit, on the final RTL (957 s of simulation); 100 patterns equal in CI | `make test-case4-full`, `make test` (`test_case4_bp_matches_model`) |
 | Use case 4, bit-accurate BP+SSF failures against floating-point BP+SSF | at most 1.1 times | tuning seeds (400): X lane 237 against 221 (1.07), Z lane 231 against 219 (1.05); check seeds (4001), which took no part in choosing BP_PRIOR: X lane 253 against 243 (1.04), Z lane 204 against 198 (1.03) | `make model-figures` |
 | Use case 5, smaller code after a larger one (lean build) | no stale entry or frame bit | 50 rounds of the 400-qubit code after the 1,600-qubit code equal to a fresh model, zero round answered in 12 cycles | `make test` (`test_case5_reload`) |
 | BP convergence within 8 iterations, use case 1 noise (model) | none stated | tuning seed (1600): 599 of 600 lane rounds; check seed (16001): 600 of 600; projected 99th percentile of use case 1 with BP 220 cycles for both | `make model-figures` |
@@ -289,15 +302,15 @@ test module names the model of each of its tests.
 | Collector alone (1,024 generators, four engines), slow corner | no negative slack | +18 ps (estimate), 73,717 cells, no endpoint with negative slack in the whole-netlist timing (worst +46.6 ps, against +20.2 ps before the hash-set lookup was split) | `make synth-units` |
 | BP pre-decoder alone (2,048 qubits), slow corner | no negative slack | +21 ps (estimate), 488,666 cells, no endpoint with negative slack in the whole-netlist timing | `make synth-units` |
 | Readout decoder alone (2,048 qubits, 256 operators), slow corner | no negative slack | +60 ps (estimate), 357,245 cells, no endpoint with negative slack in the whole-netlist timing (35 endpoints at up to -64.8 ps before the toggle queue planned its drain at the push) | `make synth-units` |
-| Mutant table (42 one-line faults, deliberate test bugs on copies of the RTL) | every row killed, or proved equivalent, at most two waived | 38 killed, 3 proved equivalent (M21, M24 and M39, proved again on the current RTL by `make mutants-prove` in 1,544, 884 and 921 s), 1 waived (M46), none survived or undecided; 526 s on eight loaded cores | `make mutants-ci` |
+| Mutant table (63 one-line faults, deliberate test bugs on copies of the RTL) | every row killed, or proved equivalent, at most two waived | 57 killed, 5 proved equivalent (M21, M24, M39, M48 and M52, M39 proved again after the hash set's change in 1,645 s), 1 waived (M46), none survived or undecided; M63 to M67 are killed by the lane link checker; 1,692 s of the 1,800 s budget on two loaded cores (commit b33e159) | `make mutants-ci` |
 | Synthesized layout build (the lane block's netlist, 497,282 cells, for both lanes and the top's, 381,841, as `make pnr` synthesizes them), reset from unknown state in the simulator with the kit's cell models, four states | every control output known after reset | no control output unknown at the end of 16 reset cycles or in any of the 8 cycles after it, 89 s | `make gate-sim` (`test_reset_from_x`) |
 | Synthesized layout build, decoded rounds with BP of the 400-qubit code hgp16, three at `W = 1` and three patterns at `W = 2` in two rounds each (the second pattern with BP off), compiled two-state model of the netlists with the kit's cell models, every flop drawn at random before reset | bit for bit with the model | 9 rounds checked, 0 mismatches, 28,398 cycles in 101 s of simulation after a model build of 121 s with a peak of 9.1 GB | `make gate-sim` (`test_gate_rounds`, hgp16) |
 | Synthesized layout build, the same rounds of the 13-qubit code surface3, compiled two-state model | bit for bit with the model | 9 rounds checked, 0 mismatches, 3,125 cycles in 13 s of simulation | `make gate-sim` (`test_gate_rounds`, surface3) |
 | Synthesized layout build, the same rounds of surface3 in four states | bit for bit with the model | 9 rounds checked, 0 mismatches, 3,124 cycles in 1,817 s of simulation (about 1.7 cycles per second), 1,854 s in all with a peak of 17.6 GB while compiling and 8.7 GB while simulating | `make gate-sim-four-state` |
 | CI time, `.ci/run` in a clean clone with an empty HOME | 90 minutes on two cores, about 30 on eight | 2,043 s (34 minutes) on eight cores shared with two layouts, an equivalence check and full-size simulations, every target passed (583 tests); a two-core run of this tree was not made, and the last one, before the lane borders, took 2,063 s; targets in the verification plan, Measured CI time | `.ci/run` |
-| Line and branch coverage of the shipped RTL over the CI tests, unit benches and top level | 90% of lines and of branches, every cover point hit | 2,174 of 2,216 lines (98.1%) and 1,030 of 1,040 branches (99.0%), with the exclusions and their reasons in `dv/cover/exclusions.tsv`; 40 of 40 cover points hit, `cp_bp_off_by_register` in the BP unit testbench only; the full-size models are not instrumented | `make coverage` (after `make test`, 583 tests passed) |
-| Formal proofs in CI (`make formal`, 14 tasks) | proved, depth stated, every cover reached | SPEC-INV-1 on the tracker, the readout toggle queue and the hash set (no generator twice, no bucket past four, forwarded rows) proved without a bound; collector exactly once bounded to 13 cycles at two generators, with its first dispatching epoch (step 10) and first sweep fallback (step 12) inside the bound; output order bounded to 12 cycles; a commit toggles exactly its subset's frame bits and covered checks, with the tracker, proved without a bound; the selector names the best entry since the last clear, bounded to 8 cycles; every cover reached within its proof's depth; the lane's invariants by parts (below); all 14 tasks passed on the current RTL in CI's run (195 s on eight loaded cores) | `make formal` |
-| Scoring engine's best subset, rank and gain for any weight-4 adjacency entry (16 checks) | proved, depth stated | proved without a bound (k-induction, depth 8), 637 s; the selector on two generators bounded to 10 cycles, 110 s; both on the RTL before the lane borders; the four-generator collector proof passes its 13 cycles on the current RTL (Bitwuzla, 416 s) | `make formal-full` |
+| Line and branch coverage of the shipped RTL over the CI tests, unit benches and top level | 90% of lines and of branches, every cover point hit | on the final RTL, 2,229 of 2,272 lines (98.1%) and 1,060 of 1,070 branches (99.1%), with the exclusions and their reasons in `dv/cover/exclusions.tsv`; 46 of 46 cover points hit, `cp_bp_off_by_register` in the BP unit testbench only; the full-size models are not instrumented | `make coverage` (after `make test`, 665 tests passed, commit 0d28b04) |
+| Formal proofs in CI (`make formal`, 14 tasks) | proved, depth stated, every cover reached | SPEC-INV-1 on the tracker with its count of checks of score +1, the readout toggle queue and the hash set (no generator twice, no bucket past four, forwarded rows) proved without a bound; collector exactly once bounded to 13 cycles at two generators, with its first dispatching epoch (step 10) and first sweep fallback (step 12) inside the bound; output order bounded to 12 cycles; a commit toggles exactly its subset's frame bits and covered checks, with the tracker, proved without a bound; the selector names the best entry since the last clear, bounded to 8 cycles; every cover reached within its proof's depth; the lane's invariants by parts (below); all 14 tasks passed in CI's run on the final RTL (478 s on two loaded cores, commit b33e159) | `make formal` |
+| Scoring engine's best subset, rank and gain for any weight-4 adjacency entry (16 checks) | proved, depth stated | proved without a bound (k-induction, depth 8), 679 s; the selector on two generators bounded to 10 cycles, 184 s; the four-generator collector proof passes its 13 cycles (388 s); all in one run of every task on the final RTL, 2,804 s on two cores | `make formal-full` |
 | Lane invariants and progress by parts (one six-qubit CSS code with weight-4 generators, one engine; the scoring engine, selector and hash set replaced by stand-ins that keep the rules of their own proofs) | proved, depth stated | no assertion fails to 80 cycles in one round from reset with one fill or held-back lane of the hash set (102 s) or with one stretch of short output room (578 s), and to 27 cycles with every input free (51 s), the lane's registered `idle` flag equal to its clean state among the assertions; the covers reach a deadline stop (step 6), a sweep fallback (12), the first selection (22), the first commit (31), the second commit (56) and the selection after it (70) in 348 s; with the real engine and selector a guided round reaches the commits at steps 32 and 56 and the selection after the second at 70 (244 s) | `make formal` (`parts_prove`, `parts_free_prove`), `make formal-full` |
 
 The clock result of the full build is the timing of the whole netlist
@@ -574,6 +587,7 @@ each must fail with, so that `make test` counts them apart from new failures.
 | Item | Reason |
 |---|---|
 | Top's equivalence check takes an x of the reference as don't care | `make eq` proves the routed top with every x of its reference free to take any value, because with the checker's stricter default it ended with no answer after 40 minutes and a two-hour run was stopped unfinished. The x comes from reads of the output FIFOs (36 entries) and the readout toggle queues (12) past their last entry, so the check does not show that such a read never happens; the pointers' wrap and the bound assertions in simulation do. The routed lane is proved with the stricter default |
+| CI not timed on eight cores for the window release | `.ci/run` on the final tree was run on two cores of a loaded eight-core machine only (see Measured results). The last eight-core figure, 2,043 s on a loaded machine, is from the tree before the window, whose CI ran 583 tests against 665 now |
 | Lane proof at `W = 2` bounded and outside CI | The lane proof by parts at `W = 2` passes 80 cycles for one round from reset with one hash set event (both commits and the selection after them) and 27 cycles with every input free, in `make formal-full` only (25 tasks passed, 2,424 s on three jobs). The tracker's count of checks with score +1 is proved without a bound on the tracker alone (`MAX_QUBITS` 8, `MAX_GENS` 4, `make formal`) |
 | Window streaming runs close to the round period | In `test_window_streaming` (layout build, `p = 0.1%` circuit-level noise, BP on) BP runs all 8 iterations in most rounds, so rounds under output stalls take about 630 cycles on average against the 533-cycle period and the probe rounds at the end of a shot start 130 to 230 cycles late. No round overruns, but BP's reserve cuts 46 to 57 rounds and the deadline stops a few, so the test compares the frame with the model's uncut decode only in shots with no cut; every beat is still compared with the model that follows the cuts. At `W = 1` the same noise gives the same BP load |
 | Window engine area | The -1 bits need sixteen more 1,024:1 gather multiplexers per engine, so the engine alone grew from 40,770 to 48,753 cells (+21% area) at full size (`make synth-units`) |
