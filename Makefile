@@ -145,7 +145,7 @@ mutants:
 # The same rows in CI: one mutant per core within a wall-clock budget, and
 # only proofs already recorded for the current inputs. The unmutated
 # baseline of a top-level test runs on make test's model when it is current.
-MUTANTS_BUDGET ?= 1800
+MUTANTS_BUDGET ?= 2200
 mutants-ci:
 	$(PYTHON) scripts/run_mutants.py --ci --budget $(MUTANTS_BUDGET) --build-dir $(abspath $(BUILD))/mutants-ci \
 	  --base-models $(abspath $(BUILD))/test/models

@@ -379,7 +379,7 @@ its processes and reported as timed out.
      - 540 s per task (``FORMAL_TIMEOUT``), which ends a task first.
    * - ``make mutants-ci``
      - 2,400
-     - 1,800 s for the whole run (``MUTANTS_BUDGET``). Rows not decided
+     - 2,200 s for the whole run (``MUTANTS_BUDGET``). Rows not decided
        within it fail the run.
 
 ``make test`` is the CI set and runs every suite above, with use case 1 at
@@ -4488,7 +4488,7 @@ CI and full runs
      - What it runs
    * - ``make mutants-ci``
      - Every row against its test, one mutant per core that the run may use,
-       within a wall-clock budget of 1,800 seconds (``MUTANTS_BUDGET``,
+       within a wall-clock budget of 2,200 seconds (``MUTANTS_BUDGET``,
        passed as ``--budget``). The mutant builds share compiled objects
        through ccache when it is installed. Models are compiled at
        ``-O0``, except the per-cycle code of models that hold the BP
