@@ -475,17 +475,29 @@ both runs are slower than on an idle machine.
      - 486
    * - ``make mutants-ci``
      - 1,692
-     - not ended
+     - 1,829, failed
    * - ``.ci/run`` in all
      - 5,637, failed
-     - not ended
+     - 5,780, failed
 
 In the run of b33e159, ``make test`` passed 659 tests and failed
 ``top_sim``: the team simulator (``tools/``) rejected the lane link
 checker's sequences in an expression, which 0d28b04 replaced with plain
 flags. ``make coverage`` was therefore skipped. ``make mutants-ci`` settled
 all 63 rows (57 killed, 5 proved equivalent, M46 waived) in 1,692 s of its
-1,800 s budget. The run of 0d28b04 passed its first five targets, with 665 tests, coverage 98.1% of lines and 99.1% of branches and 46 of 46 cover points, and 14 formal tasks; its mutant step had not ended when this table was last changed.
+1,800 s budget. The run of 0d28b04 passed its first five targets, with 665 tests,
+coverage 98.1% of lines and 99.1% of branches and 46 of 46 cover points,
+and 14 formal tasks. Its ``make mutants-ci`` spent the 1,800 s budget of
+that commit with 62 rows decided (57 killed, 4 equivalent by their
+recorded proofs, M46 waived); M39's test, which runs before its recorded
+proof is read, was cut at the budget and left it undecided, so the run
+failed after 5,780 s (96 minutes). The budget is now 2,200 s (commit
+d1abbc0). Both two-core runs thus took longer than the 90 minutes that CI
+may take on two cores, on a machine loaded by layouts, the four-state
+gate-level run, a full formal run and each other. ``make mutants-ci`` was then run again alone in the same clone at d1abbc0
+on two cores of the machine once the other runs had ended, with the
+compiler cache that the failed run had filled, and passed all 63 rows in
+899 s (57 killed, 5 equivalent by their recorded proofs, M46 waived).
 
 No eight-core run was made on the window release. The earlier runs below
 give the eight-core figures of the tree before the window.

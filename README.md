@@ -178,7 +178,7 @@ clean clone or a build folder of its own:
 
 | Run | Result | Make target |
 |---|---|---|
-| CI's six targets, clean clone, empty HOME, cold compiler cache, two cores of the loaded machine | on commit b33e159: 5,637 s, `make test` failed on `top_sim` alone (659 passed), where the team simulator rejected the lane link checker's sequences, and `make coverage` was skipped; formal 478 s, mutants 1,692 s, both passed. The fix (0d28b04) passed `top_sim` and `test_reset`; on commit 0d28b04 (final), lint 124 s, `make test` 665 passed in 3,324 s, elab 12 s, coverage 2 s and formal 486 s passed, and its mutant step was still running when this row was last changed | `.ci/run` |
+| CI's six targets, clean clone, empty HOME, cold compiler cache, two cores of the loaded machine | on commit 0d28b04 (final): lint, `make test` (665 passed, 3,324 s), elab, coverage and formal (486 s) passed; `make mutants-ci` spent its 1,800 s budget before M39's test ended and failed, 5,780 s in all. On commit b33e159 `make mutants-ci` passed all 63 rows in 1,692 s and `make test` failed on `top_sim` alone (fixed by 0d28b04). The budget is now 2,200 s, and `make mutants-ci` run again alone on the final tree (commit d1abbc0) on two cores of the then quiet machine, with the compiler cache of that run, passed all 63 rows in 899 s (57 killed, 5 proved equivalent, M46 waived) | `.ci/run` and `make mutants-ci` |
 | CI's six targets on all eight cores | not run on the window release (2,043 s on eight loaded cores before the window) | `.ci/run` |
 | Full build at the slow corner, twice | both runs identical: 2,649,066 cells, 394,399 registers, 518,002.6 um2, estimate +2 ps, no endpoint with negative slack in the whole-netlist timing (worst +43.4 ps) | `make synth` |
 | Cells by unit | 2,625,517 cells with the module borders kept (see Cells by unit) | `make synth-cells` |
@@ -307,7 +307,7 @@ test module names the model of each of its tests.
 | Synthesized layout build, decoded rounds with BP of the 400-qubit code hgp16, three at `W = 1` and three patterns at `W = 2` in two rounds each (the second pattern with BP off), compiled two-state model of the netlists with the kit's cell models, every flop drawn at random before reset | bit for bit with the model | 9 rounds checked, 0 mismatches, 28,398 cycles in 101 s of simulation after a model build of 121 s with a peak of 9.1 GB | `make gate-sim` (`test_gate_rounds`, hgp16) |
 | Synthesized layout build, the same rounds of the 13-qubit code surface3, compiled two-state model | bit for bit with the model | 9 rounds checked, 0 mismatches, 3,125 cycles in 13 s of simulation | `make gate-sim` (`test_gate_rounds`, surface3) |
 | Synthesized layout build, the same rounds of surface3 in four states | bit for bit with the model | 9 rounds checked, 0 mismatches, 3,124 cycles in 1,817 s of simulation (about 1.7 cycles per second), 1,854 s in all with a peak of 17.6 GB while compiling and 8.7 GB while simulating | `make gate-sim-four-state` |
-| CI time, `.ci/run` in a clean clone with an empty HOME | 90 minutes on two cores, about 30 on eight | 2,043 s (34 minutes) on eight cores shared with two layouts, an equivalence check and full-size simulations, every target passed (583 tests); a two-core run of this tree was not made, and the last one, before the lane borders, took 2,063 s; targets in the verification plan, Measured CI time | `.ci/run` |
+| CI time, `.ci/run` in a clean clone with an empty HOME | 90 minutes on two cores, about 30 on eight | missed on a loaded machine: final RTL (commit 0d28b04) 5,780 s (96 minutes) on two cores of an eight-core machine loaded by layouts and full-size runs, failed at the mutant budget; commit b33e159 5,637 s; no eight-core run of the window release; targets in the verification plan, Measured CI time | `.ci/run` |
 | Line and branch coverage of the shipped RTL over the CI tests, unit benches and top level | 90% of lines and of branches, every cover point hit | on the final RTL, 2,229 of 2,272 lines (98.1%) and 1,060 of 1,070 branches (99.1%), with the exclusions and their reasons in `dv/cover/exclusions.tsv`; 46 of 46 cover points hit, `cp_bp_off_by_register` in the BP unit testbench only; the full-size models are not instrumented | `make coverage` (after `make test`, 665 tests passed, commit 0d28b04) |
 | Formal proofs in CI (`make formal`, 14 tasks) | proved, depth stated, every cover reached | SPEC-INV-1 on the tracker with its count of checks of score +1, the readout toggle queue and the hash set (no generator twice, no bucket past four, forwarded rows) proved without a bound; collector exactly once bounded to 13 cycles at two generators, with its first dispatching epoch (step 10) and first sweep fallback (step 12) inside the bound; output order bounded to 12 cycles; a commit toggles exactly its subset's frame bits and covered checks, with the tracker, proved without a bound; the selector names the best entry since the last clear, bounded to 8 cycles; every cover reached within its proof's depth; the lane's invariants by parts (below); all 14 tasks passed in CI's run on the final RTL (478 s on two loaded cores, commit b33e159) | `make formal` |
 | Scoring engine's best subset, rank and gain for any weight-4 adjacency entry (16 checks) | proved, depth stated | proved without a bound (k-induction, depth 8), 679 s; the selector on two generators bounded to 10 cycles, 184 s; the four-generator collector proof passes its 13 cycles (388 s); all in one run of every task on the final RTL, 2,804 s on two cores | `make formal-full` |
@@ -587,6 +587,7 @@ each must fail with, so that `make test` counts them apart from new failures.
 | Item | Reason |
 |---|---|
 | Top's equivalence check takes an x of the reference as don't care | `make eq` proves the routed top with every x of its reference free to take any value, because with the checker's stricter default it ended with no answer after 40 minutes and a two-hour run was stopped unfinished. The x comes from reads of the output FIFOs (36 entries) and the readout toggle queues (12) past their last entry, so the check does not show that such a read never happens; the pointers' wrap and the bound assertions in simulation do. The routed lane is proved with the stricter default |
+| CI over 90 minutes on two loaded cores | Both two-core runs of the window release took longer than 90 minutes (5,637 s and 5,780 s) on a machine that also ran layouts, a four-state gate-level run, a full formal run and the other CI run. `make test` took 3,302 and 3,324 s of them and `make mutants-ci` up to its budget, which the five lane link rows, each building the top level, raised by about 500 s. The last run failed when `make mutants-ci` spent its 1,800 s budget; the budget is now 2,200 s. No run on two quiet cores was made |
 | CI not timed on eight cores for the window release | `.ci/run` on the final tree was run on two cores of a loaded eight-core machine only (see Measured results). The last eight-core figure, 2,043 s on a loaded machine, is from the tree before the window, whose CI ran 583 tests against 665 now |
 | Lane proof at `W = 2` bounded and outside CI | The lane proof by parts at `W = 2` passes 80 cycles for one round from reset with one hash set event (both commits and the selection after them) and 27 cycles with every input free, in `make formal-full` only (25 tasks passed, 2,424 s on three jobs). The tracker's count of checks with score +1 is proved without a bound on the tracker alone (`MAX_QUBITS` 8, `MAX_GENS` 4, `make formal`) |
 | Window streaming runs close to the round period | In `test_window_streaming` (layout build, `p = 0.1%` circuit-level noise, BP on) BP runs all 8 iterations in most rounds, so rounds under output stalls take about 630 cycles on average against the 533-cycle period and the probe rounds at the end of a shot start 130 to 230 cycles late. No round overruns, but BP's reserve cuts 46 to 57 rounds and the deadline stops a few, so the test compares the frame with the model's uncut decode only in shots with no cut; every beat is still compared with the model that follows the cuts. At `W = 1` the same noise gives the same BP load |
