@@ -12,18 +12,21 @@ LINT_WAIVERS := rtl/bol_lint.vlt
 # The lean list leaves the BP and readout files out, which is enough while
 # HAS_BP and HAS_READOUT are 0. The shipped builds keep the default
 # HAS_WINDOW of 1.
-BUILDS := lean layout full nowindow
+BUILDS := lean layout full nowindow nosoft
 PARAMS_lean := -GMAX_QUBITS=2048 -GMAX_GENS=1024 -GNUM_ENGINES=4
 PARAMS_layout := -GMAX_QUBITS=512 -GMAX_GENS=256 -GNUM_ENGINES=2 -GHAS_BP=1 -GHAS_READOUT=1 \
-  -GMAX_LOGICALS=64
+  -GMAX_LOGICALS=64 -GHAS_SOFT=1
 PARAMS_full := -GMAX_QUBITS=2048 -GMAX_GENS=1024 -GNUM_ENGINES=4 -GHAS_BP=1 -GHAS_READOUT=1 \
-  -GMAX_LOGICALS=256
+  -GMAX_LOGICALS=256 -GHAS_SOFT=1
 PARAMS_nowindow := $(PARAMS_layout) -GHAS_WINDOW=0
+PARAMS_nosoft := $(PARAMS_layout) -GHAS_SOFT=0
 LIST_lean := $(RTL_LIST)
 LIST_layout := $(FULL_LIST)
 LIST_full := $(FULL_LIST)
 LIST_nowindow := $(FULL_LIST)
-export PARAMS_lean PARAMS_layout PARAMS_full PARAMS_nowindow LIST_lean LIST_layout LIST_full LIST_nowindow
+LIST_nosoft := $(FULL_LIST)
+export PARAMS_lean PARAMS_layout PARAMS_full PARAMS_nowindow PARAMS_nosoft
+export LIST_lean LIST_layout LIST_full LIST_nowindow LIST_nosoft
 SYNTH_BUILD := full
 
 # Layout units

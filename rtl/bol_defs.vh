@@ -151,7 +151,9 @@ localparam integer BOL_PRM_BP_SCALE_LSB = 32;
 localparam integer BOL_PRM_BP_PRIOR_LSB = 36;
 localparam integer BOL_PRM_BP_RESERVE_LSB = 43;
 localparam integer BOL_PRM_READOUT_LIMIT_LSB = 59;
-localparam integer BOL_PARAMS_W = 75;
+localparam integer BOL_PRM_SOFT_BIT = 75;
+localparam integer BOL_PRM_LLR_LSB = 76;
+localparam integer BOL_PARAMS_W = 188;
 localparam integer BOL_BP_ITERS_W = 5;
 localparam integer BOL_BP_SCALE_W = 4;
 localparam integer BOL_BP_PRIOR_W = 7;
@@ -206,6 +208,15 @@ localparam [7:0] BOL_REG_READOUT_LIMIT_STOPS = 8'h68;
 localparam [7:0] BOL_REG_ERRORS = 8'h70;
 localparam [7:0] BOL_REG_IRQ_ENABLE = 8'h74;
 localparam [7:0] BOL_REG_WINDOW = 8'h78;
+localparam [7:0] BOL_REG_SOFT = 8'h7C;
+localparam [7:0] BOL_REG_LLR_SHADOW0 = 8'h80;
+localparam [7:0] BOL_REG_LLR_SHADOW1 = 8'h84;
+localparam [7:0] BOL_REG_LLR_SHADOW2 = 8'h88;
+localparam [7:0] BOL_REG_LLR_SHADOW3 = 8'h8C;
+localparam [7:0] BOL_REG_LLR_TABLE0 = 8'h90;
+localparam [7:0] BOL_REG_LLR_TABLE1 = 8'h94;
+localparam [7:0] BOL_REG_LLR_TABLE2 = 8'h98;
+localparam [7:0] BOL_REG_LLR_TABLE3 = 8'h9C;
 
 localparam [31:0] BOL_BUILD_ID = 32'h424F_4C01;
 
@@ -224,6 +235,7 @@ localparam integer BOL_CTL_LOAD_REQUEST = 0;
 localparam integer BOL_CTL_LOAD_COMMIT = 1;
 localparam integer BOL_CTL_FRAME_CLEAR = 2;
 localparam integer BOL_CTL_COUNTER_CLEAR = 3;
+localparam integer BOL_CTL_LLR_APPLY = 4;
 
 // STATUS bits
 localparam integer BOL_STS_LOAD_PENDING = 0;
@@ -242,6 +254,20 @@ localparam integer BOL_WINDOW_W = 2;
 localparam integer BOL_WINDOW_EFFECTIVE_LSB = 16;
 localparam [1:0] BOL_WINDOW_SINGLE = 2'd1;
 localparam [1:0] BOL_WINDOW_TWO_LAYERS = 2'd2;
+
+// Soft reliabilities
+// A soft syndrome frame follows its hard section with each lane's classes,
+// sixteen per beat in check order (check 16k + i in bits 4i+3:4i of the
+// lane's beat k). The LLR table maps a class to a magnitude in posterior
+// units, four 7-bit entries per register, one per byte.
+localparam integer BOL_FEATURES_SOFT_BIT = 3;
+localparam integer BOL_CLASS_W = 4;
+localparam integer BOL_CLASSES = 16;
+localparam integer BOL_CLASSES_PER_BEAT = 16;
+localparam integer BOL_SOFT_INDEX_W = 6;
+localparam integer BOL_LLR_W = 7;
+localparam integer BOL_LLR_TABLE_W = BOL_CLASSES * BOL_LLR_W;
+localparam [6:0] BOL_LLR_RESET = 7'd127;
 
 // ERRORS bits, sticky, write one to clear
 localparam integer BOL_ERR_OVERRUN = 0;

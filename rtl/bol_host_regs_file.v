@@ -354,6 +354,8 @@ module bol_host_regs_file (
   assign params[BOL_PRM_BP_PRIOR_LSB+:BOL_BP_PRIOR_W] = bp_prior_reg;
   assign params[BOL_PRM_BP_RESERVE_LSB+:RESERVE_W] = bp_reserve_reg;
   assign params[BOL_PRM_READOUT_LIMIT_LSB+:READOUT_LIMIT_W] = readout_limit_reg;
+  assign params[BOL_PRM_SOFT_BIT] = 1'b0;
+  assign params[BOL_PRM_LLR_LSB+:BOL_LLR_TABLE_W] = {BOL_CLASSES{BOL_LLR_RESET}};
   assign num_qubits = num_qubits_reg;
   assign x_gens = x_gens_reg;
   assign z_gens = z_gens_reg;

@@ -56,6 +56,7 @@ module bol_top (
   parameter integer HAS_READOUT = 0;
   parameter integer MAX_LOGICALS = 256;
   parameter integer HAS_WINDOW = 1;
+  parameter integer HAS_SOFT = 0;
   parameter integer AXI_ID_W = 4;
 
   // The shared header holds the constants of every unit, so most of them
@@ -1070,5 +1071,13 @@ module bol_top (
       .m_axis_cor_tvalid(cor_tvalid),
       .m_axis_cor_tready(m_axis_cor_tready)
   );
+
+  // Refuse soft reliabilities without BP
+  // The missing module stops elaboration in every tool.
+  generate
+    if ((HAS_SOFT != 0) && (HAS_BP == 0)) begin : g_soft_needs_bp
+      bol_config_error_soft_needs_bp u_config_error ();
+    end
+  endgenerate
 
 endmodule

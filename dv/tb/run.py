@@ -25,7 +25,8 @@ DEFAULT_BUILD_DIR = str(ROOT / "build" / "tb")
 BUILDS = {
     "full": {"MAX_QUBITS": 2048, "MAX_GENS": 1024, "NUM_ENGINES": 4, "HAS_BP": 0, "HAS_READOUT": 0},
     "test": {"MAX_QUBITS": 512, "MAX_GENS": 256, "NUM_ENGINES": 2, "HAS_BP": 0, "HAS_READOUT": 0},
-    "bp": {"MAX_QUBITS": 512, "MAX_GENS": 256, "NUM_ENGINES": 2, "HAS_BP": 1, "HAS_READOUT": 1, "MAX_LOGICALS": 64},
+    "bp": {"MAX_QUBITS": 512, "MAX_GENS": 256, "NUM_ENGINES": 2, "HAS_BP": 1, "HAS_READOUT": 1, "MAX_LOGICALS": 64,
+           "HAS_SOFT": 1},
     "full_bp": {
         "MAX_QUBITS": 2048,
         "MAX_GENS": 1024,
@@ -33,6 +34,7 @@ BUILDS = {
         "HAS_BP": 1,
         "HAS_READOUT": 1,
         "MAX_LOGICALS": 256,
+        "HAS_SOFT": 1,
     },
 }
 
