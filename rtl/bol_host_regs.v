@@ -63,6 +63,10 @@ module bol_host_regs (
   parameter integer HAS_READOUT = 0;
   parameter integer MAX_LOGICALS = 256;
   parameter integer HAS_WINDOW = 1;
+  // Soft reliabilities are not built yet here, so SOFT stays 0
+  /* verilator lint_off UNUSEDPARAM */
+  parameter integer HAS_SOFT = 0;
+  /* verilator lint_on UNUSEDPARAM */
 
   // The shared header holds the constants of every unit, so most of them
   // are unused here.

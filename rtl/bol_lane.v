@@ -20,6 +20,11 @@ module bol_lane (
     round_params,
     round_elapsed,
     round_syndrome,
+    round_buffer,
+    soft_valid,
+    soft_buffer,
+    soft_index,
+    soft_data,
     idle,
     cor_push,
     cor_beat,
@@ -55,6 +60,10 @@ module bol_lane (
   parameter integer HAS_BP = 0;
   parameter integer HAS_READOUT = 0;
   parameter integer HAS_WINDOW = 1;
+  // The class store is not built yet, so the soft port is unread
+  /* verilator lint_off UNUSEDPARAM */
+  parameter integer HAS_SOFT = 0;
+  /* verilator lint_on UNUSEDPARAM */
 
   `include "bol_defs.vh"
 
@@ -83,6 +92,14 @@ module bol_lane (
   /* verilator lint_on UNUSEDSIGNAL */
   input wire [BOL_CYCLES_W-1:0] round_elapsed;
   input wire [MAX_GENS-1:0] round_syndrome;
+  // The round buffer and the soft port serve the class store only
+  /* verilator lint_off UNUSEDSIGNAL */
+  input wire round_buffer;
+  input wire soft_valid;
+  input wire soft_buffer;
+  input wire [BOL_SOFT_INDEX_W-1:0] soft_index;
+  input wire [BOL_AXIS_W-1:0] soft_data;
+  /* verilator lint_on UNUSEDSIGNAL */
   output wire idle;
   output wire cor_push;
   output wire [BOL_AXIS_W-1:0] cor_beat;

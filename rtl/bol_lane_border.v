@@ -20,6 +20,11 @@ module bol_lane_border (
     round_params,
     round_elapsed,
     round_syndrome,
+    round_buffer,
+    soft_valid,
+    soft_buffer,
+    soft_index,
+    soft_data,
     idle,
     cor_push,
     cor_beat,
@@ -56,6 +61,7 @@ module bol_lane_border (
   parameter integer HAS_BP = 0;
   parameter integer HAS_READOUT = 0;
   parameter integer HAS_WINDOW = 1;
+  parameter integer HAS_SOFT = 0;
 
   `include "bol_defs.vh"
 
@@ -86,6 +92,14 @@ module bol_lane_border (
   input wire [BOL_PARAMS_W-1:0] round_params;
   input wire [BOL_CYCLES_W-1:0] round_elapsed;
   input wire [MAX_GENS-1:0] round_syndrome;
+  // A build without soft reliabilities leaves the soft port unread
+  /* verilator lint_off UNUSEDSIGNAL */
+  input wire round_buffer;
+  input wire soft_valid;
+  input wire soft_buffer;
+  input wire [BOL_SOFT_INDEX_W-1:0] soft_index;
+  input wire [BOL_AXIS_W-1:0] soft_data;
+  /* verilator lint_on UNUSEDSIGNAL */
   output wire idle;
   output wire cor_push;
   output wire [BOL_AXIS_W-1:0] cor_beat;
@@ -218,6 +232,50 @@ module bol_lane_border (
     end
   endgenerate
 
+  // Soft port
+  wire lane_round_buffer;
+  wire lane_soft_valid;
+  wire lane_soft_buffer;
+  wire [BOL_SOFT_INDEX_W-1:0] lane_soft_index;
+  wire [BOL_AXIS_W-1:0] lane_soft_data;
+
+  generate
+    if (HAS_SOFT != 0) begin : g_soft
+      reg round_buffer_reg;
+      reg soft_valid_reg;
+      reg soft_buffer_reg;
+      reg [BOL_SOFT_INDEX_W-1:0] soft_index_reg;
+      reg [BOL_AXIS_W-1:0] soft_data_reg;
+
+      always @(posedge clk) begin
+        if (!lane_rst_n_reg) begin
+          soft_valid_reg <= 1'b0;
+        end else begin
+          soft_valid_reg <= soft_valid;
+        end
+      end
+
+      always @(posedge clk) begin
+        round_buffer_reg <= round_buffer;
+        soft_buffer_reg <= soft_buffer;
+        soft_index_reg <= soft_index;
+        soft_data_reg <= soft_data;
+      end
+
+      assign lane_round_buffer = round_buffer_reg;
+      assign lane_soft_valid = soft_valid_reg;
+      assign lane_soft_buffer = soft_buffer_reg;
+      assign lane_soft_index = soft_index_reg;
+      assign lane_soft_data = soft_data_reg;
+    end else begin : g_hard
+      assign lane_round_buffer = 1'b0;
+      assign lane_soft_valid = 1'b0;
+      assign lane_soft_buffer = 1'b0;
+      assign lane_soft_index = {BOL_SOFT_INDEX_W{1'b0}};
+      assign lane_soft_data = {BOL_AXIS_W{1'b0}};
+    end
+  endgenerate
+
   // Output credits
   // The lane counts the free entries of its output FIFO. A beat takes one
   // when it is pushed, and the FIFO returns one through the border for each
@@ -269,7 +327,8 @@ module bol_lane_border (
       .NUM_ENGINES(NUM_ENGINES),
       .HAS_BP     (HAS_BP),
       .HAS_READOUT(HAS_READOUT),
-      .HAS_WINDOW (HAS_WINDOW)
+      .HAS_WINDOW (HAS_WINDOW),
+      .HAS_SOFT   (HAS_SOFT)
   ) u_lane (
       .clk                 (clk),
       .rst_n               (lane_rst_n_reg),
@@ -290,6 +349,11 @@ module bol_lane_border (
       .round_params        (round_params_reg),
       .round_elapsed       (round_elapsed_reg),
       .round_syndrome      (round_syndrome_reg),
+      .round_buffer        (lane_round_buffer),
+      .soft_valid          (lane_soft_valid),
+      .soft_buffer         (lane_soft_buffer),
+      .soft_index          (lane_soft_index),
+      .soft_data           (lane_soft_data),
       .idle                (lane_idle),
       .cor_push            (lane_cor_push),
       .cor_beat            (lane_cor_beat),

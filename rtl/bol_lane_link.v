@@ -21,6 +21,11 @@ module bol_lane_link (
     round_params,
     round_elapsed,
     round_syndrome,
+    round_buffer,
+    soft_valid,
+    soft_buffer,
+    soft_index,
+    soft_data,
     idle,
     cor_push,
     cor_beat,
@@ -67,6 +72,11 @@ module bol_lane_link (
     lane_round_params,
     lane_round_elapsed,
     lane_round_syndrome,
+    lane_round_buffer,
+    lane_soft_valid,
+    lane_soft_buffer,
+    lane_soft_index,
+    lane_soft_data,
     lane_idle,
     lane_cor_push,
     lane_cor_beat,
@@ -102,6 +112,7 @@ module bol_lane_link (
   parameter integer HAS_BP = 0;
   parameter integer HAS_READOUT = 0;
   parameter integer HAS_WINDOW = 1;
+  parameter integer HAS_SOFT = 0;
 
   // The shared header holds the constants of every unit, so most of them
   // are unused here.
@@ -139,6 +150,14 @@ module bol_lane_link (
   input wire [BOL_PARAMS_W-1:0] round_params;
   input wire [BOL_CYCLES_W-1:0] round_elapsed;
   input wire [MAX_GENS-1:0] round_syndrome;
+  // A build without soft reliabilities leaves the soft port unread
+  /* verilator lint_off UNUSEDSIGNAL */
+  input wire round_buffer;
+  input wire soft_valid;
+  input wire soft_buffer;
+  input wire [BOL_SOFT_INDEX_W-1:0] soft_index;
+  input wire [BOL_AXIS_W-1:0] soft_data;
+  /* verilator lint_on UNUSEDSIGNAL */
   output wire idle;
   output wire cor_push;
   output wire [BOL_AXIS_W-1:0] cor_beat;
@@ -195,6 +214,11 @@ module bol_lane_link (
   output wire [BOL_PARAMS_W-1:0] lane_round_params;
   output wire [BOL_CYCLES_W-1:0] lane_round_elapsed;
   output wire [MAX_GENS-1:0] lane_round_syndrome;
+  output wire lane_round_buffer;
+  output wire lane_soft_valid;
+  output wire lane_soft_buffer;
+  output wire [BOL_SOFT_INDEX_W-1:0] lane_soft_index;
+  output wire [BOL_AXIS_W-1:0] lane_soft_data;
   input wire lane_idle;
   input wire lane_cor_push;
   input wire [BOL_AXIS_W-1:0] lane_cor_beat;
@@ -385,6 +409,44 @@ module bol_lane_link (
       assign lane_round_window = round_window_reg;
     end else begin : g_single
       assign lane_round_window = 1'b0;
+    end
+  endgenerate
+
+  // Soft port
+  generate
+    if (HAS_SOFT != 0) begin : g_soft
+      reg round_buffer_reg;
+      reg soft_valid_reg;
+      reg soft_buffer_reg;
+      reg [BOL_SOFT_INDEX_W-1:0] soft_index_reg;
+      reg [BOL_AXIS_W-1:0] soft_data_reg;
+
+      always @(posedge clk) begin
+        if (!rst_n) begin
+          soft_valid_reg <= 1'b0;
+        end else begin
+          soft_valid_reg <= soft_valid;
+        end
+      end
+
+      always @(posedge clk) begin
+        round_buffer_reg <= round_buffer;
+        soft_buffer_reg <= soft_buffer;
+        soft_index_reg <= soft_index;
+        soft_data_reg <= soft_data;
+      end
+
+      assign lane_round_buffer = round_buffer_reg;
+      assign lane_soft_valid = soft_valid_reg;
+      assign lane_soft_buffer = soft_buffer_reg;
+      assign lane_soft_index = soft_index_reg;
+      assign lane_soft_data = soft_data_reg;
+    end else begin : g_hard
+      assign lane_round_buffer = 1'b0;
+      assign lane_soft_valid = 1'b0;
+      assign lane_soft_buffer = 1'b0;
+      assign lane_soft_index = {BOL_SOFT_INDEX_W{1'b0}};
+      assign lane_soft_data = {BOL_AXIS_W{1'b0}};
     end
   endgenerate
 

@@ -21,6 +21,7 @@ module bol_syn_ingest (
     round_number,
     round_params,
     round_elapsed,
+    round_buffer,
     round_syn_x,
     round_syn_z,
     round_data_x,
@@ -28,12 +29,21 @@ module bol_syn_ingest (
     ev_round,
     ev_overrun,
     ev_framing,
-    ev_no_code
+    ev_no_code,
+    soft_valid_x,
+    soft_valid_z,
+    soft_buffer,
+    soft_index,
+    soft_data
 );
 
   parameter integer MAX_QUBITS = 2048;
   parameter integer MAX_GENS = 1024;
   parameter integer HAS_READOUT = 0;
+  // The soft section is not received yet
+  /* verilator lint_off UNUSEDPARAM */
+  parameter integer HAS_SOFT = 0;
+  /* verilator lint_on UNUSEDPARAM */
 
   // The shared header holds the constants of every unit, so most of them
   // are unused here.
@@ -61,6 +71,7 @@ module bol_syn_ingest (
   output wire [BOL_ROUND_W-1:0] round_number;
   output wire [BOL_PARAMS_W-1:0] round_params;
   output wire [BOL_CYCLES_W-1:0] round_elapsed;
+  output wire round_buffer;
   output wire [MAX_GENS-1:0] round_syn_x;
   output wire [MAX_GENS-1:0] round_syn_z;
   output wire [MAX_QUBITS-1:0] round_data_x;
@@ -69,6 +80,11 @@ module bol_syn_ingest (
   output wire ev_overrun;
   output wire ev_framing;
   output wire ev_no_code;
+  output wire soft_valid_x;
+  output wire soft_valid_z;
+  output wire soft_buffer;
+  output wire [BOL_SOFT_INDEX_W-1:0] soft_index;
+  output wire [BOL_AXIS_W-1:0] soft_data;
 
   // Buffer geometry
   // A readout build keeps a lane's data qubits where its syndrome goes, so
@@ -504,9 +520,16 @@ module bol_syn_ingest (
     end
   endgenerate
 
-  assign ev_round   = ev_round_reg;
+  assign ev_round = ev_round_reg;
   assign ev_overrun = ev_overrun_reg;
   assign ev_framing = ev_framing_reg;
   assign ev_no_code = ev_no_code_reg;
+
+  assign round_buffer = head_select_reg;
+  assign soft_valid_x = 1'b0;
+  assign soft_valid_z = 1'b0;
+  assign soft_buffer = 1'b0;
+  assign soft_index = {BOL_SOFT_INDEX_W{1'b0}};
+  assign soft_data = {BOL_AXIS_W{1'b0}};
 
 endmodule

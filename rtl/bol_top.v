@@ -173,6 +173,12 @@ module bol_top (
   wire [BOL_ROUND_W-1:0] round_number;
   wire [BOL_PARAMS_W-1:0] round_params;
   wire [BOL_CYCLES_W-1:0] round_elapsed;
+  wire round_buffer;
+  wire soft_valid_x;
+  wire soft_valid_z;
+  wire soft_buffer;
+  wire [BOL_SOFT_INDEX_W-1:0] soft_index;
+  wire [BOL_AXIS_W-1:0] soft_data;
   wire [MAX_GENS-1:0] round_syn_x;
   wire [MAX_GENS-1:0] round_syn_z;
   // Data of a final readout, unread without the readout decoder
@@ -218,6 +224,7 @@ module bol_top (
   wire [BOL_ROUND_W-1:0] lane_number;
   wire [BOL_PARAMS_W-1:0] lane_params;
   wire [BOL_CYCLES_W-1:0] lane_elapsed;
+  wire lane_buffer;
   wire [MAX_GENS-1:0] x_lane_syndrome;
   wire [MAX_GENS-1:0] z_lane_syndrome;
   wire lane_window;
@@ -340,6 +347,7 @@ module bol_top (
   assign lane_number = ro_lane_start ? ro_round_number : round_number;
   assign lane_params = ro_lane_start ? ro_round_params : round_params;
   assign lane_elapsed = ro_lane_start ? ro_round_elapsed : round_elapsed;
+  assign lane_buffer = ~ro_lane_start & round_buffer;
   assign x_lane_syndrome = ro_lane_start ? x_ro_syndrome : round_syn_x;
   assign z_lane_syndrome = ro_lane_start ? z_ro_syndrome : round_syn_z;
 
@@ -395,7 +403,8 @@ module bol_top (
       .HAS_BP(HAS_BP),
       .HAS_READOUT(HAS_READOUT),
       .MAX_LOGICALS(MAX_LOGICALS),
-      .HAS_WINDOW(HAS_WINDOW)
+      .HAS_WINDOW(HAS_WINDOW),
+      .HAS_SOFT(HAS_SOFT)
   ) u_host_regs (
       .clk(clk),
       .rst_n(top_rst_n),
@@ -513,7 +522,8 @@ module bol_top (
   bol_syn_ingest #(
       .MAX_QUBITS(MAX_QUBITS),
       .MAX_GENS(MAX_GENS),
-      .HAS_READOUT(HAS_READOUT)
+      .HAS_READOUT(HAS_READOUT),
+      .HAS_SOFT(HAS_SOFT)
   ) u_syn_ingest (
       .clk(clk),
       .rst_n(top_rst_n),
@@ -535,6 +545,7 @@ module bol_top (
       .round_number(round_number),
       .round_params(round_params),
       .round_elapsed(round_elapsed),
+      .round_buffer(round_buffer),
       .round_syn_x(round_syn_x),
       .round_syn_z(round_syn_z),
       .round_data_x(round_data_x),
@@ -542,7 +553,12 @@ module bol_top (
       .ev_round(ev_round),
       .ev_overrun(ev_overrun),
       .ev_framing(ev_framing),
-      .ev_no_code(ev_no_code)
+      .ev_no_code(ev_no_code),
+      .soft_valid_x(soft_valid_x),
+      .soft_valid_z(soft_valid_z),
+      .soft_buffer(soft_buffer),
+      .soft_index(soft_index),
+      .soft_data(soft_data)
   );
 
   // X lane and its border
@@ -564,6 +580,11 @@ module bol_top (
   wire [BOL_PARAMS_W-1:0] x_lane_round_params;
   wire [BOL_CYCLES_W-1:0] x_lane_round_elapsed;
   wire [MAX_GENS-1:0] x_lane_round_syndrome;
+  wire x_lane_round_buffer;
+  wire x_lane_soft_valid;
+  wire x_lane_soft_buffer;
+  wire [BOL_SOFT_INDEX_W-1:0] x_lane_soft_index;
+  wire [BOL_AXIS_W-1:0] x_lane_soft_data;
   wire x_lane_idle;
   wire x_lane_cor_push;
   wire [BOL_AXIS_W-1:0] x_lane_cor_beat;
@@ -598,7 +619,8 @@ module bol_top (
       .MAX_GENS   (MAX_GENS),
       .HAS_BP     (HAS_BP),
       .HAS_READOUT(HAS_READOUT),
-      .HAS_WINDOW (HAS_WINDOW)
+      .HAS_WINDOW (HAS_WINDOW),
+      .HAS_SOFT   (HAS_SOFT)
   ) u_x_link (
       .clk                      (clk),
       .rst_n                    (top_rst_n),
@@ -620,6 +642,11 @@ module bol_top (
       .round_params             (lane_params),
       .round_elapsed            (lane_elapsed),
       .round_syndrome           (x_lane_syndrome),
+      .round_buffer             (lane_buffer),
+      .soft_valid               (soft_valid_x),
+      .soft_buffer              (soft_buffer),
+      .soft_index               (soft_index),
+      .soft_data                (soft_data),
       .idle                     (x_idle_border),
       .cor_push                 (x_cor_push),
       .cor_beat                 (x_cor_beat),
@@ -666,6 +693,11 @@ module bol_top (
       .lane_round_params        (x_lane_round_params),
       .lane_round_elapsed       (x_lane_round_elapsed),
       .lane_round_syndrome      (x_lane_round_syndrome),
+      .lane_round_buffer        (x_lane_round_buffer),
+      .lane_soft_valid          (x_lane_soft_valid),
+      .lane_soft_buffer         (x_lane_soft_buffer),
+      .lane_soft_index          (x_lane_soft_index),
+      .lane_soft_data           (x_lane_soft_data),
       .lane_idle                (x_lane_idle),
       .lane_cor_push            (x_lane_cor_push),
       .lane_cor_beat            (x_lane_cor_beat),
@@ -702,7 +734,8 @@ module bol_top (
       .NUM_ENGINES(NUM_ENGINES),
       .HAS_BP     (HAS_BP),
       .HAS_READOUT(HAS_READOUT),
-      .HAS_WINDOW (HAS_WINDOW)
+      .HAS_WINDOW (HAS_WINDOW),
+      .HAS_SOFT   (HAS_SOFT)
   ) u_x_lane (
       .clk                 (clk),
       .rst_n               (x_lane_rst_n),
@@ -723,6 +756,11 @@ module bol_top (
       .round_params        (x_lane_round_params),
       .round_elapsed       (x_lane_round_elapsed),
       .round_syndrome      (x_lane_round_syndrome),
+      .round_buffer        (x_lane_round_buffer),
+      .soft_valid          (x_lane_soft_valid),
+      .soft_buffer         (x_lane_soft_buffer),
+      .soft_index          (x_lane_soft_index),
+      .soft_data           (x_lane_soft_data),
       .idle                (x_lane_idle),
       .cor_push            (x_lane_cor_push),
       .cor_beat            (x_lane_cor_beat),
@@ -772,6 +810,11 @@ module bol_top (
   wire [BOL_PARAMS_W-1:0] z_lane_round_params;
   wire [BOL_CYCLES_W-1:0] z_lane_round_elapsed;
   wire [MAX_GENS-1:0] z_lane_round_syndrome;
+  wire z_lane_round_buffer;
+  wire z_lane_soft_valid;
+  wire z_lane_soft_buffer;
+  wire [BOL_SOFT_INDEX_W-1:0] z_lane_soft_index;
+  wire [BOL_AXIS_W-1:0] z_lane_soft_data;
   wire z_lane_idle;
   wire z_lane_cor_push;
   wire [BOL_AXIS_W-1:0] z_lane_cor_beat;
@@ -806,7 +849,8 @@ module bol_top (
       .MAX_GENS   (MAX_GENS),
       .HAS_BP     (HAS_BP),
       .HAS_READOUT(HAS_READOUT),
-      .HAS_WINDOW (HAS_WINDOW)
+      .HAS_WINDOW (HAS_WINDOW),
+      .HAS_SOFT   (HAS_SOFT)
   ) u_z_link (
       .clk                      (clk),
       .rst_n                    (top_rst_n),
@@ -828,6 +872,11 @@ module bol_top (
       .round_params             (lane_params),
       .round_elapsed            (lane_elapsed),
       .round_syndrome           (z_lane_syndrome),
+      .round_buffer             (lane_buffer),
+      .soft_valid               (soft_valid_z),
+      .soft_buffer              (soft_buffer),
+      .soft_index               (soft_index),
+      .soft_data                (soft_data),
       .idle                     (z_idle_border),
       .cor_push                 (z_cor_push),
       .cor_beat                 (z_cor_beat),
@@ -874,6 +923,11 @@ module bol_top (
       .lane_round_params        (z_lane_round_params),
       .lane_round_elapsed       (z_lane_round_elapsed),
       .lane_round_syndrome      (z_lane_round_syndrome),
+      .lane_round_buffer        (z_lane_round_buffer),
+      .lane_soft_valid          (z_lane_soft_valid),
+      .lane_soft_buffer         (z_lane_soft_buffer),
+      .lane_soft_index          (z_lane_soft_index),
+      .lane_soft_data           (z_lane_soft_data),
       .lane_idle                (z_lane_idle),
       .lane_cor_push            (z_lane_cor_push),
       .lane_cor_beat            (z_lane_cor_beat),
@@ -910,7 +964,8 @@ module bol_top (
       .NUM_ENGINES(NUM_ENGINES),
       .HAS_BP     (HAS_BP),
       .HAS_READOUT(HAS_READOUT),
-      .HAS_WINDOW (HAS_WINDOW)
+      .HAS_WINDOW (HAS_WINDOW),
+      .HAS_SOFT   (HAS_SOFT)
   ) u_z_lane (
       .clk                 (clk),
       .rst_n               (z_lane_rst_n),
@@ -931,6 +986,11 @@ module bol_top (
       .round_params        (z_lane_round_params),
       .round_elapsed       (z_lane_round_elapsed),
       .round_syndrome      (z_lane_round_syndrome),
+      .round_buffer        (z_lane_round_buffer),
+      .soft_valid          (z_lane_soft_valid),
+      .soft_buffer         (z_lane_soft_buffer),
+      .soft_index          (z_lane_soft_index),
+      .soft_data           (z_lane_soft_data),
       .idle                (z_lane_idle),
       .cor_push            (z_lane_cor_push),
       .cor_beat            (z_lane_cor_beat),
