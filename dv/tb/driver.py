@@ -45,6 +45,15 @@ REGISTERS = {
     "ERRORS": (0x70, "RW1C"),
     "IRQ_ENABLE": (0x74, "RW"),
     "WINDOW": (0x78, "RW"),
+    "SOFT": (0x7C, "RW"),
+    "LLR_SHADOW0": (0x80, "RW"),
+    "LLR_SHADOW1": (0x84, "RW"),
+    "LLR_SHADOW2": (0x88, "RW"),
+    "LLR_SHADOW3": (0x8C, "RW"),
+    "LLR_TABLE0": (0x90, "RO"),
+    "LLR_TABLE1": (0x94, "RO"),
+    "LLR_TABLE2": (0x98, "RO"),
+    "LLR_TABLE3": (0x9C, "RO"),
 }
 
 RESET_VALUES = {
@@ -74,6 +83,15 @@ RESET_VALUES = {
     "ERRORS": 0,
     "IRQ_ENABLE": 0,
     "WINDOW": 1 | 1 << 16,
+    "SOFT": 0,
+    "LLR_SHADOW0": 0x7F7F7F7F,
+    "LLR_SHADOW1": 0x7F7F7F7F,
+    "LLR_SHADOW2": 0x7F7F7F7F,
+    "LLR_SHADOW3": 0x7F7F7F7F,
+    "LLR_TABLE0": 0x7F7F7F7F,
+    "LLR_TABLE1": 0x7F7F7F7F,
+    "LLR_TABLE2": 0x7F7F7F7F,
+    "LLR_TABLE3": 0x7F7F7F7F,
 }
 
 CONTROL_BITS = {
@@ -81,6 +99,7 @@ CONTROL_BITS = {
     "LOAD_COMMIT": 1,
     "FRAME_CLEAR": 2,
     "COUNTER_CLEAR": 3,
+    "LLR_APPLY": 4,
 }
 
 STATUS_BITS = {
@@ -114,6 +133,16 @@ WINDOW_EFFECTIVE_SHIFT = 16
 WINDOW_FIELD_MASK = 3
 WINDOW_VALUES = (1, 2)
 FEATURES_WINDOW_BIT = 2
+FEATURES_SOFT_BIT = 3
+
+# LLR table: 16 entries of 7 bits, four to a register, entry 4r+j in bits
+# 8j+6:8j of register r
+LLR_CLASSES = 16
+LLR_ENTRY_BITS = 7
+LLR_ENTRY_MASK = (1 << LLR_ENTRY_BITS) - 1
+LLR_RESET = 127
+LLR_ENTRIES_PER_REGISTER = 4
+LLR_REGISTERS = LLR_CLASSES // LLR_ENTRIES_PER_REGISTER
 
 # Per-round parameters and their register fields (name: register, width)
 ROUND_PARAMETERS = {
@@ -150,6 +179,21 @@ def default_parameters():
         "bp_reserve": RESET_VALUES["BP_RESERVE"],
         "readout_limit": RESET_VALUES["READOUT_LIMIT"],
     }
+
+
+def reset_llr_table():
+    return [LLR_RESET] * LLR_CLASSES
+
+
+def pack_llr_words(table):
+    if len(table) != LLR_CLASSES:
+        raise ValueError(f"LLR table of {len(table)} entries, expected {LLR_CLASSES}")
+    return [sum((int(table[4 * register + j]) & 0xFF) << 8 * j for j in range(LLR_ENTRIES_PER_REGISTER))
+            for register in range(LLR_REGISTERS)]
+
+
+def unpack_llr_words(words):
+    return [(int(words[entry // 4]) >> 8 * (entry % 4)) & LLR_ENTRY_MASK for entry in range(LLR_CLASSES)]
 
 
 def table_address(lane, table, entry, word=0):
@@ -227,6 +271,7 @@ class HostDriver:
         self.parameters = default_parameters()
         self.features = None
         self.size = None
+        self.llr_shadow = reset_llr_table()
 
     # Reset
 
@@ -237,6 +282,7 @@ class HostDriver:
         await self.clock.wait(cycles)
         self.dut.rst_n.value = 1
         self.parameters = default_parameters()
+        self.llr_shadow = reset_llr_table()
 
     # Register access by name
 
@@ -287,6 +333,7 @@ class HostDriver:
             "bp": features & 1,
             "readout": (features >> 1) & 1,
             "window": (features >> FEATURES_WINDOW_BIT) & 1,
+            "soft": (features >> FEATURES_SOFT_BIT) & 1,
             "engines": (features >> 4) & 7,
             "guard": (features >> 8) & 0xFF,
             "max_logicals": (features >> 16) & 0x1FF,
@@ -323,6 +370,37 @@ class HostDriver:
 
     def snapshot_parameters(self):
         return dict(self.parameters)
+
+    # Soft mode and the LLR table. Frames take SOFT and the active table
+    # as round parameters, "soft" and "llr_table" in the parameter dict.
+
+    async def set_soft(self, value, strobe=0xF, expect_response=RESP_OKAY):
+        response = await self.write("SOFT", value, strobe, expect_response)
+        if strobe & 1 and response == RESP_OKAY:
+            self.parameters["soft"] = value & 1
+        return response
+
+    async def write_llr_shadow(self, table, strobes=None):
+        # strobes gives one byte strobe per register, default all four bytes
+        words = pack_llr_words(table)
+        for register, word in enumerate(words):
+            strobe = 0xF if strobes is None else strobes[register]
+            await self.write(f"LLR_SHADOW{register}", word, strobe)
+            for j in range(LLR_ENTRIES_PER_REGISTER):
+                if strobe >> j & 1:
+                    self.llr_shadow[4 * register + j] = int(table[4 * register + j]) & LLR_ENTRY_MASK
+
+    async def apply_llr(self, *names):
+        # Copy the shadow into the active table, with any other CONTROL bits
+        await self.command("LLR_APPLY", *names)
+        self.parameters["llr_table"] = list(self.llr_shadow)
+
+    async def set_llr_table(self, table):
+        await self.write_llr_shadow(table)
+        await self.apply_llr()
+
+    async def read_llr(self, prefix="LLR_TABLE"):
+        return unpack_llr_words([await self.read(f"{prefix}{register}") for register in range(LLR_REGISTERS)])
 
     # Code load
 

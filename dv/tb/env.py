@@ -35,6 +35,7 @@ from driver import (
     default_parameters,
     logical_mask_writes,
     logical_operators,
+    reset_llr_table,
 )
 from scoreboard import KIND_STATUS, STOP_ZERO, Scoreboard, SentFrame, StatusFields, beat_kind, beat_lane
 
@@ -225,6 +226,8 @@ class Testbench:
         for name, (register, _) in ROUND_PARAMETERS.items():
             await driver.write(register, RESET_VALUES[register])
         await driver.write("IRQ_ENABLE", RESET_VALUES["IRQ_ENABLE"])
+        await driver.set_soft(0)
+        await driver.set_llr_table(reset_llr_table())
         driver.parameters = default_parameters()
         window_value = await driver.read("WINDOW")
         if window_value != RESET_VALUES["WINDOW"]:
