@@ -50,6 +50,10 @@ LOGICAL_WORDS = 4
 ROUND_MODULUS = 1 << 16
 DEADLINE_GUARD = 24
 
+# Soft section of a syndrome frame
+CLASSES_PER_BEAT = 16
+SOFT_RESET = 0
+
 
 def correction_beats(qubits):
     beats = []
@@ -95,6 +99,44 @@ def unpack_status(beat):
 
 def beat_user(kind, lane):
     return kind | lane << LANE_USER_BIT
+
+
+def round_soft(params, tuser=0):
+    # The round's soft flag: SOFT latched at the first beat, and not a readout
+    return bool(params.get("soft", SOFT_RESET) & 1) and not tuser
+
+
+def llr_table_of(params):
+    table = [int(entry) & bp.LLR_MAX for entry in params.get("llr_table", bp.reset_table())]
+    if len(table) != bp.CLASSES:
+        raise ValueError(f"LLR table of {len(table)} entries, expected {bp.CLASSES}")
+    return table
+
+
+def pack_classes(classes):
+    # Check 16k + i in bits 4i+3:4i of beat k, padded with zeros
+    classes = np.asarray(classes, dtype=np.int64)
+    if classes.size and (classes.min() < 0 or classes.max() >= bp.CLASSES):
+        raise ValueError(f"classes outside 0..{bp.CLASSES - 1}")
+    beats = []
+    for start in range(0, len(classes), CLASSES_PER_BEAT):
+        beat = 0
+        for index, value in enumerate(classes[start:start + CLASSES_PER_BEAT]):
+            beat |= int(value) << (bp.CLASS_BITS * index)
+        beats.append(beat)
+    return beats
+
+
+def unpack_classes(beats, count):
+    classes = np.zeros(count, dtype=np.uint8)
+    for check in range(count):
+        beat = int(beats[check // CLASSES_PER_BEAT])
+        classes[check] = beat >> (bp.CLASS_BITS * (check % CLASSES_PER_BEAT)) & (bp.CLASSES - 1)
+    return classes
+
+
+def class_beat_count(checks):
+    return -(-checks // CLASSES_PER_BEAT)
 
 
 @dataclass
@@ -205,6 +247,9 @@ class RoundPrediction:
 
     bp_parameters: dict = field(default_factory=dict)
     data: list = None
+    soft: bool = False
+    llr_table: list = None
+    classes: list = None
 
     @property
     def readout(self):
@@ -324,12 +369,17 @@ class BlockModel:
     def _part_beats(self, bits):
         return -(-bits // BEAT_BITS)
 
-    def expected_beats(self, tuser=0):
+    def expected_beats(self, tuser=0, soft=False):
+        # A readout has no soft section whatever SOFT is
         if self.code is None:
             return None
         if tuser:
             return 2 * self._part_beats(self.code.n)
-        return self._part_beats(self.code.mz) + self._part_beats(self.code.mx)
+        hard = self._part_beats(self.code.mz) + self._part_beats(self.code.mx)
+        return hard + self.soft_section_beats() if soft else hard
+
+    def soft_section_beats(self):
+        return class_beat_count(self.code.mz) + class_beat_count(self.code.mx)
 
     @staticmethod
     def pack_bits(bits):
@@ -350,6 +400,22 @@ class BlockModel:
                              f"expected {self.code.mz} and {self.code.mx}")
         return self.pack_bits(syn_x) + self.pack_bits(syn_z)
 
+    def class_beats(self, classes_x, classes_z):
+        # The soft section: the X lane's classes, then the Z lane's
+        if len(classes_x) != self.code.mz or len(classes_z) != self.code.mx:
+            raise ValueError(f"classes of {len(classes_x)} and {len(classes_z)} checks, "
+                             f"expected {self.code.mz} and {self.code.mx}")
+        return pack_classes(classes_x) + pack_classes(classes_z)
+
+    def soft_syndrome_beats(self, syn_x, syn_z, classes_x, classes_z):
+        return self.syndrome_beats(syn_x, syn_z) + self.class_beats(classes_x, classes_z)
+
+    def unpack_soft(self, beats):
+        # Classes of both lanes from a whole soft syndrome frame
+        hard = self.expected_beats(0)
+        split = hard + class_beat_count(self.code.mz)
+        return unpack_classes(beats[hard:split], self.code.mz), unpack_classes(beats[split:], self.code.mx)
+
     def readout_beats(self, data_x, data_z):
         if len(data_x) != self.code.n or len(data_z) != self.code.n:
             raise ValueError(f"readouts of {len(data_x)} and {len(data_z)} bits, expected {self.code.n}")
@@ -359,12 +425,12 @@ class BlockModel:
         split = self._part_beats(self.code.n)
         return self.unpack_bits(beats[:split], self.code.n), self.unpack_bits(beats[split:], self.code.n)
 
-    def frame_kind(self, beats, tuser=0):
+    def frame_kind(self, beats, tuser=0, soft=False):
         if not self.code_valid:
             return KIND_NO_CODE
         if tuser:
             return KIND_READOUT if self.has_readout and len(beats) == self.expected_beats(1) else KIND_FRAMING
-        return KIND_DECODE if len(beats) == self.expected_beats(0) else KIND_FRAMING
+        return KIND_DECODE if len(beats) == self.expected_beats(0, soft) else KIND_FRAMING
 
     def unpack_syndrome(self, beats):
         split = self._part_beats(self.code.mz)
@@ -383,13 +449,15 @@ class BlockModel:
             "reserve": max(params.get("bp_reserve", BP_RESERVE_RESET) & DEADLINE_MASK, self.guard),
         }
         beats = [int(beat) for beat in beats]
-        kind = self.frame_kind(beats, tuser)
+        soft = round_soft(params, tuser)
+        llr_table = llr_table_of(params)
+        kind = self.frame_kind(beats, tuser, soft)
         if kind == KIND_READOUT:
             # A readout runs under its own limit, BP's reserve rule included
             deadline = params.get("readout_limit", READOUT_LIMIT_RESET) & DEADLINE_MASK
         prediction = RoundPrediction(number=self.round_number, kind=kind, tuser=tuser,
                                      flip_cap=flip_cap, deadline=deadline, guard=self.guard,
-                                     bp_parameters=bp_parameters)
+                                     bp_parameters=bp_parameters, soft=soft, llr_table=llr_table)
 
         if kind == KIND_READOUT:
             prediction.data = list(self.unpack_readout(beats))
@@ -404,18 +472,24 @@ class BlockModel:
             prediction.lanes = [LanePrediction(lane, self.round_number, None, stop) for lane in (0, 1)]
             return prediction
 
-        prediction.measured = list(self.unpack_syndrome(beats))
+        prediction.measured = list(self.unpack_syndrome(beats[:self.expected_beats(0)]))
+        classes = [None, None]
+        if soft:
+            prediction.classes = list(self.unpack_soft(beats))
+            classes = prediction.classes
         for lane in (0, 1):
             live = prediction.measured[lane] ^ self.frame_syndrome(lane)
             cap = None if bp_caps is None else bp_caps[lane]
-            prediction.lanes.append(self.predict_lane(lane, live, flip_cap, bp_parameters, cap))
+            prediction.lanes.append(self.predict_lane(lane, live, flip_cap, bp_parameters, cap, classes[lane],
+                                                      llr_table))
         return prediction
 
     def bp_on(self, lane, bp_parameters):
         tables = self.bp_tables[lane]
         return tables is not None and tables.beats > 0 and bp_parameters["iterations"] > 0
 
-    def predict_lane(self, lane, live, flip_cap, bp_parameters, bp_cap=None):
+    def predict_lane(self, lane, live, flip_cap, bp_parameters, bp_cap=None, classes=None, llr_table=None):
+        # Classes make the lane's BP soft, under llr_table or the reset table
         tables = self.tables[lane]
         if not live.any() or not self.bp_on(lane, bp_parameters):
             plan = ssf_plan(tables, live, flip_cap)
@@ -423,7 +497,7 @@ class BlockModel:
 
         # Run BP and seed its hard decision in slot order
         result = bp.bp_run(self.bp_tables[lane], live, bp_parameters["iterations"], bp_parameters["scale"],
-                           bp_parameters["prior"], max_iterations=bp_cap)
+                           bp_parameters["prior"], max_iterations=bp_cap, classes=classes, llr_table=llr_table)
         if result.fault:
             plan = ssf_plan(tables, np.zeros_like(live), 0)
             return LanePrediction(lane, self.round_number, plan, STOP_BP_FAULT, result, [], flip_cap)

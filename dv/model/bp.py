@@ -20,6 +20,14 @@ MAG_MAX = 31
 POST_MAX = 127
 MAX_ITERATIONS = 16
 
+# Soft reliabilities: a 4-bit class per check, mapped by a 16-entry table to
+# a limit on both minima of the check, in posterior units
+CLASS_BITS = 4
+CLASSES = 1 << CLASS_BITS
+LLR_BITS = 7
+LLR_MAX = (1 << LLR_BITS) - 1
+LLR_RESET = LLR_MAX
+
 # Schedule word fields
 PORT_FIELD = 12
 PORT_VALID_BIT = 11
@@ -380,11 +388,40 @@ def _sat(values):
     return np.clip(values, -POST_MAX, POST_MAX)
 
 
-def bp_run_batch(tables, live, iterations, scale, prior, max_iterations=None):
+def reset_table():
+    return [LLR_RESET] * CLASSES
+
+
+def check_limits(classes, llr_table):
+    # Map each check's class through the table: (batch, checks) classes and
+    # one table, or one table per row as (batch, 16)
+    classes = np.asarray(classes, dtype=np.int64)
+    table = np.asarray(llr_table, dtype=np.int64)
+    if table.shape[-1] != CLASSES:
+        raise ValueError(f"LLR table of shape {table.shape}, expected {CLASSES} entries")
+    if classes.size and (classes.min() < 0 or classes.max() >= CLASSES):
+        raise ValueError(f"classes outside 0..{CLASSES - 1}")
+    if table.size and (table.min() < 0 or table.max() > LLR_MAX):
+        raise ValueError(f"LLR table entries outside 0..{LLR_MAX}")
+    if table.ndim == 1:
+        return table[classes].astype(np.int16)
+    return np.take_along_axis(table, classes, axis=1).astype(np.int16)
+
+
+def bp_run_batch(tables, live, iterations, scale, prior, max_iterations=None, classes=None, llr_table=None):
+    # With classes (a class per check of every row) the round is soft, and
+    # both minima of each check are limited to its table entry before the
+    # scaling. Without them BP runs hard, with no limit.
     live = np.asarray(live, dtype=np.uint8) & 1
     if live.ndim != 2:
         raise ValueError(f"live syndromes have shape {live.shape}, expected (batch, checks)")
     batch = live.shape[0]
+    limits = None
+    if classes is not None:
+        classes = np.asarray(classes)
+        if classes.shape != live.shape:
+            raise ValueError(f"classes have shape {classes.shape}, syndromes {live.shape}")
+        limits = check_limits(classes, reset_table() if llr_table is None else llr_table)
     program = _program(tables)
     limit = np.full(batch, min(int(iterations), MAX_ITERATIONS), dtype=np.int64)
     if max_iterations is not None:
@@ -417,6 +454,7 @@ def bp_run_batch(tables, live, iterations, scale, prior, max_iterations=None):
             break
         post = posteriors[active]
         syndrome = live[active]
+        lambdas = None if limits is None else limits[active]
         state_m1, state_m2, state_idx = m1[active], m2[active], idx[active]
         state_par, state_sgn = par[active], sgn[active]
         satisfied = np.ones(active.size, dtype=bool)
@@ -437,6 +475,12 @@ def bp_run_batch(tables, live, iterations, scale, prior, max_iterations=None):
             second = magnitude.copy()
             np.put_along_axis(second, first_index[:, :, None], POST_MAX, axis=2)
             second_min = second.min(axis=2)
+
+            # Limit both minima in a soft round. The first index matters only
+            # below the limit, since both minima are the limit otherwise.
+            if lambdas is not None:
+                first_min = np.minimum(first_min, lambdas[:, check_index])
+                second_min = np.minimum(second_min, lambdas[:, check_index])
             y = syndrome[:, check_index].astype(bool)
             parity = y ^ np.bitwise_xor.reduce(negative, axis=2)
 
@@ -481,9 +525,11 @@ def bp_run_batch(tables, live, iterations, scale, prior, max_iterations=None):
     return BpBatchResult(iterations_run, converged, False, posteriors, seeds)
 
 
-def bp_run(tables, checks_live, iterations, scale, prior, max_iterations=None):
+def bp_run(tables, checks_live, iterations, scale, prior, max_iterations=None, classes=None, llr_table=None):
     live = np.asarray(checks_live, dtype=np.uint8).reshape(1, -1)
-    result = bp_run_batch(tables, live, iterations, scale, prior, max_iterations)
+    if classes is not None:
+        classes = np.asarray(classes, dtype=np.int64).reshape(1, -1)
+    result = bp_run_batch(tables, live, iterations, scale, prior, max_iterations, classes, llr_table)
     return BpResult(iterations_run=int(result.iterations_run[0]), converged=bool(result.converged[0]),
                     fault=result.fault, posteriors=result.posteriors[0].astype(np.int64),
                     seed=result.seeds[0])

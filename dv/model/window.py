@@ -375,13 +375,15 @@ class WindowBlockModel(block.BlockModel):
             "reserve": max(params.get("bp_reserve", block.BP_RESERVE_RESET) & block.DEADLINE_MASK, self.guard),
         }
         beats = [int(beat) for beat in beats]
-        kind = self.frame_kind(beats, tuser)
+        soft = block.round_soft(params, tuser)
+        llr_table = block.llr_table_of(params)
+        kind = self.frame_kind(beats, tuser, soft)
         if kind == block.KIND_READOUT:
             deadline = params.get("readout_limit", block.READOUT_LIMIT_RESET) & block.DEADLINE_MASK
         window = self.window_effective if kind == block.KIND_DECODE else 1
         prediction = WindowRoundPrediction(number=self.round_number, kind=kind, tuser=tuser, flip_cap=flip_cap,
                                            deadline=deadline, guard=self.guard, bp_parameters=bp_parameters,
-                                           window=window)
+                                           soft=soft, llr_table=llr_table, window=window)
 
         # Answer frames that are not decoded
         if kind not in (block.KIND_DECODE, block.KIND_READOUT):
@@ -403,20 +405,27 @@ class WindowBlockModel(block.BlockModel):
                 prediction.lanes.append(lane_prediction)
             return prediction
 
-        prediction.measured = list(self.unpack_syndrome(beats))
+        prediction.measured = list(self.unpack_syndrome(beats[:self.expected_beats(0)]))
+        classes = [None, None]
+        if soft:
+            prediction.classes = list(self.unpack_soft(beats))
+            classes = prediction.classes
         for lane in (0, 1):
             layers = self.lane_layers(lane, prediction.measured[lane], window)
             cap = None if bp_caps is None else bp_caps[lane]
-            prediction.lanes.append(self.predict_window_lane(lane, layers, flip_cap, bp_parameters, cap))
+            prediction.lanes.append(self.predict_window_lane(lane, layers, flip_cap, bp_parameters, cap,
+                                                             classes[lane], llr_table))
         return prediction
 
-    def predict_window_lane(self, lane, layers, flip_cap, bp_parameters, bp_cap=None):
+    def predict_window_lane(self, lane, layers, flip_cap, bp_parameters, bp_cap=None, classes=None, llr_table=None):
+        # The classes are the round's own, so at W = 2 they fit the newer layer
         tables = self.tables[lane]
         bp_result = None
         if positive_checks(layers).any() and self.bp_on(lane, bp_parameters):
+            soft = {} if classes is None else {"classes": classes, "llr_table": llr_table}
             bp_result = self.bp_runner(self.bp_tables[lane], bp_syndrome(layers, self.bp_choice),
                                        bp_parameters["iterations"], bp_parameters["scale"], bp_parameters["prior"],
-                                       max_iterations=bp_cap)
+                                       max_iterations=bp_cap, **soft)
         outcome = lane_round(tables, layers, flip_cap, bp_result, self.check)
         return WindowLanePrediction(lane, self.round_number, outcome.plan, outcome.stop, bp_result, outcome.seed,
                                     flip_cap, window=layers.shape[0], layers_start=layers, tables=tables)

@@ -26,7 +26,19 @@ def decode_checks(words, beats):
     return sorted(found)
 
 
-def reference_bp(words, beats, slots, live, iterations, scale, prior):
+def running_minima(magnitudes, start):
+    # Both minima start at the check's limit, the index at none
+    first_min, second_min, first_index = start, start, None
+    for e, value in enumerate(magnitudes):
+        if value < first_min:
+            first_min, second_min, first_index = value, first_min, e
+        elif value < second_min:
+            second_min = value
+    return first_min, second_min, first_index
+
+
+def reference_bp(words, beats, slots, live, iterations, scale, prior, limits=None):
+    # limits: a starting value of both running minima per check, or None for hard BP
     checks = decode_checks(words, beats)
     posterior = [prior] * slots
     state = {key[:2]: (0, 0, 0, 0, [0] * 8) for key in checks}
@@ -46,10 +58,13 @@ def reference_bp(words, beats, slots, live, iterations, scale, prior):
                 extrinsic.append(_sat(posterior[slot] - old))
             magnitudes = [abs(value) for value in extrinsic]
             negative = [1 if value < 0 else 0 for value in extrinsic]
-            first_min = min(magnitudes)
-            first_index = magnitudes.index(first_min)
-            rest = [value for e, value in enumerate(magnitudes) if e != first_index]
-            second_min = min(rest) if rest else 127
+            if limits is None:
+                first_min = min(magnitudes)
+                first_index = magnitudes.index(first_min)
+                rest = [value for e, value in enumerate(magnitudes) if e != first_index]
+                second_min = min(rest) if rest else 127
+            else:
+                first_min, second_min, first_index = running_minima(magnitudes, int(limits[check]))
             parity = y
             for bit in negative:
                 parity ^= bit
