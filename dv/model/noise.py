@@ -1,10 +1,13 @@
 # Circuit-level and phenomenological noise
 
+import math
 from dataclasses import dataclass
+from statistics import NormalDist
 
 import numpy as np
 
-from .block import BlockModel
+from . import bp
+from .block import BP_PRIOR_RESET, BlockModel, pack_classes
 from .gf2 import logical_operators
 
 # Memory bases: a Z-basis memory feeds the X lane, an X-basis memory the Z lane
@@ -80,9 +83,9 @@ class _Builder:
         self.noise1(list(qubits) + list(idle))
         self.lines.append("TICK")
 
-    def measure(self, gate, qubits, idle):
+    def measure(self, gate, qubits, idle, noisy=True):
         first = self.records
-        self.gate(gate, qubits, self.p if self.p > 0 else None)
+        self.gate(gate, qubits, self.p if self.p > 0 and noisy else None)
         self.records += len(qubits)
         self.noise1(idle)
         self.lines.append("TICK")
@@ -109,14 +112,15 @@ class MemoryCircuit:
     gen_layers: list = None
 
 
-def memory_circuit(code, basis, rounds, p, faults=None):
+def memory_circuit(code, basis, rounds, p, faults=None, ancilla_noise=True):
     # Memory experiment in the given basis, with every noise location at p.
     # faults adds deterministic errors: (round, "data") lists data qubits hit
     # before that round's extraction (round `rounds` is the readout), (round,
     # "measure") lists lane checks whose ancilla is flipped just before it is
     # measured, and (round, "hook") lists (generator, layer) pairs whose
     # ancilla is hit after that CNOT layer, so the later CNOTs spread the
-    # error over part of the generator's support.
+    # error over part of the generator's support. Without ancilla_noise the
+    # check measurements are exact and the data readout keeps its flips.
     import stim
 
     faults = faults or {}
@@ -149,7 +153,7 @@ def memory_circuit(code, basis, rounds, p, faults=None):
                 builder.gate("Z", [n + gen for gen in hooks[index]])
         if basis == "Z" and faults.get((number, "measure")):
             builder.gate("X", [n + c for c in faults[(number, "measure")]])
-        z_records.append(builder.measure("M", z_ancillas, data))
+        z_records.append(builder.measure("M", z_ancillas, data, ancilla_noise))
 
         # Measure the X checks
         builder.reset("RX", x_ancillas, data)
@@ -159,7 +163,7 @@ def memory_circuit(code, basis, rounds, p, faults=None):
                 builder.gate("X", [n + mz + gen for gen in hooks[index]])
         if basis == "X" and faults.get((number, "measure")):
             builder.gate("Z", [n + mz + c for c in faults[(number, "measure")]])
-        x_records.append(builder.measure("MX", x_ancillas, data))
+        x_records.append(builder.measure("MX", x_ancillas, data, ancilla_noise))
         lane_records.append(z_records[-1] if basis == "Z" else x_records[-1])
 
     # Read out the data
@@ -195,9 +199,12 @@ def memory_circuit(code, basis, rounds, p, faults=None):
 
 @dataclass
 class LaneShots:
-    # Per shot: the lane's measured syndrome of every round and its data readout
+    # Per shot: the lane's measured syndrome of every round and its data
+    # readout, and with soft readings the flips and classes of the syndromes
     syndromes: np.ndarray
     data: np.ndarray
+    flips: np.ndarray = None
+    classes: np.ndarray = None
 
 
 def stim_seed(*keys):
@@ -251,6 +258,115 @@ def shot_frames(lanes, shot, readout=True):
     for number in range(x_lane.syndromes.shape[1]):
         frames.append((BlockModel.pack_bits(x_lane.syndromes[shot, number])
                        + BlockModel.pack_bits(z_lane.syndromes[shot, number]), 0))
+    if readout:
+        frames.append((BlockModel.pack_bits(x_lane.data[shot]) + BlockModel.pack_bits(z_lane.data[shot]), 1))
+    return frames
+
+
+# Gaussian readout model
+
+def readout_sigma(q):
+    # A correct reading has signal N(1, sigma^2), wrong below zero with probability q
+    return 1.0 / NormalDist().inv_cdf(1.0 - q)
+
+
+def class_edges(q):
+    # Signal magnitudes at which the class steps: class k holds an LLR
+    # 2|x| / sigma^2 of k to k + 1 nats, and class 15 holds 15 nats and more
+    sigma = readout_sigma(q)
+    return np.arange(bp.CLASSES) * sigma ** 2 / 2
+
+
+def readout_classes(signals, q):
+    sigma = readout_sigma(q)
+    llr = 2 * np.abs(signals) / sigma ** 2
+    return np.minimum(np.floor(llr), bp.CLASSES - 1).astype(np.uint8)
+
+
+def readout_signals(flips, q, rng):
+    # Draw each signal conditioned on whether its reading was flipped. A
+    # correct reading redraws N(1, sigma^2) until it is not negative. A
+    # flipped one inverts the normal distribution below Phi(-1/sigma) = q,
+    # since rejection would keep only q of its draws.
+    flips = np.asarray(flips, dtype=bool)
+    sigma = readout_sigma(q)
+    signals = 1 + sigma * rng.standard_normal(flips.shape)
+    redraw = ~flips & (signals < 0)
+    while redraw.any():
+        signals[redraw] = 1 + sigma * rng.standard_normal(int(redraw.sum()))
+        redraw = ~flips & (signals < 0)
+    if flips.any():
+        inverse = np.vectorize(NormalDist().inv_cdf, otypes=[np.float64])
+        # Keep the level above zero, where the inverse is finite
+        level = np.maximum(q * rng.random(int(flips.sum())), np.finfo(np.float64).tiny)
+        signals[flips] = 1 + sigma * inverse(level)
+    return signals
+
+
+def class_probabilities(q):
+    # Class histograms of correct and of flipped readings, from the model
+    sigma = readout_sigma(q)
+    edges = np.append(class_edges(q), np.inf)
+    normal = NormalDist()
+
+    def below(x):
+        return 0.0 if x == -np.inf else 1.0 if x == np.inf else normal.cdf(x)
+
+    correct = [(below((edges[k + 1] - 1) / sigma) - below((edges[k] - 1) / sigma)) / (1 - q)
+               for k in range(bp.CLASSES)]
+    wrong = [(below((-edges[k] - 1) / sigma) - below((-edges[k + 1] - 1) / sigma)) / q for k in range(bp.CLASSES)]
+    return np.array(correct), np.array(wrong)
+
+
+def units_per_nat(p):
+    # The reset BP_PRIOR is the prior's LLR log((1 - p) / p) in posterior
+    # units, so one nat is BP_PRIOR / log((1 - p) / p) units
+    return BP_PRIOR_RESET / math.log((1 - p) / p)
+
+
+def study_table(p):
+    # Class k maps to U (k + 1/2) rounded half up, capped, and class 15 to no limit
+    unit = units_per_nat(p)
+    table = [min(bp.LLR_MAX, int(math.floor(unit * (k + 0.5) + 0.5))) for k in range(bp.CLASSES - 1)]
+    return table + [bp.LLR_MAX]
+
+
+def add_soft_readings(lane_shots, q, rng):
+    # Flip every syndrome reading with probability q and give it a class
+    flips = rng.random(lane_shots.syndromes.shape) < q
+    classes = readout_classes(readout_signals(flips, q, rng), q)
+    return LaneShots(syndromes=lane_shots.syndromes ^ flips.astype(np.uint8), data=lane_shots.data,
+                     flips=flips.astype(np.uint8), classes=classes)
+
+
+def soft_phenomenological_shots(code, rounds, p, q, shots, rng, readout=True):
+    # Data errors p per qubit and round on exact syndromes, then the readings
+    # flipped with probability q and classed by the Gaussian readout model
+    exact = phenomenological_shots(code, rounds, p, 0.0, shots, rng, readout)
+    return [add_soft_readings(lane, q, rng) for lane in exact]
+
+
+def soft_circuit_shots(code, rounds, p, shots, seed):
+    # Stim measures the ancillas without noise and each reading is flipped
+    # with probability p afterwards, which is the noisy measurement's
+    # distribution and names the flipped readings
+    lanes = []
+    for lane in (0, 1):
+        memory = memory_circuit(code, BASIS_OF_LANE[lane], rounds, p, ancilla_noise=False)
+        exact = sample_memory(memory, shots, stim_seed(seed, lane))
+        lanes.append(add_soft_readings(exact, p, np.random.default_rng(stim_seed(seed, lane, 1))))
+    return lanes
+
+
+def soft_shot_frames(lanes, shot, readout=True):
+    # Soft frames of one shot, (beats, tuser): the hard section, the X lane's
+    # classes and the Z lane's. The readout frame has no soft section.
+    frames = []
+    x_lane, z_lane = lanes
+    for number in range(x_lane.syndromes.shape[1]):
+        beats = BlockModel.pack_bits(x_lane.syndromes[shot, number]) + BlockModel.pack_bits(z_lane.syndromes[shot, number])
+        beats += pack_classes(x_lane.classes[shot, number]) + pack_classes(z_lane.classes[shot, number])
+        frames.append((beats, 0))
     if readout:
         frames.append((BlockModel.pack_bits(x_lane.data[shot]) + BlockModel.pack_bits(z_lane.data[shot]), 1))
     return frames
