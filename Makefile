@@ -65,7 +65,7 @@ PNR_PARAMS = $(PNR_PARAMS_$(PNR_UNIT))
 include tools/flow.mk
 
 .PHONY: pnr pnr-unit pnr-check pnr-unit-check eq eq-unit gate-sim gate-sim-four-state
-.PHONY: all ci lint test test-bp-full test-case4-full test-case3-full elab coverage mutants mutants-ci mutants-prove formal formal-full synth synth-cells synth-units rank-table model-figures model-window clean
+.PHONY: all ci lint test test-bp-full test-case4-full test-case3-full elab coverage mutants mutants-ci mutants-prove formal formal-full synth synth-cells synth-units rank-table model-figures model-window model-soft clean
 
 all: lint test elab
 
@@ -249,6 +249,12 @@ WINDOW_PROCESSES ?= 3
 model-window:
 	nice $(PYTHON) dv/model/window_study.py --shots $(WINDOW_SHOTS) --processes $(WINDOW_PROCESSES) \
 	  --cache $(abspath $(BUILD))/window-cache
+
+# Soft reliability benefit study, hard against soft BP at W = 1 and 2 on the
+# 400-qubit code (outside CI, two processes at most)
+SOFT_PROCESSES ?= 2
+model-soft:
+	nice $(PYTHON) dv/model/soft_study.py --processes $(SOFT_PROCESSES) --cache $(abspath $(BUILD))/window-cache
 
 clean:
 	rm -rf $(BUILD)

@@ -52,13 +52,14 @@ class StabilizerCheck:
         return ~product.any(axis=0)
 
 
-def bp_results(bp_tables, syndromes, rows):
-    # Run BP once over the chosen shots
+def bp_results(bp_tables, syndromes, rows, classes=None, llr_table=None):
+    # Run BP once over the chosen shots, soft where classes are given
     results = [None] * len(syndromes)
     if not rows:
         return results
+    chosen = None if classes is None else classes[rows]
     batch = bp.bp_run_batch(bp_tables, np.stack([syndromes[row] for row in rows]), BP_PARAMETERS["iterations"],
-                            BP_PARAMETERS["scale"], BP_PARAMETERS["prior"])
+                            BP_PARAMETERS["scale"], BP_PARAMETERS["prior"], classes=chosen, llr_table=llr_table)
     for index, row in enumerate(rows):
         results[row] = bp.BpResult(iterations_run=int(batch.iterations_run[index]),
                                    converged=bool(batch.converged[index]), fault=batch.fault,
@@ -66,14 +67,15 @@ def bp_results(bp_tables, syndromes, rows):
     return results
 
 
-def decode_step(lane_tables, frames, layers, bp_tables, bp_choice, check):
+def decode_step(lane_tables, frames, layers, bp_tables, bp_choice, check, classes=None, llr_table=None):
     # Decode one round of every shot and apply its flips to the frames
     shots = layers.shape[0]
     positive = [window.positive_checks(layers[shot]) for shot in range(shots)]
     rows = [shot for shot in range(shots) if positive[shot].any()]
     results = [None] * shots
     if bp_tables is not None:
-        results = bp_results(bp_tables, [window.bp_syndrome(layers[shot], bp_choice) for shot in range(shots)], rows)
+        results = bp_results(bp_tables, [window.bp_syndrome(layers[shot], bp_choice) for shot in range(shots)], rows,
+                             classes, llr_table)
     flips = 0
     for shot in rows:
         outcome = window.lane_round(lane_tables, layers[shot], FLIP_CAP, results[shot], check)
@@ -86,10 +88,12 @@ def decode_step(lane_tables, frames, layers, bp_tables, bp_choice, check):
 
 
 def run_lane(lane_tables, syndromes, data, depth, bp_tables=None, bp_choice=window.BP_POSITIVE, check=False,
-             trace=None):
+             trace=None, classes=None, llr_table=None):
     # Decode the rounds and the readout of every shot in step, and return the
     # corrected readouts. A window of depth layers commits nothing until it
     # holds depth rounds, which at one and two layers the scores already do.
+    # With classes (shot, round, check) BP is soft in the rounds and hard in
+    # the readout.
     shots, rounds, checks = syndromes.shape
     matrix = lane_tables.checks.T.astype(np.int64)
     frames = np.zeros((shots, lane_tables.n), dtype=np.uint8)
@@ -101,7 +105,8 @@ def run_lane(lane_tables, syndromes, data, depth, bp_tables=None, bp_choice=wind
                                 axis=1)
         flips = 0
         if number + 1 >= depth:
-            flips = decode_step(lane_tables, frames, layers, bp_tables, bp_choice, check)
+            round_classes = None if classes is None else classes[:, number]
+            flips = decode_step(lane_tables, frames, layers, bp_tables, bp_choice, check, round_classes, llr_table)
         if trace is not None:
             trace.append((number, flips))
         if depth > 1:
