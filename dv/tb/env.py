@@ -226,8 +226,9 @@ class Testbench:
         for name, (register, _) in ROUND_PARAMETERS.items():
             await driver.write(register, RESET_VALUES[register])
         await driver.write("IRQ_ENABLE", RESET_VALUES["IRQ_ENABLE"])
-        await driver.set_soft(0)
-        await driver.set_llr_table(reset_llr_table())
+        if self.features.get("soft"):
+            await driver.set_soft(0)
+            await driver.set_llr_table(reset_llr_table())
         driver.parameters = default_parameters()
         window_value = await driver.read("WINDOW")
         if window_value != RESET_VALUES["WINDOW"]:

@@ -32,6 +32,7 @@ TEST_BUILDS = {
     "test_case4_bp_matches_model": "bp",
     "test_case1_with_bp": "full_bp",
     "test_iteration_length_hgp32": "full_bp",
+    "test_iteration_length_hgp32_soft": "full_bp",
     "test_reserve_cuts_bp": "bp",
     "test_deadline_inside_seed": "bp",
     "test_deadline_inside_seed_non_monotonic": "bp",
@@ -351,28 +352,43 @@ async def watch_pulses(tb, handle, cycles):
             cycles.append(tb.clock.cycle())
 
 
-@cocotb.test()
-async def test_iteration_length_hgp32(dut):
+async def iteration_length(dut, soft):
     tb = await open_code(dut, "hgp32", max_qubits=2048)
+    label = "soft " if soft else ""
     problems = []
     starts = [[], []]
     for lane, name in enumerate(("u_x_lane", "u_z_lane")):
         cocotb.start_soon(watch_pulses(tb, lane_probe(dut, name, "bp_iteration_start"), starts[lane]))
 
-    # Dense syndromes keep BP from converging, so it runs every iteration
+    # Dense syndromes keep BP from converging, so it runs every iteration.
+    # Soft rounds carry random classes under a table that limits the low classes.
     await tb.driver.set_parameters(deadline=NO_DEADLINE, bp_iterations=8)
     rng = np.random.default_rng(3200 + tb.seed)
+    if soft:
+        await tb.driver.set_llr_table([0, 3, 6, 9, 12, 16, 20, 25, 30, 36, 44, 52, 64, 80, 100, 127])
+        await tb.driver.set_soft(1)
     for index in range(3):
         live = [(rng.random(tb.code.mz) < 0.3).astype(np.uint8), (rng.random(tb.code.mx) < 0.3).astype(np.uint8)]
-        await decode(tb, live, f"dense round {index}")
+        if not soft:
+            await decode(tb, live, f"dense round {index}")
+            continue
+        beats = frame_beats(tb, live) + tb.model.class_beats(rng.integers(0, 16, tb.code.mz),
+                                                             rng.integers(0, 16, tb.code.mx))
+        count = tb.scoreboard.rounds_checked + 1
+        await tb.send_round(beats, label=f"dense soft round {index}")
+        await tb.scoreboard.wait_rounds(count, ROUND_TIMEOUT)
+    if soft:
+        await tb.driver.set_soft(0)
+        await tb.driver.set_llr_table([bp.LLR_RESET] * bp.CLASSES)
     # Check the exact length first, then the target, reported once for both
     # lanes so that a missed target is a single problem
     longest = []
     for lane in (0, 1):
         period = iteration_cycles(tb.bp_tables[lane].beats)
         gaps = sorted({b - a for a, b in zip(starts[lane], starts[lane][1:]) if b - a < 4 * period})
-        tb.log.info("%s lane: L = %d, %d iteration starts, iteration lengths %s (L+D+overhead %d, target %d)",
-                    LANES[lane], tb.bp_tables[lane].beats, len(starts[lane]), gaps, period, ITERATION_TARGET)
+        tb.log.info("%s lane: L = %d, %d iteration starts in %srounds, iteration lengths %s (L+D+overhead %d,"
+                    " target %d)", LANES[lane], tb.bp_tables[lane].beats, len(starts[lane]), label, gaps, period,
+                    ITERATION_TARGET)
         if not gaps:
             problems.append(f"{LANES[lane]} lane: no two iterations in a row seen")
             continue
@@ -382,8 +398,18 @@ async def test_iteration_length_hgp32(dut):
     missed = [item for item in longest if item[2] > ITERATION_TARGET]
     if missed:
         lengths = ", ".join(f"{name} lane {cycles} cycles at L = {beats}" for name, beats, cycles in missed)
-        problems.append(f"BP iteration length target missed: {lengths}, target {ITERATION_TARGET}")
-    finish(tb, problems, "iteration length on hgp32")
+        problems.append(f"BP iteration length target missed in {label}rounds: {lengths}, target {ITERATION_TARGET}")
+    finish(tb, problems, f"iteration length on hgp32 in {label}rounds")
+
+
+@cocotb.test()
+async def test_iteration_length_hgp32(dut):
+    await iteration_length(dut, soft=False)
+
+
+@cocotb.test()
+async def test_iteration_length_hgp32_soft(dut):
+    await iteration_length(dut, soft=True)
 
 
 # Reserve and deadline
