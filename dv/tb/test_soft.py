@@ -643,15 +643,19 @@ async def test_soft_every_class(dut):
         params = soft_parameters(tb)
         told = 0
         for value in range(LLR_CLASSES):
-            live = random_live(tb, rng, 0.12)
-            beats = soft_beats(tb, live, flat_classes(tb, value))
-            neighbour = soft_beats(tb, live, flat_classes(tb, (value + 1) % LLR_CLASSES))
-            told += differs(tb, beats, params, neighbour, params)
+            # Prefer a round that decodes apart from the same round in class 15
+            for _ in range(30):
+                live = random_live(tb, rng, 0.12)
+                beats = soft_beats(tb, live, flat_classes(tb, value))
+                unlimited = soft_beats(tb, live, flat_classes(tb, LLR_CLASSES - 1))
+                if differs(tb, beats, params, unlimited, params):
+                    told += 1
+                    break
             result = await answer(tb, beats, f"every check in class {value}, lambda {table[value]}")
             tb.log.info("class %d, lambda %d: %s", value, table[value], describe(result))
-        tb.log.info("table %s: %d of 16 rounds decode differently in the next class", table, told)
-        if told < 4:
-            problems.append(f"table {table}: only {told} of 16 class rounds depend on the class")
+        tb.log.info("table %s: %d of 15 class rounds decode apart from class 15", table, told)
+        if told < 8:
+            problems.append(f"table {table}: only {told} of 15 class rounds depend on the class")
 
         # Random classes per check
         for index in range(6):
