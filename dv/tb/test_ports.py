@@ -44,7 +44,7 @@ GEOMETRY_MASKS = {"NUM_QUBITS": 0xFFF, "X_GENERATORS": 0x7FF, "Z_GENERATORS": 0x
                   "NUM_LOGICALS": 0x1FF}
 READ_ONLY = ("ID", "FEATURES", "SIZE", "STATUS", "VIOLATION", "ROUNDS", "OVERRUNS", "DEADLINE_STOPS",
              "FRAMING_ERRORS", "NO_CODE_ROUNDS", "READOUTS", "READOUT_LIMIT_STOPS")
-UNMAPPED = (0x0C, 0x1C, 0x6C, 0x7C, 0x80, 0xC0, 0xFC)
+UNMAPPED = (0x0C, 0x1C, 0x6C, 0xA0, 0xC0, 0xFC)
 UNALIGNED = (0x01, 0x22, 0x43)
 
 
@@ -110,9 +110,9 @@ async def test_register_reset_values(dut):
             expected = RESET_VALUES[name]
         elif name == "FEATURES":
             expected = None
-            fields = (data & 1, data >> 1 & 1, data >> 2 & 1, data >> 4 & 7, data >> 8 & 0xFF)
+            fields = (data & 1, data >> 1 & 1, data >> 2 & 1, data >> 4 & 7, data >> 8 & 0xFF, data >> 3 & 1)
             wanted = (build["HAS_BP"], build["HAS_READOUT"], build.get("HAS_WINDOW", 1), build["NUM_ENGINES"])
-            if fields[:4] != wanted or data & ~0xFF77 or fields[4] == 0:
+            if fields[:4] != wanted or data & ~0xFF7F or fields[4] == 0 or fields[5] != build.get("HAS_SOFT", 0):
                 problems.append(f"FEATURES 0x{data:08x}, build {build}")
         else:
             expected = build["MAX_QUBITS"] | build["MAX_GENS"] << 16
