@@ -63,10 +63,7 @@ module bol_host_regs (
   parameter integer HAS_READOUT = 0;
   parameter integer MAX_LOGICALS = 256;
   parameter integer HAS_WINDOW = 1;
-  // Soft reliabilities are not built yet here, so SOFT stays 0
-  /* verilator lint_off UNUSEDPARAM */
   parameter integer HAS_SOFT = 0;
-  /* verilator lint_on UNUSEDPARAM */
 
   // The shared header holds the constants of every unit, so most of them
   // are unused here.
@@ -142,6 +139,7 @@ module bol_host_regs (
   // Control and status
   wire geometry_writable;
   wire window_value_ok;
+  wire soft_value_ok;
   wire counter_clear;
   wire refuse_event;
   wire [STATUS_W-1:0] status_value;
@@ -179,6 +177,7 @@ module bol_host_regs (
       .s_axil_rready(s_axil_rready),
       .geometry_writable(geometry_writable),
       .window_value_ok(window_value_ok),
+      .soft_value_ok(soft_value_ok),
       .read_data(read_data),
       .read_resp(read_resp),
       .write_fire(write_fire),
@@ -194,7 +193,8 @@ module bol_host_regs (
       .HAS_BP(HAS_BP),
       .HAS_READOUT(HAS_READOUT),
       .MAX_LOGICALS(MAX_LOGICALS),
-      .HAS_WINDOW(HAS_WINDOW)
+      .HAS_WINDOW(HAS_WINDOW),
+      .HAS_SOFT(HAS_SOFT)
   ) u_file (
       .clk(clk),
       .rst_n(rst_n),
@@ -227,7 +227,8 @@ module bol_host_regs (
       .z_bp_beats(z_bp_beats),
       .window_value_ok(window_value_ok),
       .window_pending(window_pending),
-      .window_active(window_active)
+      .window_active(window_active),
+      .soft_value_ok(soft_value_ok)
   );
 
   bol_host_regs_control #(

@@ -21,6 +21,7 @@ module bol_host_regs_access (
     s_axil_rready,
     geometry_writable,
     window_value_ok,
+    soft_value_ok,
     read_data,
     read_resp,
     write_fire,
@@ -57,6 +58,7 @@ module bol_host_regs_access (
   input wire s_axil_rready;
   input wire geometry_writable;
   input wire window_value_ok;
+  input wire soft_value_ok;
   input wire [DATA_W-1:0] read_data;
   input wire [2-1:0] read_resp;
   output wire write_fire;
@@ -129,7 +131,9 @@ module bol_host_regs_access (
         BOL_REG_BP_SCALE, BOL_REG_BP_PRIOR, BOL_REG_BP_RESERVE, BOL_REG_READOUT_LIMIT,
         BOL_REG_ROUNDS, BOL_REG_OVERRUNS, BOL_REG_DEADLINE_STOPS, BOL_REG_FRAMING_ERRORS,
         BOL_REG_NO_CODE_ROUNDS, BOL_REG_READOUTS, BOL_REG_READOUT_LIMIT_STOPS, BOL_REG_ERRORS,
-        BOL_REG_IRQ_ENABLE: begin
+        BOL_REG_IRQ_ENABLE, BOL_REG_LLR_SHADOW0, BOL_REG_LLR_SHADOW1, BOL_REG_LLR_SHADOW2,
+        BOL_REG_LLR_SHADOW3, BOL_REG_LLR_TABLE0, BOL_REG_LLR_TABLE1, BOL_REG_LLR_TABLE2,
+        BOL_REG_LLR_TABLE3: begin
           bresp_next = RESP_OKAY;
         end
         BOL_REG_NUM_LOGICALS, BOL_REG_NUM_QUBITS, BOL_REG_X_GENS, BOL_REG_Z_GENS,
@@ -138,6 +142,9 @@ module bol_host_regs_access (
         end
         BOL_REG_WINDOW: begin
           bresp_next = window_value_ok ? RESP_OKAY : RESP_SLVERR;
+        end
+        BOL_REG_SOFT: begin
+          bresp_next = soft_value_ok ? RESP_OKAY : RESP_SLVERR;
         end
         default: begin
           bresp_next = RESP_SLVERR;

@@ -32,7 +32,8 @@ module bol_host_regs_file (
     z_bp_beats,
     window_value_ok,
     window_pending,
-    window_active
+    window_active,
+    soft_value_ok
 );
 
   parameter integer MAX_QUBITS = 2048;
@@ -42,6 +43,7 @@ module bol_host_regs_file (
   parameter integer HAS_READOUT = 0;
   parameter integer MAX_LOGICALS = 256;
   parameter integer HAS_WINDOW = 1;
+  parameter integer HAS_SOFT = 0;
 
   /* verilator lint_off UNUSEDPARAM */
   `include "bol_defs.vh"
@@ -91,6 +93,7 @@ module bol_host_regs_file (
   output wire window_value_ok;
   output wire window_pending;
   input wire window_active;
+  output wire soft_value_ok;
 
   // Bus responses
   localparam [1:0] RESP_OKAY = 2'b00;
@@ -100,7 +103,8 @@ module bol_host_regs_file (
   localparam integer FEATURES_LOGICALS_LSB = 16;
   localparam [DATA_W-1:0] FEATURES_VALUE =
       ((HAS_READOUT != 0) ? MAX_LOGICALS * (2 ** FEATURES_LOGICALS_LSB) : 0) +
-      BOL_DEADLINE_GUARD * 256 + NUM_ENGINES * 16 + ((HAS_WINDOW != 0) ? 4 : 0) +
+      BOL_DEADLINE_GUARD * 256 + NUM_ENGINES * 16 +
+      ((HAS_SOFT != 0) ? 2 ** BOL_FEATURES_SOFT_BIT : 0) + ((HAS_WINDOW != 0) ? 4 : 0) +
       ((HAS_READOUT != 0) ? 2 : 0) + ((HAS_BP != 0) ? 1 : 0);
   localparam [DATA_W-1:0] SIZE_VALUE = MAX_GENS * 65536 + MAX_QUBITS;
 
@@ -145,6 +149,21 @@ module bol_host_regs_file (
   wire [BOL_WINDOW_W-1:0] window_pending_value;
   wire [BOL_WINDOW_W-1:0] window_active_value;
 
+  // Soft mode and the LLR tables
+  // Frames latch the active table. The host fills the shadow table and
+  // copies it whole with LLR_APPLY, so no frame sees a half-written table.
+  localparam integer LLR_REGS = 4;
+  localparam integer LLR_PER_REG = 4;
+  localparam integer LLR_BYTE_W = 8;
+  reg soft_reg;
+  reg soft_next;
+  reg [BOL_LLR_TABLE_W-1:0] llr_shadow_reg;
+  reg [BOL_LLR_TABLE_W-1:0] llr_table_reg;
+  wire llr_apply;
+  wire [LLR_REGS-1:0] shadow_select;
+  wire [LLR_REGS*DATA_W-1:0] llr_shadow_words;
+  wire [LLR_REGS*DATA_W-1:0] llr_table_words;
+
   wire [WRITE_W-1:0] merge_mask;
   // No writable field reaches the top byte.
   /* verilator lint_off UNUSEDSIGNAL */
@@ -169,6 +188,11 @@ module bol_host_regs_file (
   assign window_value_ok = ~write_strb[0] | (window_written == BOL_WINDOW_SINGLE) |
       ((HAS_WINDOW != 0) & (window_written == BOL_WINDOW_TWO_LAYERS));
 
+  // Refuse soft mode without soft reliabilities
+  // Only bit 0 is held, so a write without strobe 0 changes nothing and is
+  // answered with OKAY, as for WINDOW.
+  assign soft_value_ok = ~write_strb[0] | ~write_data[0] | (HAS_SOFT != 0);
+
   // Merge written bytes
   assign bp_iters_written = (bp_iters_reg & ~merge_mask[BOL_BP_ITERS_W-1:0]) |
       data_bits[BOL_BP_ITERS_W-1:0];
@@ -189,6 +213,7 @@ module bol_host_regs_file (
     z_bp_beats_next = z_bp_beats_reg;
     irq_enable_next = irq_enable_reg;
     window_pending_next = window_pending_reg;
+    soft_next = soft_reg;
 
     if (write_fire) begin
       case (write_addr)
@@ -257,6 +282,11 @@ module bol_host_regs_file (
             window_pending_next = window_written == BOL_WINDOW_TWO_LAYERS;
           end
         end
+        BOL_REG_SOFT: begin
+          if (write_strb[0] & soft_value_ok) begin
+            soft_next = write_data[0];
+          end
+        end
         default: begin
         end
       endcase
@@ -280,6 +310,7 @@ module bol_host_regs_file (
       z_bp_beats_reg <= {BOL_BP_BEATS_W{1'b0}};
       irq_enable_reg <= {BOL_ERR_W{1'b0}};
       window_pending_reg <= 1'b0;
+      soft_reg <= 1'b0;
     end else begin
       flip_cap_reg <= flip_cap_next;
       deadline_reg <= deadline_next;
@@ -296,8 +327,50 @@ module bol_host_regs_file (
       z_bp_beats_reg <= z_bp_beats_next;
       irq_enable_reg <= irq_enable_next;
       window_pending_reg <= window_pending_next;
+      soft_reg <= soft_next;
     end
   end
+
+  // Copy the shadow table on LLR_APPLY
+  // The bit acts beside any other CONTROL bit.
+  assign llr_apply = write_fire & (write_addr == BOL_REG_CONTROL) & write_strb[0] &
+      write_data[BOL_CTL_LLR_APPLY];
+
+  // Write LLR entries, one byte strobe each
+  assign shadow_select[0] = write_fire & (write_addr == BOL_REG_LLR_SHADOW0);
+  assign shadow_select[1] = write_fire & (write_addr == BOL_REG_LLR_SHADOW1);
+  assign shadow_select[2] = write_fire & (write_addr == BOL_REG_LLR_SHADOW2);
+  assign shadow_select[3] = write_fire & (write_addr == BOL_REG_LLR_SHADOW3);
+
+  genvar entry;
+  generate
+    for (entry = 0; entry < BOL_CLASSES; entry = entry + 1) begin : g_llr
+      localparam integer REG_INDEX = entry / LLR_PER_REG;
+      localparam integer BYTE_INDEX = entry % LLR_PER_REG;
+      localparam integer ENTRY_LSB = entry * BOL_LLR_W;
+      localparam integer WORD_LSB = REG_INDEX * DATA_W + BYTE_INDEX * LLR_BYTE_W;
+      wire shadow_write;
+      assign shadow_write = shadow_select[REG_INDEX] & write_strb[BYTE_INDEX];
+
+      always @(posedge clk) begin
+        if (!rst_n) begin
+          llr_shadow_reg[ENTRY_LSB+:BOL_LLR_W] <= BOL_LLR_RESET;
+          llr_table_reg[ENTRY_LSB+:BOL_LLR_W]  <= BOL_LLR_RESET;
+        end else begin
+          if (shadow_write) begin
+            llr_shadow_reg[ENTRY_LSB+:BOL_LLR_W] <= write_data[BYTE_INDEX*LLR_BYTE_W+:BOL_LLR_W];
+          end
+          if (llr_apply) begin
+            llr_table_reg[ENTRY_LSB+:BOL_LLR_W] <= llr_shadow_reg[ENTRY_LSB+:BOL_LLR_W];
+          end
+        end
+      end
+
+      // Place each entry in its byte, bit 7 reading 0
+      assign llr_shadow_words[WORD_LSB+:LLR_BYTE_W] = {1'b0, llr_shadow_reg[ENTRY_LSB+:BOL_LLR_W]};
+      assign llr_table_words[WORD_LSB+:LLR_BYTE_W]  = {1'b0, llr_table_reg[ENTRY_LSB+:BOL_LLR_W]};
+    end
+  endgenerate
 
   // Window fields as read
   assign window_pending_value = window_pending_reg ? BOL_WINDOW_TWO_LAYERS : BOL_WINDOW_SINGLE;
@@ -342,6 +415,15 @@ module bol_host_regs_file (
         read_data[0+:BOL_WINDOW_W] = window_pending_value;
         read_data[BOL_WINDOW_EFFECTIVE_LSB+:BOL_WINDOW_W] = window_active_value;
       end
+      BOL_REG_SOFT: read_data[0] = soft_reg;
+      BOL_REG_LLR_SHADOW0: read_data = llr_shadow_words[0*DATA_W+:DATA_W];
+      BOL_REG_LLR_SHADOW1: read_data = llr_shadow_words[1*DATA_W+:DATA_W];
+      BOL_REG_LLR_SHADOW2: read_data = llr_shadow_words[2*DATA_W+:DATA_W];
+      BOL_REG_LLR_SHADOW3: read_data = llr_shadow_words[3*DATA_W+:DATA_W];
+      BOL_REG_LLR_TABLE0: read_data = llr_table_words[0*DATA_W+:DATA_W];
+      BOL_REG_LLR_TABLE1: read_data = llr_table_words[1*DATA_W+:DATA_W];
+      BOL_REG_LLR_TABLE2: read_data = llr_table_words[2*DATA_W+:DATA_W];
+      BOL_REG_LLR_TABLE3: read_data = llr_table_words[3*DATA_W+:DATA_W];
       default: read_resp = RESP_SLVERR;
     endcase
   end
@@ -354,8 +436,8 @@ module bol_host_regs_file (
   assign params[BOL_PRM_BP_PRIOR_LSB+:BOL_BP_PRIOR_W] = bp_prior_reg;
   assign params[BOL_PRM_BP_RESERVE_LSB+:RESERVE_W] = bp_reserve_reg;
   assign params[BOL_PRM_READOUT_LIMIT_LSB+:READOUT_LIMIT_W] = readout_limit_reg;
-  assign params[BOL_PRM_SOFT_BIT] = 1'b0;
-  assign params[BOL_PRM_LLR_LSB+:BOL_LLR_TABLE_W] = {BOL_CLASSES{BOL_LLR_RESET}};
+  assign params[BOL_PRM_SOFT_BIT] = soft_reg;
+  assign params[BOL_PRM_LLR_LSB+:BOL_LLR_TABLE_W] = llr_table_reg;
   assign num_qubits = num_qubits_reg;
   assign x_gens = x_gens_reg;
   assign z_gens = z_gens_reg;
