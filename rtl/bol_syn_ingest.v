@@ -40,10 +40,7 @@ module bol_syn_ingest (
   parameter integer MAX_QUBITS = 2048;
   parameter integer MAX_GENS = 1024;
   parameter integer HAS_READOUT = 0;
-  // The soft section is not received yet
-  /* verilator lint_off UNUSEDPARAM */
   parameter integer HAS_SOFT = 0;
-  /* verilator lint_on UNUSEDPARAM */
 
   // The shared header holds the constants of every unit, so most of them
   // are unused here.
@@ -200,6 +197,12 @@ module bol_syn_ingest (
   wire [DATA_W-1:0] head_z_part;
   wire length_ok;
   reg [KIND_W-1:0] frame_kind;
+  wire [BEAT_W-1:0] syndrome_frame_last_beat;
+  wire [BOL_PARAMS_W-1:0] params_latched;
+
+  // Soft section
+  wire frame_soft_select;
+  wire [BEAT_W-1:0] soft_last_beat;
 
   // Count beats per part
   function [PART_BEATS_W-1:0] part_beats;
@@ -254,7 +257,13 @@ module bol_syn_ingest (
   assign readout_layout = (HAS_READOUT != 0) & frame_readout;
   assign x_part_tail_mask = readout_layout ? data_tail_mask_reg : x_tail_mask_reg;
   assign z_part_tail_mask = readout_layout ? data_tail_mask_reg : z_tail_mask_reg;
-  assign frame_last_beat = readout_layout ? readout_last_beat_reg : syndrome_last_beat_reg;
+  assign frame_last_beat = readout_layout ? readout_last_beat_reg : syndrome_frame_last_beat;
+
+  // A soft frame carries its soft section after the syndrome. A first beat
+  // takes the SOFT bit from the parameters, which come from a register, and
+  // leaves the readout flag to the mux above. A soft frame is never one beat
+  // long, so the readout flag is not needed here.
+  assign syndrome_frame_last_beat = frame_soft_select ? soft_last_beat : syndrome_last_beat_reg;
 
   // Handshakes
   // Gate ready with the reset input, because the registered state only
@@ -425,7 +434,7 @@ module bol_syn_ingest (
 
       always @(posedge clk) begin
         if (first_fire && filling) begin
-          params_reg[PARAMS_LSB+:BOL_PARAMS_W] <= params;
+          params_reg[PARAMS_LSB+:BOL_PARAMS_W] <= params_latched;
         end
       end
 
@@ -526,10 +535,118 @@ module bol_syn_ingest (
   assign ev_no_code = ev_no_code_reg;
 
   assign round_buffer = head_select_reg;
-  assign soft_valid_x = 1'b0;
-  assign soft_valid_z = 1'b0;
-  assign soft_buffer = 1'b0;
-  assign soft_index = {BOL_SOFT_INDEX_W{1'b0}};
-  assign soft_data = {BOL_AXIS_W{1'b0}};
+
+  generate
+    if (HAS_SOFT != 0) begin : g_soft
+      localparam integer CLASS_INDEX_W = $clog2(BOL_CLASSES_PER_BEAT);
+      localparam integer SOFT_BEATS_W = BOL_NG_W - CLASS_INDEX_W + 1;
+      localparam integer POSITION_W = BEAT_W + 1;
+
+      // Soft section geometry, one cycle behind the inputs
+      reg [POSITION_W-1:0] x_start_reg;
+      reg [POSITION_W-1:0] z_start_reg;
+      reg [POSITION_W-1:0] end_reg;
+      reg [BEAT_W-1:0] last_beat_reg;
+      wire [SOFT_BEATS_W-1:0] x_soft_beats;
+      wire [SOFT_BEATS_W-1:0] z_soft_beats;
+      wire [POSITION_W-1:0] x_start_now;
+      wire [POSITION_W-1:0] z_start_now;
+      wire [POSITION_W-1:0] end_now;
+
+      // Frame and beat
+      reg frame_soft_reg;
+      reg valid_x_reg;
+      reg valid_z_reg;
+      reg buffer_reg;
+      reg [BOL_SOFT_INDEX_W-1:0] index_reg;
+      reg [BOL_AXIS_W-1:0] data_reg;
+      wire [POSITION_W-1:0] position;
+      wire [BOL_SOFT_INDEX_W-1:0] x_offset;
+      wire [BOL_SOFT_INDEX_W-1:0] z_offset;
+      wire x_hit;
+      wire z_hit;
+
+      // Count soft beats per lane
+      assign x_soft_beats = {1'b0, x_checks[BOL_NG_W-1:CLASS_INDEX_W]} +
+          {{(SOFT_BEATS_W - 1) {1'b0}}, |x_checks[CLASS_INDEX_W-1:0]};
+      assign z_soft_beats = {1'b0, z_checks[BOL_NG_W-1:CLASS_INDEX_W]} +
+          {{(SOFT_BEATS_W - 1) {1'b0}}, |z_checks[CLASS_INDEX_W-1:0]};
+
+      // Place the lanes' sections after the syndrome
+      assign x_start_now = {2'b00, x_beats_now} + {2'b00, z_beats_now};
+      assign z_start_now = x_start_now + {{(POSITION_W - SOFT_BEATS_W) {1'b0}}, x_soft_beats};
+      assign end_now = z_start_now + {{(POSITION_W - SOFT_BEATS_W) {1'b0}}, z_soft_beats};
+
+      always @(posedge clk) begin
+        x_start_reg <= x_start_now;
+        z_start_reg <= z_start_now;
+        end_reg <= end_now;
+        last_beat_reg <= end_now[BEAT_W-1:0] - BEAT_ONE;
+      end
+
+      // Find soft beats inside a soft frame
+      // A first beat is never a soft beat, so these run on registers alone
+      // and stay off the paths from the stream inputs.
+      assign position = {1'b0, beat_count_reg};
+      assign x_offset = beat_count_reg[BOL_SOFT_INDEX_W-1:0] - x_start_reg[BOL_SOFT_INDEX_W-1:0];
+      assign z_offset = beat_count_reg[BOL_SOFT_INDEX_W-1:0] - z_start_reg[BOL_SOFT_INDEX_W-1:0];
+      assign x_hit = in_frame_reg & frame_soft_reg & (position >= x_start_reg) &
+          (position < z_start_reg);
+      assign z_hit = in_frame_reg & frame_soft_reg & (position >= z_start_reg) &
+          (position < end_reg);
+
+      // Latch the round's soft flag, clear for a readout
+      always @(posedge clk) begin
+        if (!rst_n) begin
+          frame_soft_reg <= 1'b0;
+        end else if (first_fire) begin
+          frame_soft_reg <= params[BOL_PRM_SOFT_BIT] & ~s_axis_syn_tuser[0];
+        end
+      end
+
+      // Forward each soft beat once, the cycle after it is accepted
+      always @(posedge clk) begin
+        if (!rst_n) begin
+          valid_x_reg <= 1'b0;
+          valid_z_reg <= 1'b0;
+        end else begin
+          valid_x_reg <= beat_fire & x_hit;
+          valid_z_reg <= beat_fire & z_hit;
+        end
+      end
+
+      // Load the beat whenever the frame stands at a soft position. Only an
+      // accepted beat raises a valid, and the enable leaves tvalid out.
+      always @(posedge clk) begin
+        if (x_hit | z_hit) begin
+          buffer_reg <= fill_select_reg;
+          index_reg  <= z_hit ? z_offset : x_offset;
+          data_reg   <= s_axis_syn_tdata;
+        end
+      end
+
+      assign frame_soft_select = in_frame_reg ? frame_soft_reg : params[BOL_PRM_SOFT_BIT];
+      assign soft_last_beat = last_beat_reg;
+      assign params_latched = {
+        params[BOL_PARAMS_W-1:BOL_PRM_SOFT_BIT+1],
+        params[BOL_PRM_SOFT_BIT] & ~s_axis_syn_tuser[0],
+        params[BOL_PRM_SOFT_BIT-1:0]
+      };
+      assign soft_valid_x = valid_x_reg;
+      assign soft_valid_z = valid_z_reg;
+      assign soft_buffer = buffer_reg;
+      assign soft_index = index_reg;
+      assign soft_data = data_reg;
+    end else begin : g_no_soft
+      assign frame_soft_select = 1'b0;
+      assign soft_last_beat = {BEAT_W{1'b0}};
+      assign params_latched = params;
+      assign soft_valid_x = 1'b0;
+      assign soft_valid_z = 1'b0;
+      assign soft_buffer = 1'b0;
+      assign soft_index = {BOL_SOFT_INDEX_W{1'b0}};
+      assign soft_data = {BOL_AXIS_W{1'b0}};
+    end
+  endgenerate
 
 endmodule
