@@ -34,6 +34,15 @@
 #define BOL_REG_ERRORS 0x70u
 #define BOL_REG_IRQ_ENABLE 0x74u
 #define BOL_REG_WINDOW 0x78u
+#define BOL_REG_SOFT 0x7Cu
+#define BOL_REG_LLR_SHADOW0 0x80u
+#define BOL_REG_LLR_SHADOW1 0x84u
+#define BOL_REG_LLR_SHADOW2 0x88u
+#define BOL_REG_LLR_SHADOW3 0x8Cu
+#define BOL_REG_LLR_TABLE0 0x90u
+#define BOL_REG_LLR_TABLE1 0x94u
+#define BOL_REG_LLR_TABLE2 0x98u
+#define BOL_REG_LLR_TABLE3 0x9Cu
 
 #define BOL_ID_VALUE 0x424F4C01u
 
@@ -41,6 +50,7 @@
 #define BOL_FEATURES_BP (1u << 0)
 #define BOL_FEATURES_READOUT (1u << 1)
 #define BOL_FEATURES_WINDOW (1u << 2)
+#define BOL_FEATURES_SOFT (1u << 3)
 #define BOL_FEATURES_ENGINES(v) (((v) >> 4) & 0x7u)
 #define BOL_FEATURES_GUARD(v) (((v) >> 8) & 0xFFu)
 #define BOL_FEATURES_LOGICALS(v) (((v) >> 16) & 0x1FFu)
@@ -62,11 +72,32 @@
 #define BOL_WINDOW_PENDING(v) ((v) & 0x3u)
 #define BOL_WINDOW_EFFECTIVE(v) (((v) >> 16) & 0x3u)
 
+/* SOFT field */
+#define BOL_SOFT_ON (1u << 0)
+
+/* LLR_SHADOW and LLR_TABLE fields: class k in register k / 4, byte k % 4 */
+#define BOL_LLR_CLASSES 16u
+#define BOL_LLR_MAX 127u
+#define BOL_LLR_RESET_WORD 0x7F7F7F7Fu
+#define BOL_LLR_SHADOW_REG(k) (BOL_REG_LLR_SHADOW0 + 4u * ((uint32_t)(k) >> 2))
+#define BOL_LLR_TABLE_REG(k) (BOL_REG_LLR_TABLE0 + 4u * ((uint32_t)(k) >> 2))
+#define BOL_LLR_SHIFT(k) (8u * ((uint32_t)(k) & 0x3u))
+#define BOL_LLR_STROBE(k) (1u << ((uint32_t)(k) & 0x3u))
+#define BOL_LLR_FIELD(k, llr) (((uint32_t)(llr) & 0x7Fu) << BOL_LLR_SHIFT(k))
+#define BOL_LLR_ENTRY(v, k) (((v) >> BOL_LLR_SHIFT(k)) & 0x7Fu)
+
+/* Soft section of a syndrome frame: 16 classes per beat, check 16 * j + i of
+   a lane in bits 4 * i + 3 : 4 * i of its beat j */
+#define BOL_CLASSES_PER_BEAT 16u
+#define BOL_SOFT_BEATS(checks) (((uint32_t)(checks) + 15u) / 16u)
+#define BOL_CLASS_FIELD(i, c) (((uint64_t)(c) & 0xFu) << (4u * ((uint32_t)(i) & 0xFu)))
+
 /* CONTROL commands */
 #define BOL_CONTROL_LOAD_REQUEST (1u << 0)
 #define BOL_CONTROL_LOAD_COMMIT (1u << 1)
 #define BOL_CONTROL_FRAME_CLEAR (1u << 2)
 #define BOL_CONTROL_COUNTER_CLEAR (1u << 3)
+#define BOL_CONTROL_LLR_APPLY (1u << 4)
 
 /* STATUS bits */
 #define BOL_STATUS_LOAD_PENDING (1u << 0)
