@@ -3,6 +3,8 @@ bol_axis_chk.sv
 bol_fifo_chk.sv
 bol_cor_output_chk.sv
 bol_top_chk.sv
+bol_host_regs_chk.sv
+bol_syn_ingest_chk.sv
 bol_table_loader_chk.sv
 bol_code_tables_chk.sv
 bol_selector_chk.sv
