@@ -11,21 +11,23 @@ from cocotb_tools.runner import get_runner
 
 HERE = Path(__file__).resolve().parent
 RTL_DIR = Path(os.environ.get("BOL_RTL_DIR", HERE.parents[2] / "rtl"))
+SVA_DIR = HERE.parents[1] / "sva"
 TOPLEVEL = "bol_host_regs"
 HOST_REGS_FILES = ("bol_host_regs_access", "bol_host_regs_file", "bol_host_regs_control", "bol_host_regs_events",
                    "bol_host_regs")
 
-# Full size without and with the optional units, a layout-sized build with
-# them, and the same without the window logic
+# Full size without the optional units (the lean build), a layout-sized
+# build with them, full size with BP and readout but without soft
+# reliabilities, and the layout size without the window logic
 CONFIGS = {
     "full": {"MAX_QUBITS": 2048, "MAX_GENS": 1024, "NUM_ENGINES": 4, "HAS_BP": 0, "HAS_READOUT": 0,
-             "MAX_LOGICALS": 256, "HAS_WINDOW": 1},
+             "MAX_LOGICALS": 256, "HAS_WINDOW": 1, "HAS_SOFT": 0},
     "small": {"MAX_QUBITS": 400, "MAX_GENS": 192, "NUM_ENGINES": 2, "HAS_BP": 1, "HAS_READOUT": 1,
-              "MAX_LOGICALS": 64, "HAS_WINDOW": 1},
+              "MAX_LOGICALS": 64, "HAS_WINDOW": 1, "HAS_SOFT": 1},
     "readout": {"MAX_QUBITS": 2048, "MAX_GENS": 1024, "NUM_ENGINES": 4, "HAS_BP": 1, "HAS_READOUT": 1,
-                "MAX_LOGICALS": 256, "HAS_WINDOW": 1},
+                "MAX_LOGICALS": 256, "HAS_WINDOW": 1, "HAS_SOFT": 0},
     "nowindow": {"MAX_QUBITS": 400, "MAX_GENS": 192, "NUM_ENGINES": 2, "HAS_BP": 1, "HAS_READOUT": 1,
-                 "MAX_LOGICALS": 64, "HAS_WINDOW": 0},
+                 "MAX_LOGICALS": 64, "HAS_WINDOW": 0, "HAS_SOFT": 1},
 }
 
 # Build jobs and extra Verilator flags (coverage) from dv/run_tests.py
@@ -52,12 +54,12 @@ def main():
         print(f"host_regs [{name}]: building {parameters} in {build_dir}", flush=True)
         runner = get_runner("verilator")
         runner.build(
-            sources=[RTL_DIR / f"{name}.v" for name in HOST_REGS_FILES],
+            sources=[RTL_DIR / f"{name}.v" for name in HOST_REGS_FILES] + [SVA_DIR / "bol_host_regs_chk.sv"],
             includes=[RTL_DIR],
             hdl_toplevel=TOPLEVEL,
             parameters=parameters,
             build_dir=build_dir,
-            build_args=EXTRA_FLAGS,
+            build_args=EXTRA_FLAGS + ["--assert"],
         )
         print(f"host_regs [{name}]: running tests", flush=True)
         environment = {

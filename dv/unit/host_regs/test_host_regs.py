@@ -20,6 +20,7 @@ HAS_BP = int(os.environ.get("HOST_REGS_HAS_BP", "0"))
 HAS_READOUT = int(os.environ.get("HOST_REGS_HAS_READOUT", "0"))
 MAX_LOGICALS = int(os.environ.get("HOST_REGS_MAX_LOGICALS", "256"))
 HAS_WINDOW = int(os.environ.get("HOST_REGS_HAS_WINDOW", "1"))
+HAS_SOFT = int(os.environ.get("HOST_REGS_HAS_SOFT", "0"))
 DEFS_FILE = Path(__file__).resolve().parents[3] / "rtl" / "bol_defs.vh"
 
 
@@ -64,6 +65,15 @@ READOUT_LIMIT_STOPS = 0x68
 ERRORS = 0x70
 IRQ_ENABLE = 0x74
 WINDOW = 0x78
+SOFT = 0x7C
+LLR_SHADOW = [0x80, 0x84, 0x88, 0x8C]
+LLR_TABLE = [0x90, 0x94, 0x98, 0x9C]
+
+# LLR tables: 16 classes of 7 bits, four to a register, one byte each
+LLR_CLASSES = 16
+LLR_BITS = 7
+LLR_WORD_MASK = 0x7F7F7F7F
+LLR_RESET_WORD = 0x7F7F7F7F
 
 # Writable fields: mask and reset value
 RW_FIELDS = {
@@ -79,8 +89,9 @@ RW_FIELDS = {
 GEOMETRY_FIELDS = {NUM_QUBITS: 0xFFF, X_GENERATORS: 0x7FF, Z_GENERATORS: 0x7FF, BP_BEATS: 0x01FF01FF,
                    NUM_LOGICALS: 0x1FF}
 COUNTERS = [ROUNDS, OVERRUNS, DEADLINE_STOPS, FRAMING_ERRORS, NO_CODE_ROUNDS, READOUTS, READOUT_LIMIT_STOPS]
-READ_ONLY = [ID, FEATURES, SIZE, STATUS, VIOLATION] + COUNTERS
-MAPPED = sorted(set(READ_ONLY + [CONTROL, ERRORS, WINDOW] + list(RW_FIELDS) + list(GEOMETRY_FIELDS)))
+READ_ONLY = [ID, FEATURES, SIZE, STATUS, VIOLATION] + COUNTERS + LLR_TABLE
+MAPPED = sorted(set(READ_ONLY + [CONTROL, ERRORS, WINDOW, SOFT] + LLR_SHADOW + list(RW_FIELDS) +
+                    list(GEOMETRY_FIELDS)))
 UNMAPPED = [address for address in range(0, 256) if address not in MAPPED]
 
 # Parameter bundle fields: register, width
@@ -99,6 +110,7 @@ LOAD_REQUEST = 1 << 0
 LOAD_COMMIT = 1 << 1
 FRAME_CLEAR = 1 << 2
 COUNTER_CLEAR = 1 << 3
+LLR_APPLY = 1 << 4
 
 # STATUS bits
 ST_LOAD_PENDING = 1 << 0
@@ -131,7 +143,7 @@ WINDOW_EFFECTIVE_LSB = 16
 
 ID_VALUE = 0x424F4C01
 FEATURES_VALUE = ((MAX_LOGICALS if HAS_READOUT else 0) << 16) | (DEFS["BOL_DEADLINE_GUARD"] << 8) | \
-    (NUM_ENGINES << 4) | (HAS_WINDOW << 2) | (HAS_READOUT << 1) | HAS_BP
+    (NUM_ENGINES << 4) | (HAS_SOFT << 3) | (HAS_WINDOW << 2) | (HAS_READOUT << 1) | HAS_BP
 SIZE_VALUE = (MAX_GENS << 16) | MAX_QUBITS
 
 EVENT_SIGNALS = ["ev_round", "ev_overrun", "ev_framing", "ev_no_code", "ev_deadline_x", "ev_deadline_z",
@@ -158,6 +170,8 @@ class RegisterModel:
         self.window_pending = WINDOW_SINGLE
         self.window_effective = WINDOW_SINGLE
         self.update_window()
+        self.values[SOFT] = 0
+        self.values.update({address: LLR_RESET_WORD for address in LLR_SHADOW + LLR_TABLE})
 
     def update_window(self):
         self.values[WINDOW] = self.window_effective << WINDOW_EFFECTIVE_LSB | self.window_pending
@@ -187,15 +201,45 @@ class RegisterModel:
                 self.update_window()
                 return RESP_OKAY
             return RESP_SLVERR
+        if address == SOFT:
+            if not strobes & 1:
+                return RESP_OKAY
+            if data & 1 and not HAS_SOFT:
+                return RESP_SLVERR
+            self.values[SOFT] = data & 1
+            return RESP_OKAY
+        if address in LLR_SHADOW:
+            self.values[address] = (self.values[address] & ~bytes_mask | data & bytes_mask) & LLR_WORD_MASK
+            return RESP_OKAY
+        if address == CONTROL and strobes & 1 and data & LLR_APPLY:
+            for shadow, table in zip(LLR_SHADOW, LLR_TABLE):
+                self.values[table] = self.values[shadow]
         if address in READ_ONLY or address in (CONTROL, ERRORS):
             return RESP_OKAY
         return RESP_SLVERR
+
+    def llr_table(self, addresses=None):
+        """The 16 entries held in the active table, or in the given registers."""
+        words = [self.values[address] for address in (addresses or LLR_TABLE)]
+        return [words[entry // 4] >> 8 * (entry % 4) & 0x7F for entry in range(LLR_CLASSES)]
 
     def params(self):
         bundle = 0
         for address, lsb_name, width in PARAM_FIELDS:
             bundle |= (self.values[address] & ((1 << width) - 1)) << DEFS[lsb_name]
+        bundle |= self.values[SOFT] << DEFS["BOL_PRM_SOFT_BIT"]
+        for entry, value in enumerate(self.llr_table()):
+            bundle |= value << (DEFS["BOL_PRM_LLR_LSB"] + LLR_BITS * entry)
         return bundle
+
+
+def bundle_soft(params):
+    return params >> DEFS["BOL_PRM_SOFT_BIT"] & 1
+
+
+def bundle_table(params):
+    lsb = DEFS["BOL_PRM_LLR_LSB"]
+    return [params >> (lsb + LLR_BITS * entry) & 0x7F for entry in range(LLR_CLASSES)]
 
 
 class Environment:
@@ -360,6 +404,12 @@ class Bench:
         await RisingEdge(self.dut.clk)
         assert params == self.model.params(), f"params {params:#x}, expected {self.model.params():#x}"
 
+    async def params_now(self):
+        await ReadOnly()
+        params = int(self.dut.params.value)
+        await RisingEdge(self.dut.clk)
+        return params
+
     async def signal(self, name):
         await ReadOnly()
         value = int(getattr(self.dut, name).value)
@@ -410,7 +460,9 @@ async def test_reset_values(dut):
         NUM_LOGICALS: 0,
         ERRORS: 0,
         WINDOW: WINDOW_SINGLE << WINDOW_EFFECTIVE_LSB | WINDOW_SINGLE,
+        SOFT: 0,
     }
+    expected.update({address: LLR_RESET_WORD for address in LLR_SHADOW + LLR_TABLE})
     expected.update({address: reset for address, (_, reset) in RW_FIELDS.items()})
     expected.update({address: 0 for address in COUNTERS})
     for address in MAPPED:
@@ -815,7 +867,7 @@ async def test_random_access(dut):
     await bench.start()
     rng = bench.rng
     model = bench.model
-    writable = list(RW_FIELDS) + list(GEOMETRY_FIELDS) + READ_ONLY + [WINDOW]
+    writable = list(RW_FIELDS) + list(GEOMETRY_FIELDS) + READ_ONLY + [WINDOW, SOFT] + LLR_SHADOW
     constants = {ID: ID_VALUE, FEATURES: FEATURES_VALUE, SIZE: SIZE_VALUE, CONTROL: 0, VIOLATION: 0}
     for index in range(400):
         bench.axil.ready_probability = rng.choice([0.1, 0.5, 1.0])
@@ -823,6 +875,8 @@ async def test_random_access(dut):
             address = rng.choice(writable) if rng.random() < 0.9 else rng.choice(UNMAPPED)
             data = rng.getrandbits(32)
             strobes = rng.getrandbits(4)
+            if rng.random() < 0.05:
+                address, data = CONTROL, LLR_APPLY | rng.choice([0, COUNTER_CLEAR])
             expected = model.write(address, data, strobes, False)
             await bench.write(address, data, strobes, expected)
         else:
@@ -1475,4 +1529,192 @@ async def test_window_timing(dut):
         dut._log.info("window_pending changes %s cycles after the write starts, the bundle %d", sorted(offsets), reference)
         assert offsets == {reference}, f"window_pending offsets {offsets}, parameter bundle {reference}"
     watcher.kill()
+    bench.finish()
+
+
+@cocotb.test()
+async def test_soft_register(dut):
+    """SOFT: reset, write and read back, strobes, and SLVERR for SOFT = 1 without soft reliabilities."""
+    bench = Bench(dut, SEED + 21)
+    await bench.start()
+    model = bench.model
+    assert await bench.read(SOFT) == 0, "SOFT after reset"
+    assert await bench.read(FEATURES) >> 3 & 1 == HAS_SOFT, "FEATURES bit 3"
+    one_resp = RESP_OKAY if HAS_SOFT else RESP_SLVERR
+    for data, strobes in [
+        (1, 0xF),
+        (0, 0xF),
+        (0xFFFFFFFF, 0xF),
+        (0xFFFFFFFE, 0x1),
+        (1, 0xE),
+        (0x00000101, 0x1),
+        (0xFFFFFF00, 0xF),
+        (1, 0x0),
+    ]:
+        expected = model.write(SOFT, data, strobes, False)
+        assert expected == (one_resp if data & 1 and strobes & 1 else RESP_OKAY)
+        await bench.write(SOFT, data, strobes, expect_resp=expected)
+        value = await bench.read(SOFT)
+        assert value == model.values[SOFT], f"SOFT {data:#x} with strobes {strobes:#x} reads {value:#x}"
+        await bench.check_params()
+    dut._log.info("SOFT %s", "written and read back" if HAS_SOFT else "refused with SLVERR and kept at 0")
+
+    # A refused write leaves every other register alone
+    await bench.write(FLIP_CAP, 99)
+    model.write(FLIP_CAP, 99, 0xF, False)
+    await bench.write(SOFT, 0, expect_resp=RESP_OKAY)
+    model.write(SOFT, 0, 0xF, False)
+    await bench.write(SOFT, 1, expect_resp=one_resp)
+    model.write(SOFT, 1, 0xF, False)
+    assert await bench.read(FLIP_CAP) == 99
+    assert await bench.read(SOFT) == HAS_SOFT
+    assert bundle_soft(await bench.params_now()) == HAS_SOFT
+    await bench.check_params()
+
+    # Reset clears SOFT
+    dut.rst_n.value = 0
+    await bench.cycles(2)
+    dut.rst_n.value = 1
+    await bench.cycles(1)
+    model.reset()
+    assert await bench.read(SOFT) == 0
+    await bench.check_params()
+    bench.finish()
+
+
+@cocotb.test()
+async def test_llr_shadow_and_apply(dut):
+    """LLR shadow writes with byte strobes, the read-only active table, and LLR_APPLY alone and with other commands."""
+    bench = Bench(dut, SEED + 22)
+    await bench.start()
+    model = bench.model
+    env = bench.env
+    for address in LLR_SHADOW + LLR_TABLE:
+        assert await bench.read(address) == LLR_RESET_WORD, f"{address:#04x} after reset"
+    assert bundle_table(await bench.params_now()) == [127] * LLR_CLASSES
+
+    async def shadow_write(address, data, strobes):
+        await bench.write(address, data, strobes, expect_resp=model.write(address, data, strobes, False))
+        value = await bench.read(address)
+        assert value == model.values[address], f"{address:#04x} reads {value:#x}, expected {model.values[address]:#x}"
+
+    # Shadow writes with every strobe pattern; bit 7 of each byte reads 0
+    for address in LLR_SHADOW:
+        for strobes in range(16):
+            await shadow_write(address, bench.rng.getrandbits(32), strobes)
+    await shadow_write(LLR_SHADOW[2], 0xFFFFFFFF, 0xF)
+    await shadow_write(LLR_SHADOW[0], 0x80808080, 0x5)
+    for address in LLR_TABLE:
+        assert await bench.read(address) == LLR_RESET_WORD, "active table changed by shadow writes"
+    await bench.check_params()
+    dut._log.info("shadow written, active table still at reset")
+
+    # Active table writes are ignored with OKAY
+    for address in LLR_TABLE:
+        await bench.write(address, 0x01020304, expect_resp=model.write(address, 0x01020304, 0xF, False))
+        assert await bench.read(address) == LLR_RESET_WORD
+
+    # Apply alone, and not without strobe 0
+    await bench.write(CONTROL, LLR_APPLY, 0xE, expect_resp=model.write(CONTROL, LLR_APPLY, 0xE, False))
+    assert model.llr_table() == [127] * LLR_CLASSES
+    assert [await bench.read(address) for address in LLR_TABLE] == [LLR_RESET_WORD] * 4
+    await bench.write(CONTROL, LLR_APPLY, expect_resp=model.write(CONTROL, LLR_APPLY, 0xF, False))
+    for address in LLR_TABLE:
+        value = await bench.read(address)
+        assert value == model.values[address], f"{address:#04x} reads {value:#x}, expected {model.values[address]:#x}"
+    assert model.llr_table() == model.llr_table(LLR_SHADOW)
+    await bench.check_params()
+    dut._log.info("LLR_APPLY copied the shadow table: %s", model.llr_table())
+
+    # Apply beside COUNTER_CLEAR and FRAME_CLEAR, each command also done
+    for command in (COUNTER_CLEAR, FRAME_CLEAR, COUNTER_CLEAR | FRAME_CLEAR):
+        for address in LLR_SHADOW:
+            await shadow_write(address, bench.rng.getrandbits(32), 0xF)
+        await single_pulse(bench, "ev_round")
+        assert await bench.read(ROUNDS) >= 1
+        clears = len(env.pulses["frame_clear"])
+        await bench.write(CONTROL, command | LLR_APPLY,
+                          expect_resp=model.write(CONTROL, command | LLR_APPLY, 0xF, False))
+        await bench.wait_status(ST_FRAME_CLEAR_BUSY, 0)
+        for address in LLR_TABLE:
+            assert await bench.read(address) == model.values[address], f"apply beside {command:#x}"
+        if command & COUNTER_CLEAR:
+            assert await bench.read(ROUNDS) == 0, f"COUNTER_CLEAR beside LLR_APPLY not done"
+        if command & FRAME_CLEAR:
+            assert len(env.pulses["frame_clear"]) == clears + 1, "FRAME_CLEAR beside LLR_APPLY not done"
+        await bench.check_params()
+    dut._log.info("LLR_APPLY acts beside COUNTER_CLEAR and FRAME_CLEAR")
+
+    # Reset restores both tables
+    dut.rst_n.value = 0
+    await bench.cycles(2)
+    dut.rst_n.value = 1
+    await bench.cycles(1)
+    model.reset()
+    for address in LLR_SHADOW + LLR_TABLE:
+        assert await bench.read(address) == LLR_RESET_WORD, f"{address:#04x} after reset"
+    await bench.check_params()
+    bench.finish()
+
+
+@cocotb.test()
+async def test_soft_and_table_timing(dut):
+    """A frame whose first beat is accepted before the BVALID cycle of a SOFT or apply write gets the old value, in it or later the new one."""
+    bench = Bench(dut, SEED + 23)
+    await bench.start()
+    bench.axil.ready_probability = 1.0
+    model = bench.model
+    history = []
+
+    async def watch():
+        while True:
+            await RisingEdge(dut.clk)
+            await ReadOnly()
+            history.append((bench.env.cycle, int(dut.s_axil_bvalid.value), int(dut.params.value)))
+
+    def latched_around(start):
+        """Params as a first beat accepted one cycle before, in and one after the first BVALID cycle latches them."""
+        seen = history[start:]
+        first = next(index for index, (_, bvalid, _) in enumerate(seen) if bvalid)
+        assert first >= 1, "BVALID in the first watched cycle"
+        return [seen[first + offset][2] for offset in (-1, 0, 1)], seen
+
+    watcher = cocotb.start_soon(watch())
+    for round_index in range(3):
+        # Shadow writes never change the bundle
+        old_table = model.llr_table()
+        start = len(history)
+        for address in LLR_SHADOW:
+            data = bench.rng.getrandbits(32)
+            await bench.write(address, data, expect_resp=model.write(address, data, 0xF, False))
+        await bench.cycles(2)
+        assert len({params for _, _, params in history[start:]}) == 1, "a shadow write changed the parameter bundle"
+        new_table = model.llr_table(LLR_SHADOW)
+        assert new_table != old_table
+
+        # The apply's BVALID cycle is the first with the new table
+        start = len(history)
+        await aligned_write(bench, CONTROL, LLR_APPLY)
+        model.write(CONTROL, LLR_APPLY, 0xF, False)
+        await bench.cycles(2)
+        (before, at, after), seen = latched_around(start)
+        assert bundle_table(before) == old_table, "a frame before the apply's BVALID cycle got the new table"
+        assert bundle_table(at) == new_table, "a frame in the apply's BVALID cycle did not get the new table"
+        assert bundle_table(after) == new_table, "a frame after the apply got the old table"
+        tables = [bundle_table(params) for _, _, params in seen]
+        assert sum(1 for earlier, later in zip(tables, tables[1:]) if earlier != later) == 1, "table torn"
+        dut._log.info("apply %d: old table up to the cycle before BVALID, new from BVALID on", round_index)
+
+        # SOFT follows the same rule, in builds with soft reliabilities
+        if HAS_SOFT:
+            value = 1 - model.values[SOFT]
+            start = len(history)
+            await aligned_write(bench, SOFT, value)
+            model.write(SOFT, value, 0xF, False)
+            await bench.cycles(2)
+            (before, at, after), _ = latched_around(start)
+            assert [bundle_soft(params) for params in (before, at, after)] == [1 - value, value, value], \
+                f"SOFT {value} not in force from the BVALID cycle"
+    watcher.kill()
+    await bench.check_params()
     bench.finish()

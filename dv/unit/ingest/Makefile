@@ -2,7 +2,7 @@
 
 BENCH_DIR := $(dir $(lastword $(MAKEFILE_LIST)))
 BUILD_DIR ?= $(abspath $(BENCH_DIR)../../../build/unit)
-CONFIGS ?= full lean small
+CONFIGS ?= full lean small nosoft
 
 .PHONY: all
 all:

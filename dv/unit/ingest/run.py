@@ -11,14 +11,16 @@ from cocotb_tools.runner import get_runner
 
 HERE = Path(__file__).resolve().parent
 RTL_DIR = Path(os.environ.get("BOL_RTL_DIR", HERE.parents[2] / "rtl"))
+SVA_DIR = HERE.parents[1] / "sva"
 TOPLEVEL = "bol_syn_ingest"
 
-# Full size with and without readout, and a readout build whose last
-# syndrome word is partial
+# Full size with and without readout and soft reliabilities, and a readout
+# build whose last syndrome word is partial, with and without soft
 CONFIGS = {
-    "full": {"MAX_QUBITS": 2048, "MAX_GENS": 1024, "HAS_READOUT": 1},
-    "lean": {"MAX_QUBITS": 2048, "MAX_GENS": 1024, "HAS_READOUT": 0},
-    "small": {"MAX_QUBITS": 256, "MAX_GENS": 100, "HAS_READOUT": 1},
+    "full": {"MAX_QUBITS": 2048, "MAX_GENS": 1024, "HAS_READOUT": 1, "HAS_SOFT": 1},
+    "lean": {"MAX_QUBITS": 2048, "MAX_GENS": 1024, "HAS_READOUT": 0, "HAS_SOFT": 0},
+    "small": {"MAX_QUBITS": 256, "MAX_GENS": 100, "HAS_READOUT": 1, "HAS_SOFT": 1},
+    "nosoft": {"MAX_QUBITS": 256, "MAX_GENS": 100, "HAS_READOUT": 1, "HAS_SOFT": 0},
 }
 
 # Build jobs and extra Verilator flags (coverage) from dv/run_tests.py
@@ -45,12 +47,12 @@ def main():
         print(f"ingest [{name}]: building {parameters} in {build_dir}", flush=True)
         runner = get_runner("verilator")
         runner.build(
-            sources=[RTL_DIR / "bol_syn_ingest.v"],
+            sources=[RTL_DIR / "bol_syn_ingest.v", SVA_DIR / "bol_syn_ingest_chk.sv"],
             includes=[RTL_DIR],
             hdl_toplevel=TOPLEVEL,
             parameters=parameters,
             build_dir=build_dir,
-            build_args=EXTRA_FLAGS,
+            build_args=EXTRA_FLAGS + ["--assert"],
         )
         print(f"ingest [{name}]: running tests", flush=True)
         results_xml = runner.test(
@@ -65,6 +67,7 @@ def main():
                 "INGEST_MAX_GENS": str(parameters["MAX_GENS"]),
                 "INGEST_MAX_QUBITS": str(parameters["MAX_QUBITS"]),
                 "INGEST_HAS_READOUT": str(parameters["HAS_READOUT"]),
+                "INGEST_HAS_SOFT": str(parameters["HAS_SOFT"]),
             },
         )
         if not Path(results_xml).exists():

@@ -10,7 +10,9 @@ from cocotb.triggers import ReadOnly, RisingEdge
 CLOCK_NS = 2
 WORD_BITS = 64
 WORD_MASK = (1 << WORD_BITS) - 1
-PARAMS_BITS = 75
+PARAMS_BITS = 188
+SOFT_BIT = 75
+CLASSES_PER_BEAT = 16
 ROUND_MODULO = 1 << 16
 ELAPSED_LIMIT = 0xFFFF
 EVENT_LAG = 2
@@ -28,6 +30,7 @@ KIND_NAMES = {KIND_DECODE: "DECODE", KIND_FRAMING: "FRAMING", KIND_NO_CODE: "NO_
 MAX_GENS = int(os.environ.get("INGEST_MAX_GENS", "1024"))
 MAX_QUBITS = int(os.environ.get("INGEST_MAX_QUBITS", "2048"))
 HAS_READOUT = int(os.environ.get("INGEST_HAS_READOUT", "0")) != 0
+HAS_SOFT = int(os.environ.get("INGEST_HAS_SOFT", "0")) != 0
 SEED = int(os.environ.get("INGEST_SEED", "12345"))
 
 
@@ -37,6 +40,21 @@ def part_beats(checks):
 
 def expected_beats(x_checks, z_checks):
     return part_beats(x_checks) + part_beats(z_checks)
+
+
+def soft_beats(checks):
+    return (checks + CLASSES_PER_BEAT - 1) // CLASSES_PER_BEAT
+
+
+def soft_frame_beats(x_checks, z_checks):
+    return expected_beats(x_checks, z_checks) + soft_beats(x_checks) + soft_beats(z_checks)
+
+
+def latched_params(params, readout):
+    """The round's parameters: a readout's soft flag is clear in a build with soft."""
+    if HAS_SOFT and readout:
+        return params & ~(1 << SOFT_BIT)
+    return params
 
 
 def readout_beats(num_qubits):
@@ -55,9 +73,12 @@ class Frame:
 
     def __init__(self, number, params, code_valid, readout, cycle):
         self.number = number
-        self.params = params
+        self.raw_params = params
+        self.params = latched_params(params, readout)
         self.code_valid = code_valid
         self.readout = readout
+        self.soft = bool(HAS_SOFT and params >> SOFT_BIT & 1 and not readout)
+        self.soft_seen = 0
         self.first_cycle = cycle
         self.beats = []
         self.complete = False
@@ -68,6 +89,23 @@ class Frame:
         self.data_x = None
         self.data_z = None
         self.checked = False
+
+    def length(self, x_checks, z_checks):
+        if self.soft:
+            return soft_frame_beats(x_checks, z_checks)
+        return expected_beats(x_checks, z_checks)
+
+    def soft_position(self, index, x_checks, z_checks):
+        """Lane and beat index within its soft section of beat `index`, or None."""
+        if not self.soft:
+            return None
+        offset = index - expected_beats(x_checks, z_checks)
+        if 0 <= offset < soft_beats(x_checks):
+            return "x", offset
+        offset -= soft_beats(x_checks)
+        if 0 <= offset < soft_beats(z_checks):
+            return "z", offset
+        return None
 
     def close(self, cycle, x_checks, z_checks, num_qubits):
         self.complete = True
@@ -82,7 +120,7 @@ class Frame:
             words = part_beats(num_qubits)
             self.data_x = pack_part(self.beats[:words], num_qubits)
             self.data_z = pack_part(self.beats[words:], num_qubits)
-        elif self.readout or len(self.beats) != expected_beats(x_checks, z_checks):
+        elif self.readout or len(self.beats) != self.length(x_checks, z_checks):
             self.kind = KIND_FRAMING
         else:
             self.kind = KIND_DECODE
@@ -100,6 +138,7 @@ class IngestModel:
         self.errors = []
         self.taken = []
         self.stats = {"overruns": 0, "frames": 0, "taken": 0, "readouts": 0}
+        self.soft_stats = {}
         self.reset_state()
 
     def reset_state(self):
@@ -109,6 +148,8 @@ class IngestModel:
         self.overrun_flag = False
         self.cycles_out_of_reset = 0
         self.pending = {"round": [], "overrun": [], "framing": [], "no_code": []}
+        self.fill_buffer = 0
+        self.soft_expected = None
 
     def fail(self, message):
         text = f"cycle {self.cycle}: {message}"
@@ -188,6 +229,9 @@ class IngestModel:
         if empty != int(not self.queue):
             self.fail(f"empty {empty} with {len(self.queue)} buffers used")
 
+        # Soft beat of the previous cycle
+        self.check_soft()
+
         # Events
         self.observe_event("round", int(dut.ev_round.value))
         self.observe_event("overrun", int(dut.ev_overrun.value))
@@ -211,10 +255,16 @@ class IngestModel:
                 self.expect_event("round")
                 self.in_frame = True
             frame = self.queue[-1]
-            frame.beats.append(int(dut.s_axis_syn_tdata.value))
+            data = int(dut.s_axis_syn_tdata.value)
+            position = frame.soft_position(len(frame.beats), x_checks, z_checks)
+            if position is not None:
+                lane, index = position
+                self.soft_expected = (lane, self.fill_buffer, index, data, frame)
+            frame.beats.append(data)
             if int(dut.s_axis_syn_tlast.value):
                 frame.close(self.cycle, x_checks, z_checks, num_qubits)
                 self.in_frame = False
+                self.fill_buffer ^= 1
                 if frame.kind == KIND_FRAMING:
                     self.expect_event("framing")
                 elif frame.kind == KIND_NO_CODE:
@@ -227,6 +277,28 @@ class IngestModel:
                 self.fail(f"round {frame.number} taken unchecked")
             self.taken.append(frame)
             self.stats["taken"] += 1
+
+    def check_soft(self):
+        dut = self.dut
+        expected = self.soft_expected
+        self.soft_expected = None
+        valid = {"x": int(dut.soft_valid_x.value), "z": int(dut.soft_valid_z.value)}
+        if expected is None:
+            if valid["x"] or valid["z"]:
+                self.fail(f"soft beat presented (x {valid['x']}, z {valid['z']}) with none expected")
+            return
+        lane, buffer, index, data, frame = expected
+        other = "z" if lane == "x" else "x"
+        if not valid[lane] or valid[other]:
+            self.fail(f"round {frame.number}: soft beat {lane} {index} presented as x {valid['x']} z {valid['z']}")
+            return
+        seen = (int(dut.soft_buffer.value), int(dut.soft_index.value), int(dut.soft_data.value))
+        if seen != (buffer, index, data):
+            self.fail(f"round {frame.number}: soft beat {lane} buffer, index, data {seen[0]}, {seen[1]}, "
+                      f"{seen[2]:#x}, expected {buffer}, {index}, {data:#x}")
+        frame.soft_seen += 1
+        key = (lane, buffer)
+        self.soft_stats[key] = self.soft_stats.get(key, 0) + 1
 
     def check_head(self, frame):
         dut = self.dut
@@ -271,6 +343,7 @@ class Bench:
         self.model = IngestModel(dut)
         self.take_probability = 0.0
         self.params_random = True
+        self.soft = 0
         self.gap_probability = 0.0
 
     async def start(self):
@@ -311,7 +384,8 @@ class Bench:
     async def drive_params(self):
         while True:
             if self.params_random:
-                self.dut.params.value = self.rng.getrandbits(PARAMS_BITS)
+                value = self.rng.getrandbits(PARAMS_BITS) & ~(1 << SOFT_BIT)
+                self.dut.params.value = value | self.soft << SOFT_BIT
             await RisingEdge(self.dut.clk)
 
     def set_geometry(self, x_checks, z_checks, num_qubits=None):
@@ -329,6 +403,10 @@ class Bench:
             user = readout if index == 0 else int(late_user and index == count - 1)
             beats.append((self.rng.getrandbits(WORD_BITS), int(index == count - 1), user))
         return beats
+
+    def make_soft(self, x_checks, z_checks, delta=0):
+        """A soft frame: the syndrome, then the X and Z lanes' class beats."""
+        return self.make_frame(x_checks, z_checks, delta=delta, count=soft_frame_beats(x_checks, z_checks))
 
     def make_readout(self, num_qubits, delta=0, user=1):
         """A final-readout frame of n data bits per lane, with random pad bits."""
@@ -844,4 +922,196 @@ async def test_readout_behind_round(dut):
     assert kinds == [readout_kind(), readout_kind(), KIND_DECODE, readout_kind()], f"kinds {kinds}"
     if HAS_READOUT:
         assert bench.model.taken[3].data_x == (1 << small) - 1, "pad bits of a readout were stored"
+    bench.finish()
+
+
+def soft_shapes():
+    """Geometries around whole soft and syndrome beats, within the build's limits."""
+    shapes = [(100, 70), (16, 64), (1, 1), (17, 15), (64, 130), (MAX_GENS, MAX_GENS), (MAX_GENS, 1)]
+    return [(x, z) for x, z in shapes if x <= MAX_GENS and z <= MAX_GENS]
+
+
+@cocotb.test(skip=not HAS_SOFT)
+async def test_soft_frame_lengths(dut):
+    """Soft frames of the right length, one beat short or long, hard length, and readouts while SOFT is set."""
+    bench = Bench(dut, SEED + 20)
+    await bench.start()
+    bench.take_probability = 0.3
+    bench.gap_probability = 0.1
+    expected = []
+    for x_checks, z_checks in soft_shapes():
+        num_qubits = min(MAX_QUBITS, 300)
+        dut.ingest_hold.value = 1
+        await bench.drain()
+        bench.set_geometry(x_checks, z_checks, num_qubits)
+        bench.soft = 1
+        await bench.cycles(2)
+        dut.ingest_hold.value = 0
+        length = soft_frame_beats(x_checks, z_checks)
+        section = soft_beats(x_checks) + soft_beats(z_checks)
+        dut._log.info("x %d z %d: soft frames of %d beats", x_checks, z_checks, length)
+
+        # Name, beats, kind and the soft beats that reach the lanes
+        cases = [
+            ("soft", bench.make_soft(x_checks, z_checks), KIND_DECODE, section),
+            ("short by one", bench.make_soft(x_checks, z_checks, delta=-1), KIND_FRAMING, section - 1),
+            ("long by one", bench.make_soft(x_checks, z_checks, delta=1), KIND_FRAMING, section),
+            ("long by five", bench.make_soft(x_checks, z_checks, delta=5), KIND_FRAMING, section),
+            ("hard length", bench.make_frame(x_checks, z_checks), KIND_FRAMING, 0),
+            ("readout", bench.make_readout(num_qubits), readout_kind(), 0),
+            ("readout of soft length", bench.make_frame(x_checks, z_checks, readout=1, count=length), KIND_FRAMING,
+             0),
+            ("soft after errors", bench.make_soft(x_checks, z_checks), KIND_DECODE, section),
+        ]
+        for name, beats, kind, seen in cases:
+            await bench.send_frame(beats)
+            expected.append((name, kind, seen))
+    await bench.drain()
+    taken = bench.model.taken
+    assert len(taken) == len(expected), f"{len(taken)} rounds taken, expected {len(expected)}"
+    for frame, (name, kind, seen) in zip(taken, expected):
+        assert frame.kind == kind, f"round {frame.number} ({name}) kind {frame.kind}, expected {kind}"
+        assert frame.soft_seen == seen, f"round {frame.number} ({name}) presented {frame.soft_seen} soft beats, " \
+            f"expected {seen}"
+        if frame.readout:
+            assert frame.raw_params >> SOFT_BIT & 1, f"readout {frame.number} was sent without SOFT"
+    dut._log.info("soft beats per lane and buffer: %s", bench.model.soft_stats)
+    bench.finish()
+
+
+@cocotb.test(skip=not HAS_SOFT)
+async def test_soft_beats_both_buffers(dut):
+    """Back-to-back soft frames fill both buffers; every class beat reaches its lane with buffer, index and data."""
+    bench = Bench(dut, SEED + 21)
+    await bench.start()
+    x_checks, z_checks = min(MAX_GENS, 100), min(MAX_GENS, 70)
+    bench.set_geometry(x_checks, z_checks)
+    bench.soft = 1
+    await bench.cycles(2)
+
+    # Two frames back to back with no take, then the rest taken at once
+    await bench.send_frames([bench.make_soft(x_checks, z_checks) for _ in range(2)])
+    await bench.cycles(3)
+    assert len(bench.model.queue) == 2, "two soft rounds should wait in the buffers"
+    for number in range(2):
+        assert int(dut.round_params.value) >> SOFT_BIT & 1 == 1
+        bench.take_probability = 1.0
+        await bench.cycles(1)
+        bench.take_probability = 0.0
+        await bench.cycles(1)
+    bench.take_probability = 1.0
+    await bench.send_frames([bench.make_soft(x_checks, z_checks) for _ in range(6)])
+
+    # Random takes and gaps
+    bench.take_probability = 0.2
+    bench.gap_probability = 0.3
+    await bench.send_frames([bench.make_soft(x_checks, z_checks) for _ in range(6)])
+    await bench.drain()
+    section = soft_beats(x_checks) + soft_beats(z_checks)
+    for frame in bench.model.taken:
+        assert frame.kind == KIND_DECODE
+        assert frame.soft_seen == section, f"round {frame.number}: {frame.soft_seen} soft beats of {section}"
+    stats = bench.model.soft_stats
+    dut._log.info("soft beats per lane and buffer: %s", stats)
+    for key in [("x", 0), ("x", 1), ("z", 0), ("z", 1)]:
+        assert stats.get(key, 0) > 0, f"no soft beat for lane {key[0]} in buffer {key[1]}"
+    bench.finish()
+
+
+@cocotb.test(skip=not HAS_SOFT)
+async def test_soft_no_code_and_mode_changes(dut):
+    """A soft frame with no code still presents its classes; SOFT changing mid-frame acts from the next frame."""
+    bench = Bench(dut, SEED + 22)
+    await bench.start()
+    bench.take_probability = 0.5
+    bench.params_random = False
+    x_checks, z_checks = min(MAX_GENS, 90), min(MAX_GENS, 33)
+    bench.set_geometry(x_checks, z_checks)
+    soft_params = 1 << SOFT_BIT | 0x1234
+    dut.params.value = soft_params
+    dut.code_valid.value = 0
+    await bench.cycles(2)
+    await bench.send_frame(bench.make_soft(x_checks, z_checks))
+    await bench.send_frame(bench.make_soft(x_checks, z_checks, delta=-2))
+    dut.code_valid.value = 1
+
+    # SOFT set after the first beat of a hard frame, cleared after that of a soft one
+    beats = bench.make_frame(x_checks, z_checks)
+    dut.params.value = 0x5678
+    await bench.send_frame(beats[:1])
+    dut.params.value = soft_params
+    await bench.send_frame(beats[1:])
+    beats = bench.make_soft(x_checks, z_checks)
+    await bench.send_frame(beats[:1])
+    dut.params.value = 0x9ABC
+    await bench.send_frame(beats[1:])
+    await bench.drain()
+    kinds = bench.taken_kinds()
+    assert kinds == [KIND_NO_CODE, KIND_NO_CODE, KIND_DECODE, KIND_DECODE], f"kinds {kinds}"
+    section = soft_beats(x_checks) + soft_beats(z_checks)
+    seen = [frame.soft_seen for frame in bench.model.taken]
+    assert seen == [section, section - 2, 0, section], f"soft beats per frame {seen}"
+    bench.finish()
+
+
+@cocotb.test(skip=not HAS_SOFT)
+async def test_soft_random_stream(dut):
+    """Random soft, hard and readout frames with SOFT toggling, gaps, takes and holds."""
+    bench = Bench(dut, SEED + 23)
+    await bench.start()
+    rng = bench.rng
+    for phase in range(4):
+        x_checks, z_checks = geometry_pair(rng)
+        num_qubits = rng.randint(1, MAX_QUBITS)
+        dut.ingest_hold.value = 1
+        await bench.drain()
+        bench.set_geometry(x_checks, z_checks, num_qubits)
+        await bench.cycles(2)
+        dut.ingest_hold.value = 0
+        bench.gap_probability = rng.choice([0.0, 0.3])
+        bench.take_probability = rng.choice([0.05, 0.5, 1.0])
+        dut._log.info("phase %d: x %d z %d n %d", phase, x_checks, z_checks, num_qubits)
+        for _ in range(20):
+            bench.soft = int(rng.random() < 0.7)
+            choice = rng.random()
+            if choice < 0.6:
+                beats = bench.make_soft(x_checks, z_checks) if bench.soft else bench.make_frame(x_checks, z_checks)
+            elif choice < 0.8:
+                beats = bench.make_soft(x_checks, z_checks, delta=rng.choice([-2, -1, 1, 3]))
+            else:
+                beats = bench.make_readout(num_qubits)
+            await bench.send_frame(beats)
+    await bench.drain()
+    kinds = bench.taken_kinds()
+    dut._log.info("kinds: %s", ", ".join(f"{KIND_NAMES[k]} {kinds.count(k)}" for k in KIND_NAMES))
+    dut._log.info("soft beats per lane and buffer: %s", bench.model.soft_stats)
+    assert len(kinds) == 80
+    assert sum(1 for frame in bench.model.taken if frame.soft and frame.kind == KIND_DECODE) > 10
+    bench.finish()
+
+
+@cocotb.test(skip=HAS_SOFT)
+async def test_soft_bit_ignored_without_soft(dut):
+    """Without soft reliabilities a set SOFT bit changes nothing: hard lengths decode, soft lengths are framing errors."""
+    bench = Bench(dut, SEED + 24)
+    await bench.start()
+    bench.take_probability = 0.5
+    bench.soft = 1
+    x_checks, z_checks = min(MAX_GENS, 100), min(MAX_GENS, 70)
+    bench.set_geometry(x_checks, z_checks)
+    await bench.cycles(2)
+    cases = [
+        ("hard", bench.make_frame(x_checks, z_checks), KIND_DECODE),
+        ("soft length", bench.make_soft(x_checks, z_checks), KIND_FRAMING),
+        ("readout", bench.make_readout(min(MAX_QUBITS, 300)), readout_kind()),
+        ("hard again", bench.make_frame(x_checks, z_checks), KIND_DECODE),
+    ]
+    for name, beats, _ in cases:
+        dut._log.info("sending %s frame of %d beats with SOFT set", name, len(beats))
+        await bench.send_frame(beats)
+    await bench.drain()
+    kinds = bench.taken_kinds()
+    assert kinds == [kind for _, _, kind in cases], f"kinds {kinds}"
+    assert all(frame.params >> SOFT_BIT & 1 for frame in bench.model.taken), "round params lost the SOFT bit"
+    assert not bench.model.soft_stats, "soft beats presented without soft reliabilities"
     bench.finish()
