@@ -175,7 +175,13 @@ def test_low_limit_silences_a_check():
     live = np.array([1, 1])
     hard = bp.bp_run(check_tables, live, 1, 12, 8)
     assert hard.posteriors[[0, 32, 64]].tolist() == [-4, 2, 7] and hard.seed == [0]
+    # A limit of 4 on check 1 sits between its minima 2 (qubit 0) and 8
+    # (qubit 2), so only qubit 0's message changes: 12 * 4 >> 4 = 3 for 6
     table = bp.reset_table()
+    table[5] = 4
+    between = bp.bp_run(check_tables, live, 1, 12, 8, classes=np.array([15, 5]), llr_table=table)
+    assert between.posteriors[[0, 32, 64]].tolist() == [-1, 2, 7] and between.seed == [0]
+
     table[0] = 0
     for iterations in (1, 8):
         soft = bp.bp_run(check_tables, live, iterations, 12, 8, classes=np.array([15, 0]), llr_table=table)
@@ -375,3 +381,55 @@ def test_circuit_level_flips_are_the_noisy_measurement():
     sampled = noise.sample_memory(exact, 3, 1)
     assert not sampled.syndromes.any()
     print(f"circuit-level flip rate within bounds on {lanes[0].flips.size} readings, ancilla measurements exact")
+
+
+# Study loop
+
+def test_study_lanes_match_the_block_model_in_soft_rounds():
+    # The study's batched lane loop with classes against the window block
+    # model fed soft frames, compared on the readout parities
+    from model import window_study
+
+    code = codes.named_code("hgp8")
+    lane_tables = [tables.lane_tables(*code.lane_matrices(lane), code.n) for lane in (0, 1)]
+    shots = noise.soft_phenomenological_shots(code, 4, 0.01, 0.03, 6, np.random.default_rng(8))
+    params = dict(BP_ON, soft=1, llr_table=LOW_TABLE)
+    for length in (1, 2):
+        corrected = [window_study.run_lane(lane_tables[lane], shots[lane].syndromes, shots[lane].data, length,
+                                           compiled("hgp8")[lane], window.BP_NEWER, check=True,
+                                           classes=shots[lane].classes, llr_table=LOW_TABLE) for lane in (0, 1)]
+        hard = [window_study.run_lane(lane_tables[lane], shots[lane].syndromes, shots[lane].data, length,
+                                      compiled("hgp8")[lane], window.BP_NEWER) for lane in (0, 1)]
+        model = window.WindowBlockModel(512, 256, 24, readout=True, max_logicals=64, check=True)
+        assert model.write_window(length)
+        model.load_code(code, compiled("hgp8"), operators("hgp8"))
+        for shot in range(6):
+            for beats, tuser in noise.soft_shot_frames(shots, shot):
+                prediction = model.predict(beats, tuser, params)
+                assert prediction.kind == (block.KIND_READOUT if tuser else block.KIND_DECODE)
+                if tuser:
+                    for lane in (0, 1):
+                        expected = (operators("hgp8")[lane].astype(np.int64) @ corrected[lane][shot]) & 1
+                        assert np.array_equal(prediction.lanes[lane].parity(), expected)
+                model.apply(prediction)
+        differs = sum(int((corrected[lane] != hard[lane]).any(axis=1).sum()) for lane in (0, 1))
+        print(f"W = {length}: study loop equals the block model on soft frames, {differs} shot lanes differ from hard")
+
+
+def test_soft_study_script_runs():
+    import os
+    import subprocess
+    import sys
+
+    script = os.path.join(os.path.dirname(noise.__file__), "soft_study.py")
+    result = subprocess.run([sys.executable, script, "--shots", "4", "--processes", "1", "--chunk", "4",
+                             "--points", "1", "3", "--budget", "0"], capture_output=True, text=True, timeout=600)
+    print(result.stdout[-1500:])
+    # The target point stops short of 100 hard failures, so its verdict stays open
+    assert result.returncode == 3, result.stderr[-2000:]
+    lines = result.stdout.splitlines()
+    rows = [line.split() for line in lines if line.startswith(("phen.", "circuit"))
+            and line.split()[-2] in ("-", "short", "met", "MISSED")]
+    assert len(rows) == 4
+    assert [row[-2] for row in rows] == ["short", "-", "-", "-"]
+    assert all(int(row[-7]) == 4 and 0 <= int(row[-6]) <= 4 and 0 <= int(row[-5]) <= 4 for row in rows)
