@@ -397,7 +397,6 @@ async def test_soft_written_at_first_beat(dut):
     await set_table(tb, SPREAD_TABLE)
     await tb.driver.set_soft(0)
     latency = await write_latency(tb, "SOFT", 0)
-    count = expected_count(tb)
 
     # A soft-length frame decodes if it latched SOFT = 1, else it is a framing error
     for old, new in ((0, 1), (1, 0)):
@@ -409,6 +408,7 @@ async def test_soft_written_at_first_beat(dut):
             label = f"SOFT {old} -> {new}, first beat {offset:+d} from BVALID"
             start = tb.clock.cycle() + WRITE_LEAD
             first_edge = start + latency + offset
+            index = expected_count(tb)
             frame, sending = await timed_frame(tb, beats, tb.driver.snapshot_parameters(), label, first_edge)
             _, _, response_cycle = await timed_write(tb, "SOFT", new, start)
             await sending
@@ -416,9 +416,8 @@ async def test_soft_written_at_first_beat(dut):
             latched = new if frame.record.first_cycle >= response_cycle else old
             frame.parameters = dict(frame.parameters, soft=latched)
             reached.add(frame.record.first_cycle - response_cycle)
-            count += 1
-            await tb.scoreboard.wait_rounds(count, ROUND_TIMEOUT)
-            result = tb.scoreboard.results[-1]
+            await tb.scoreboard.wait_rounds(index + 1, ROUND_TIMEOUT)
+            result = tb.scoreboard.results[index]
             tb.log.info("%s: first beat %+d from BVALID, latched %d: %s", label,
                         frame.record.first_cycle - response_cycle, latched, describe(result))
             framing = stops(result) == [STOP_FRAMING, STOP_FRAMING]
@@ -442,7 +441,6 @@ async def test_table_applied_at_first_beat(dut):
     await tb.driver.set_soft(1)
     apply_value = 1 << 4
     latency = await write_latency(tb, "CONTROL", 0)
-    count = expected_count(tb)
     tables = (SPREAD_TABLE, WEAK_TABLE)
     for old, new in (tables, tables[::-1]):
         for offset in FIRST_BEAT_OFFSETS:
@@ -463,6 +461,7 @@ async def test_table_applied_at_first_beat(dut):
             label = f"table {'spread' if old is SPREAD_TABLE else 'weak'} -> other, first beat {offset:+d}"
             start = tb.clock.cycle() + WRITE_LEAD
             first_edge = start + latency + offset
+            index = expected_count(tb)
             frame, sending = await timed_frame(tb, beats, old_params, label, first_edge)
             _, _, response_cycle = await timed_write(tb, "CONTROL", apply_value, start)
             await sending
@@ -470,9 +469,8 @@ async def test_table_applied_at_first_beat(dut):
             latched = new if frame.record.first_cycle >= response_cycle else old
             frame.parameters = dict(frame.parameters, llr_table=list(latched))
             reached.add(frame.record.first_cycle - response_cycle)
-            count += 1
-            await tb.scoreboard.wait_rounds(count, ROUND_TIMEOUT)
-            result = tb.scoreboard.results[-1]
+            await tb.scoreboard.wait_rounds(index + 1, ROUND_TIMEOUT)
+            result = tb.scoreboard.results[index]
             tb.log.info("%s: first beat %+d from BVALID, latched the %s table: %s", label,
                         frame.record.first_cycle - response_cycle, "new" if latched is new else "old",
                         describe(result))
