@@ -8,7 +8,9 @@ errors. Each lane runs a small-set-flip (SSF) decoder under a per-round
 deadline and keeps its part of the Pauli frame. In the full build a
 min-sum belief-propagation (BP) pre-decoder runs before SSF and seeds the
 frame, and a readout decoder turns a final measurement of the data qubits
-into the parities of the code's logical operators.
+into the parities of the code's logical operators. In soft mode the
+measurement unit also sends a reliability class for every syndrome bit,
+and BP lets a poorly read check pull less on its qubits.
 
 This document states what the block must do as numbered requirements. What
 is seen at the ports, the register map and every format are in the
@@ -412,6 +414,149 @@ zero live syndrome ends the round with CONVERGED, a FLIP_CAP of zero with
 FLIP_CAP and an expired deadline with DEADLINE, and otherwise SSF starts
 with a first epoch over the live syndrome after the seed. FLIP_CAP counts
 SSF commits only.
+
+Soft measurement reliabilities
+------------------------------
+
+The measurement unit turns each ancilla's readout signal into a bit, and it
+also knows how far from its threshold the signal fell. A bit read near the
+threshold is far more likely to be wrong. In soft mode every syndrome bit of
+a round comes with a 4-bit reliability class, from 0 (least reliable) to 15
+(most reliable), and BP lets a check whose bit was read poorly pull less on
+its qubits than a check read cleanly. The LLR table, which the host writes
+from the measurement unit's calibration, maps each class to a magnitude
+``lambda`` of 0 to 127 in the units of BP's posteriors. SSF, the window
+scores and the frame use the hard bits alone.
+
+The bit of a check enters its check node as one more neighbour, with the
+magnitude ``lambda`` of the check's class and the sign of its live bit. In
+min-sum this changes only the magnitudes of the check-to-qubit messages.
+Each becomes the scaled minimum over the other edges and ``lambda``, which
+is the same as limiting both minima of the check to ``lambda`` before the
+scaling. The sign is already in the check's parity (step 4 of SPEC-BP-2).
+No extrinsic magnitude exceeds 127, so an entry of 127 limits nothing, and a
+soft round under the reset table gives the hard messages bit for bit.
+
+The SOFT register selects the mode, and the host writes a shadow copy of the
+table and then applies it as a whole, so that a frame never takes a table
+half old and half new. Registers, frame layout and timing are given in the
+interface document, sections "SOFT", "LLR table" and "Soft frames". A build
+without soft (``HAS_SOFT`` = 0, FEATURES bit 3 clear, the lean build)
+decodes every frame hard.
+
+**SPEC-SOFT-1.** A round's soft flag is set when SOFT, as latched at its
+frame's first accepted beat, is 1 and the frame is not a final readout. In
+a build without soft the flag is never set, because a write of 1 to SOFT is
+refused (SPEC-SOFT-8).
+
+**SPEC-SOFT-2.** A syndrome frame whose soft flag is set is the hard frame
+followed by a soft section. The section holds the classes of the X lane's
+checks (the ``mZ`` Z checks) and then those of the Z lane's checks (the
+``mX`` X checks), sixteen to a beat in check order, each part padded to
+whole beats. The frame has ``ceil(mZ/64) + ceil(mX/64) + ceil(mZ/16) +
+ceil(mX/16)`` beats, and a frame of any other length is answered with
+FRAMING (SPEC-RND-1). A final-readout frame has no soft section, whatever
+SOFT is. The frame format follows the soft flag alone, so a soft frame is
+needed even in a round in which BP does not run.
+
+**SPEC-SOFT-3.** In a round whose soft flag is set, BP processes each check
+as in SPEC-BP-2 with one change. Let ``lambda`` be the entry of the round's
+LLR table for the check's class. After step 3, ``min1`` is replaced by
+``min(min1, lambda)`` and ``min2`` by ``min(min2, lambda)``. When ``min1 <
+lambda`` the stored ``idx`` still names the first minimum. Otherwise both
+minima equal ``lambda``, so ``m1`` equals ``m2`` and ``idx`` has no effect
+on any message. Steps 4 to 7, the schedule and its timing (SPEC-BP-3), the
+convergence test (SPEC-BP-4), the stop and reserve rules (SPEC-BP-5), the
+fault (SPEC-BP-6) and the seed (SPEC-BP-7 and SPEC-BP-8) are unchanged. A
+check keeps its class for every iteration of the round, and the frame's
+toggles of the live bits do not change it. At ``W = 2`` BP runs on the
+newer layer (SPEC-WIN-6), whose classes are the round's own.
+
+**SPEC-SOFT-4.** In a round whose soft flag is clear, BP is exactly
+SPEC-BP-1 to SPEC-BP-8, with no limit. A soft round under a table of 127
+in every entry gives the same beats, and the same cycles used in its status
+beats, as the same round sent hard.
+
+**SPEC-SOFT-5.** The classes that BP reads in a soft round are exactly the
+classes of that round's own frame, however soon after the frame's last beat
+the round starts, and whatever frames came before it: soft or hard rounds,
+readouts, frames answered with FRAMING or NO_CODE, and frames decoded under
+an earlier code.
+
+**SPEC-SOFT-6.** Frames latch the active table (LLR_TABLE0 to LLR_TABLE3),
+which changes only through LLR_APPLY. The apply copies all 16 entries of the
+shadow table (LLR_SHADOW0 to LLR_SHADOW3) at once, and the new table is in
+force from the cycle in which BVALID is first asserted for the CONTROL
+write that carries it. A frame whose first beat is accepted in that cycle
+or later latches the new table, and a frame whose first beat was accepted
+earlier keeps the old one. A shadow write changes no latched table, and no
+frame latches entries of two different applies. Reset sets every entry of
+both tables to 127, and a code load changes neither table nor SOFT.
+
+**SPEC-SOFT-7.** A soft round takes no cycle more than the same round sent
+hard. The write-back delay of SPEC-BP-3 stays 8 beats, an iteration still
+takes ``L + 11`` cycles (60 on the 1,600-qubit code), and no epoch is
+longer. The deadline and the cycles used count from the frame's last beat,
+which in a soft frame is the last beat of its soft section.
+
+**SPEC-SOFT-8.** ``HAS_SOFT`` = 1 needs ``HAS_BP`` = 1. In a build with
+``HAS_SOFT`` = 0, FEATURES bit 3 is clear, a write of 1 to SOFT is answered
+with SLVERR and leaves SOFT at 0, and every frame is a hard frame. The
+shadow and active tables and LLR_APPLY work there as in a build with soft,
+but no round uses them.
+
+Classes in the lanes
+~~~~~~~~~~~~~~~~~~~~
+
+The round buffers keep the hard bits alone. The ingest forwards every soft
+beat to its lane in the cycle after it accepts it, with the number of the
+round buffer that its frame fills and the beat's index within the lane's
+part of the section, and the beat crosses the lane border through a
+register on each side, like a round start. Each lane holds a class store in
+flops, with one fill slot per round buffer and one decode slot of
+``MAX_GENS`` classes each. A soft beat writes its sixteen classes into the
+fill slot of its frame's buffer, and classes at checks of ``MAX_GENS`` or
+above are dropped. When a soft round starts its decode, the lane copies the
+fill slot of the round's buffer into the decode slot. BP reads classes from
+the decode slot alone, and only in a soft round. The copy is needed because
+the ingest releases a buffer at the take, so the next frame into that
+buffer refills its slot while the round is decoded.
+
+A soft beat accepted in cycle ``c`` reaches its lane in cycle ``c + 3``. A
+round can be taken in cycle ``c + 1`` at the earliest after its last beat
+in cycle ``c``, and its start also reaches the lanes in cycle ``c + 3``
+(SPEC-RND-9), so the last soft beat of a frame and its round's start can
+reach a lane in the same cycle. The copy therefore takes in every soft beat
+for the started buffer that has reached the lane, including one that
+arrives with the start or still sits in the lane's input register, and BP
+reads its first class only after the copy is complete. The next frame into
+the same buffer has its first beat accepted in the cycle after the take at
+the earliest, and at least two hard beats come before its soft section. Its
+first soft beat is therefore accepted at least three cycles after the take
+and reaches the lane at least four cycles after the start, when the copy
+is complete. Bound assertions check that no fill-slot write for the started
+buffer is left behind the copy, and that BP reads the decode slot only in a
+soft round.
+
+A frame answered with FRAMING or NO_CODE can leave the fill slot of its
+buffer partly written. Its round is not decoded, so nothing reads the slot,
+and the next soft frame into that buffer writes every class below both
+lanes' check counts before its round starts. A hard round and a readout
+make no copy and read no class. The class store is data, so neither reset
+nor a code load clears it, and a code loaded after a larger one still reads
+no stale class.
+
+Final readouts
+~~~~~~~~~~~~~~
+
+A final-readout frame has no soft section, and its round's soft flag is
+clear whatever SOFT is, so the readout is decoded with hard messages and
+reads no class. Reliabilities of the data-qubit readings would enter BP as
+per-qubit priors in the posterior store, which is ordered by the host's
+placement rather than by qubit. Moving up to 2,048 classes from qubit order
+into slot order at each readout would need a permutation network in each
+lane. Soft readout of the data qubits is therefore a limit of this
+specification.
 
 Rounds and timing
 -----------------
