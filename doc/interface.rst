@@ -7,9 +7,11 @@ the measurement unit streams rounds of syndromes into the syndrome port, and
 the block streams back, for every round, the qubits that the Pauli frame
 flipped and one status beat per lane. At the end of a shot the measurement
 unit sends a final readout of the data qubits, and the block answers it
-with the parities of the code's logical operators. This document specifies
-everything that can be seen at the ports. The algorithm itself is stated in
-the specification (section "Decoding algorithm").
+with the parities of the code's logical operators. In soft mode each
+round's frame also carries a reliability class for every syndrome bit,
+which BP uses. This document specifies everything that can be seen at the
+ports. The algorithm itself is stated in the specification (section
+"Decoding algorithm").
 
 The X lane corrects X errors. Its generators are the X generators and its
 checks are the Z checks. The Z lane is the same with X and Z exchanged. In
@@ -31,6 +33,8 @@ Parameter           Values      Meaning
 ``HAS_READOUT``     0, 1        Readout decoder present
 ``HAS_WINDOW``      0, 1        Window decoding present, so that WINDOW
                                 accepts ``W = 2``
+``HAS_SOFT``        0, 1        Soft measurement reliabilities present, so
+                                that SOFT accepts 1. Needs ``HAS_BP``.
 ``MAX_LOGICALS``    64, 128,    Largest ``k`` the logical mask table holds
                     192, 256    (used only with ``HAS_READOUT``)
 ``AXI_ID_W``        1 to 8      Width of the AXI4 ID signals
@@ -55,7 +59,8 @@ Port                       Dir   Width      Description
 ``s_axi_aw*``              in    see below  AXI4 table write address
 ``s_axi_w*``               in    64, 8      AXI4 table write data and strobes
 ``s_axi_b*``               out   2          AXI4 table write response
-``s_axis_syn_tdata``       in    64         Syndrome stream data
+``s_axis_syn_tdata``       in    64         Syndrome stream data, and the
+                                            classes of a soft frame
 ``s_axis_syn_tlast``       in    1          Last beat of a frame
 ``s_axis_syn_tuser``       in    1          Final-readout flag, sampled on the
                                             first beat of a frame
@@ -126,6 +131,7 @@ Address   Name                 Access  Reset         Fields
 0x00      ID                   RO      0x424F4C01    Build identifier
 0x04      FEATURES             RO      build         Bit 0 BP present, bit 1 readout
                                                      present, bit 2 window present,
+                                                     bit 3 soft present,
                                                      bits 6:4 engines per
                                                      lane, bits 15:8 deadline guard
                                                      ``G`` in cycles, bits 24:16
@@ -173,6 +179,17 @@ Address   Name                 Access  Reset         Fields
 0x78      WINDOW               RW      0x00010001    Bits 1:0 pending ``W``, bits
                                                      17:16 effective ``W``, see
                                                      below
+0x7C      SOFT                 RW      0             Bit 0, soft frames and BP
+                                                     limits, see below
+0x80      LLR_SHADOW0          RW      0x7F7F7F7F    Shadow LLR entries 0 to 3,
+                                                     see below
+0x84      LLR_SHADOW1          RW      0x7F7F7F7F    Shadow LLR entries 4 to 7
+0x88      LLR_SHADOW2          RW      0x7F7F7F7F    Shadow LLR entries 8 to 11
+0x8C      LLR_SHADOW3          RW      0x7F7F7F7F    Shadow LLR entries 12 to 15
+0x90      LLR_TABLE0           RO      0x7F7F7F7F    Active LLR entries 0 to 3
+0x94      LLR_TABLE1           RO      0x7F7F7F7F    Active LLR entries 4 to 7
+0x98      LLR_TABLE2           RO      0x7F7F7F7F    Active LLR entries 8 to 11
+0x9C      LLR_TABLE3           RO      0x7F7F7F7F    Active LLR entries 12 to 15
 ========  ===================  ======  ============  ===============================
 
 The counters are 32 bits wide and wrap. COUNTER_CLEAR zeroes all seven in
@@ -180,8 +197,9 @@ the same cycle. An event in that cycle is lost. A readout is counted in
 READOUTS, and sets ERRORS bit 7, when its last parity beat has been handed
 to the correction output.
 
-The BP and readout registers are present and latched with every round in
-every build, but a build without those units does not use them.
+The BP and readout registers, SOFT and both LLR tables are present in every
+build and latched with every round, but a build without those units does
+not use them. A build without soft keeps SOFT at 0 (section "SOFT").
 NUM_LOGICALS is stored in every build and only checked at commit in a build
 with readout.
 
@@ -199,7 +217,7 @@ CONTROL
 
 Writing a one to a bit issues the command. Writing zero does nothing. When
 a write sets more than one of bits 0 to 2, only the lowest of them takes
-effect. COUNTER_CLEAR acts together with any of them.
+effect. COUNTER_CLEAR and LLR_APPLY act together with any other bit.
 
 ===  ===============  ==========================================================
 Bit  Name             Command
@@ -215,6 +233,9 @@ Bit  Name             Command
                       (section "Clearing the frame"). Ignored while a load is
                       pending, clearing or in load mode.
 3    COUNTER_CLEAR    Zero the seven counters
+4    LLR_APPLY        Copy the whole shadow LLR table into the active table
+                      (section "LLR table"). Acts in every state, load mode
+                      included.
 ===  ===============  ==========================================================
 
 STATUS
@@ -367,6 +388,83 @@ with FRAME_CLEAR, which also applies the pending ``W``.
 To change ``W`` between shots, write WINDOW before the shot's final readout
 ends or before you write FRAME_CLEAR, and read EFFECTIVE to see that it has
 been applied.
+
+SOFT
+~~~~
+
+SOFT turns on soft measurement reliabilities (specification, section "Soft
+measurement reliabilities"). While it is 1, every syndrome frame carries a
+soft section (section "Soft frames") and BP limits the messages of each
+check by the LLR table entry of its class.
+
+=====  ======  =================================================================
+Bits   Name    Meaning
+=====  ======  =================================================================
+0      SOFT    Syndrome frames are soft
+31:1           Read as 0
+=====  ======  =================================================================
+
+A write with byte strobe 0 set takes SOFT from bit 0 and ignores the other
+bits. Writing 0 is always accepted with OKAY. Writing 1 is accepted with
+OKAY in a build with soft (FEATURES bit 3) and answered with SLVERR in a
+build without it, where SOFT stays 0. A write without byte strobe 0 changes
+nothing and is answered with OKAY. Reset sets SOFT to 0, and a code load
+does not change it.
+
+SOFT is a per-round parameter and takes effect as section "Buffering and
+flow control" says. The value latched with a frame's first beat sets the
+frame's expected length and its round's soft flag, so a frame still being
+received when SOFT is written keeps its old length. To switch the
+measurement unit between hard and soft frames, write SOFT while no frame is
+being sent, and wait for the write response before you send the first frame
+of the new kind, or that frame is answered with FRAMING.
+
+A final-readout frame is never soft. Its round's soft flag is clear
+whatever SOFT is, so the readout is decoded with hard messages.
+
+LLR table
+~~~~~~~~~
+
+The LLR table maps each of the 16 reliability classes to a magnitude
+``lambda`` from 0 to 127 in the units of BP's posteriors. An entry of 127
+limits nothing, so a soft round under the reset table is decoded exactly as
+the same round sent hard. An entry of 0 makes every message of a check of
+that class zero, so such a check does not pull on its qubits at all.
+
+There are two copies of the table. Software writes the shadow table
+(LLR_SHADOW0 to LLR_SHADOW3) and then writes CONTROL with LLR_APPLY, which
+copies all 16 shadow entries into the active table (LLR_TABLE0 to
+LLR_TABLE3) in one cycle. Frames latch the active table with their first
+beat, so a recalibration spread over several register writes never reaches
+a round half old and half new. Both copies have the same layout. Register
+``r`` (0 to 3) holds entries ``4r`` to ``4r+3``:
+
+==============  ===============  ===============================================
+Bits            Field            Meaning
+==============  ===============  ===============================================
+6:0             Entry ``4r``     ``lambda`` of class ``4r``
+14:8            Entry ``4r+1``   ``lambda`` of class ``4r+1``
+22:16           Entry ``4r+2``   ``lambda`` of class ``4r+2``
+30:24           Entry ``4r+3``   ``lambda`` of class ``4r+3``
+7, 15, 23, 31                    Read as 0, ignored on write
+==============  ===============  ===============================================
+
+Byte strobe ``j`` of a shadow write writes entry ``4r+j`` alone. The active
+table is read-only, and writes to it are ignored and answered with OKAY.
+Reset sets every entry of both copies to 127, and a code load changes
+neither.
+
+The apply takes effect like a write to a per-round parameter (section
+"Buffering and flow control"), from the cycle in which BVALID is first
+asserted for the CONTROL write that carries it. A frame whose first beat is
+accepted in that cycle therefore latches the new table. The apply copies
+the shadow table as it stands in that cycle, so every shadow write answered
+before the CONTROL write is part of the copy, and a shadow write reaches no
+frame before the next apply. A read of LLR_TABLE0 to LLR_TABLE3 accepted in
+the cycle of the apply returns the old table, as for any register write.
+
+Both copies and LLR_APPLY work in every build, but a build without soft
+decodes every frame hard and uses neither.
 
 Loading a code
 --------------
@@ -668,7 +766,9 @@ A syndrome frame (``tuser`` 0) carries the X lane's syndrome, which is the
 ``mZ`` Z-check bits, and then the Z lane's syndrome, the ``mX`` X-check bits.
 Each part starts on a new beat and is padded to whole beats, so the frame
 has ``ceil(mZ/64) + ceil(mX/64)`` beats. Check ``c`` of a part is bit ``c
-mod 64`` of the part's beat ``c div 64``. Pad bits are ignored.
+mod 64`` of the part's beat ``c div 64``. Pad bits are ignored. While SOFT
+is 1, a syndrome frame also carries the reliability class of every check
+after these beats (section "Soft frames").
 
 A final-readout frame (``tuser`` 1) carries the data-qubit measurement for
 each lane in the same layout: the X lane's ``n`` bits, then the Z lane's
@@ -681,14 +781,60 @@ The frame is checked as it arrives:
 - With no valid code, the frame is received up to its ``tlast`` whatever its
   length, and answered with two status beats with stop code NO_CODE.
 - A frame whose ``tlast`` comes before or after the expected beat of its
-  kind, or any final-readout frame in a build without readout, is received
-  up to its ``tlast`` and answered with two status beats with stop code
-  FRAMING. Its bits are not used and the frame state does not change.
+  kind (hard, soft or final readout), or any final-readout frame in a build
+  without readout, is received up to its ``tlast`` and answered with two
+  status beats with stop code FRAMING. Its bits are not used and the frame
+  state does not change.
 - Otherwise the round is decoded, or the readout is run.
 
 Every frame, whatever its kind, takes a round buffer and its turn in the
 order of rounds, gets the next round number and is counted in ROUNDS. Round
 numbers start at 0 after reset and wrap at 65,536.
+
+Soft frames
+~~~~~~~~~~~
+
+A syndrome frame whose first beat is accepted while SOFT is 1 is a soft
+frame. It is the hard frame followed by a soft section, which gives a 4-bit
+reliability class for every check: first the X lane's classes, one for each
+of the ``mZ`` Z checks, then the Z lane's classes, one for each of the
+``mX`` X checks. Each part starts on a new beat and is padded to whole
+beats. The class of check ``c`` of a part is in bits ``4i+3:4i`` of the
+part's beat ``c div 16``, where ``i = c mod 16``. Pad classes are ignored.
+
+================================  ==============================================
+Beats, in order                   Content
+================================  ==============================================
+``ceil(mZ/64)``                   X lane's syndrome, the Z-check bits
+``ceil(mX/64)``                   Z lane's syndrome, the X-check bits
+``ceil(mZ/16)``                   X lane's classes, of the Z checks
+``ceil(mX/16)``                   Z lane's classes, of the X checks
+================================  ==============================================
+
+A soft frame therefore has ``ceil(mZ/64) + ceil(mX/64) + ceil(mZ/16) +
+ceil(mX/16)`` beats, and ``tlast`` on any other beat makes it a framing
+error. A hard frame with its soft section, or a soft frame without one, is
+answered with FRAMING like any frame of the wrong length.
+
+=====================================  =========  ==========  ==========  =====
+Code                                   ``mX``,    Hard beats  Soft beats  Total
+                                       ``mZ``
+=====================================  =========  ==========  ==========  =====
+400-qubit product (length 16)          192        6           24          30
+1,600-qubit product (length 32)        768        24          96          120
+Full size                              1,024      32          128         160
+=====================================  =========  ==========  ==========  =====
+
+At one beat per cycle a full-size soft frame takes 160 of the 533 cycles of
+a round period. A final-readout frame has no soft section, whatever SOFT
+is.
+
+The syndrome port accepts soft beats like hard ones, and the round buffers
+hold the hard bits alone. Each soft beat is passed on to its lane as it
+arrives, so the beats of a frame answered with FRAMING or NO_CODE may have
+reached a lane, but a round that is not decoded never uses them (the
+specification, section "Classes in the lanes"). Beats past the expected
+end of a frame that is too long are not passed on.
 
 Buffering and flow control
 ~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -706,11 +852,13 @@ ERRORS bit 0), however long it waits. A frame held off only by a load or a
 frame clear is not an overrun.
 
 The per-round parameters (FLIP_CAP, DEADLINE, BP_ITERATIONS, BP_SCALE,
-BP_PRIOR, BP_RESERVE, READOUT_LIMIT) are latched when a frame's first beat
-is accepted and used for that round. A written value is in force from the
-cycle in which BVALID is first asserted for its write. A frame whose first
-beat is accepted in that cycle or later is latched with the new value, and a
-frame whose first beat was accepted in an earlier cycle uses the old value.
+BP_PRIOR, BP_RESERVE, READOUT_LIMIT, SOFT and the active LLR table) are
+latched when a frame's first beat is accepted and used for that round. A
+written value is in force from the cycle in which BVALID is first asserted
+for its write, which for the LLR table is the CONTROL write that carries
+LLR_APPLY. A frame whose first beat is accepted in that cycle or later is
+latched with the new value, and a frame whose first beat was accepted in an
+earlier cycle uses the old value.
 
 Correction port
 ---------------
@@ -811,7 +959,8 @@ Timing
 ------
 
 The deadline counter of a round starts in the cycle after its ``tlast``
-beat is accepted, so time spent waiting in a buffer counts, and so do the 2
+beat is accepted, which for a soft frame is the last beat of its soft
+section. Time spent waiting in a buffer counts, and so do the 2
 cycles that the round takes to reach the lanes and the 2 cycles that a beat
 takes to come back from them. Let ``D`` be the
 round's DEADLINE and ``G`` the guard given in FEATURES. A lane starts a
@@ -849,9 +998,10 @@ Each lane then works on ``d``, its part of the frame XOR its Pauli frame. It
 decodes the syndrome of ``d`` on the lane's checks exactly as it decodes a
 round, with BP as the BP registers say and then SSF, and with the readout
 limit in place of the deadline ``D`` of section "Timing", in BP's reserve
-rule as well. A zero syndrome ends the decode at once with stop code ZERO.
-Every qubit that this decode seeds or commits is sent as a correction beat,
-as in a round.
+rule as well. BP uses hard messages here even while SOFT is 1, since a
+readout frame carries no classes (section "SOFT"). A zero syndrome ends the
+decode at once with stop code ZERO. Every qubit that this decode seeds or
+commits is sent as a correction beat, as in a round.
 
 When the lane stops, its parities are ``P = L (data XOR frame)``, where
 ``data`` is the lane's part of the frame, ``frame`` is the lane's Pauli
@@ -916,6 +1066,32 @@ WINDOW write against a frame clear          The clear applies the value
                                             answered before FRAME_CLEAR is
                                             written is always applied by that
                                             clear.
+LLR_APPLY against a frame's first beat      A first beat accepted in the cycle
+                                            in which BVALID is first asserted
+                                            for the apply, or later, latches
+                                            the new table. One accepted
+                                            earlier latches the old table. No
+                                            frame gets entries of both.
+LLR shadow write against frames             No frame's table changes. The
+                                            shadow reaches frames only through
+                                            the next LLR_APPLY.
+LLR_APPLY with other CONTROL bits           Each bit issues its command. Bits
+                                            0 to 2 never suppress LLR_APPLY.
+SOFT write during a frame                   The frame keeps the SOFT latched at
+                                            its first beat, and with it its
+                                            expected length and its soft flag.
+                                            The write applies from the first
+                                            frame whose first beat is accepted
+                                            in its BVALID cycle or later.
+Last soft beat against its round's start    Both can reach a lane in the same
+                                            cycle, and the round decodes with
+                                            that beat's classes. No class of
+                                            the next frame into the same
+                                            buffer is used (its first soft
+                                            beat reaches the lane at least
+                                            four cycles after the start).
+Soft beats of a frame answered with         Never used, since the round is not
+FRAMING or NO_CODE                          decoded.
 Reset against any traffic                   Everything in flight is dropped,
                                             see "Reset".
 ==========================================  ===================================
