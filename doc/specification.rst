@@ -533,8 +533,8 @@ reads its first class only after the copy is complete. The next frame into
 the same buffer has its first beat accepted in the cycle after the take at
 the earliest, and at least two hard beats come before its soft section. Its
 first soft beat is therefore accepted at least three cycles after the take
-and reaches the lane at least four cycles after the start, when the copy
-is complete. Bound assertions check that no fill-slot write for the started
+and reaches the lane at least four cycles after the start, too late to
+enter the copy. Bound assertions check that no fill-slot write for the started
 buffer is left behind the copy, and that BP reads the decode slot only in a
 soft round.
 
