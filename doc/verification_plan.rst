@@ -3229,6 +3229,88 @@ properties are ``checker.property``.
        ``test_bp::test_case1_with_bp`` (``make test-bp-full``), model
        ``test_bp_block``
      -
+   * - SPEC-SOFT-1
+     - ``test_soft::test_soft_written_at_first_beat``,
+       ``test_soft_written_during_frame``,
+       ``test_readout_between_soft_rounds`` (soft rounds whose classes are
+       all 0 under a table that maps class 0 to 0, with readouts between
+       them that must decode hard), ``test_soft_across_code_loads`` (a
+       readout as the first frame after a smaller code is loaded),
+       ``test_soft_usecases::test_soft_streaming`` (the parities of every
+       readout), host registers ``test_host_regs::test_soft_and_table_timing``,
+       ingest ``test_syn_ingest::test_soft_frame_lengths`` (readouts while
+       SOFT is set)
+     - The soft flag is internal and is seen only through the beats of the
+       round.
+   * - SPEC-SOFT-2
+     - ``test_soft::test_soft_framing_errors`` (one beat short, one beat
+       long and the hard length, answered FRAMING in both lanes with the
+       frame unchanged), every soft test (frames packed by the model, check
+       ``16k + i`` in bits ``4i+3:4i`` of beat ``k``), ingest
+       ``test_syn_ingest::test_soft_frame_lengths``,
+       ``test_soft_random_stream``
+     - A soft frame in a round in which BP does not run is sent only by
+       ``test_soft::test_soft_deadline_and_reserve_cuts``, where the
+       reserve sweep lets BP run 0 to 3 iterations.
+   * - SPEC-SOFT-3
+     - ``test_soft::test_soft_every_class`` (every check in one class under
+       a table whose entries differ and whose class 0 maps to 0, and random
+       classes), ``test_soft_window_and_clear`` (``W`` = 1 and 2 and across
+       FRAME_CLEAR), ``test_soft_deadline_and_reserve_cuts`` (each cut
+       against the model truncated at the block's cut),
+       ``test_soft_usecases::test_soft_latency`` (``make
+       test-soft-latency``), ``test_soft_streaming``, and the beats of every
+       soft test against the bit-accurate model
+     - ``test_soft_every_class`` requires at least 8 of its 15 class rounds
+       to decode differently from class 15 in the model, so that the
+       classes show in the output. ``test_soft_latency`` runs outside CI.
+   * - SPEC-SOFT-4
+     - ``test_soft::test_soft_costs_no_cycle`` (``W`` = 1 and 2, under the
+       reset table and under an applied table of all 127: the same beats
+       and cycles used as the rounds sent hard), the whole existing suite
+       with SOFT = 0 on the ``bp`` and ``full_bp`` models,
+       ``test_soft::test_readout_between_soft_rounds``
+     -
+   * - SPEC-SOFT-5
+     - ``test_soft::test_soft_round_taken_at_once`` (lanes idle, so the take
+       follows the last beat at once, and each last soft beat differs from
+       those of the two frames before, which the model shows to decode
+       differently), ``test_soft_frames_back_to_back`` (both round buffers
+       filled while a soft round decodes),
+       ``test_soft_framing_errors`` (good soft frames in both buffers after
+       each broken one), ``test_soft_no_code``,
+       ``test_soft_across_code_loads``, ingest
+       ``test_syn_ingest::test_soft_beats_both_buffers`` and
+       ``test_soft_no_code_and_mode_changes``
+     - No formal proof of the order of soft beats and round starts, and no
+       bound checker of the class store, is named yet.
+   * - SPEC-SOFT-6
+     - ``test_soft::test_soft_registers``,
+       ``test_table_applied_at_first_beat`` (first beats 3 and 1 cycles
+       before, in, and 1 and 3 cycles after the apply's BVALID cycle),
+       ``test_reset_in_mid_soft_frame`` (reset values after a reset in
+       traffic, and a transfer on every port in the first cycle after it),
+       ``test_soft_across_code_loads`` (SOFT and the table kept across
+       loads), ``test_ports::test_register_reset_values``, host registers
+       ``test_host_regs::test_llr_shadow_and_apply`` and
+       ``test_soft_and_table_timing``
+     -
+   * - SPEC-SOFT-7
+     - ``test_soft::test_soft_costs_no_cycle``,
+       ``test_bp::test_iteration_length_hgp32_soft`` (``make
+       test-bp-full``), ``test_soft::test_soft_deadline_and_reserve_cuts``
+     - The iteration length on the 1,600-qubit code is measured only by the
+       full-size run outside CI.
+   * - SPEC-SOFT-8
+     - Host registers ``test_host_regs::test_soft_register`` (on its
+       builds without soft: FEATURES bit 3 clear, SOFT = 1 answered with
+       SLVERR and kept at 0), ingest
+       ``test_syn_ingest::test_soft_bit_ignored_without_soft``
+     - SLVERR for SOFT = 1 is not tested at the top level, since no
+       top-level model in CI has BP without soft. The ``nosoft`` build (the
+       layout build without soft) is linted and elaborated (``make lint``,
+       ``make elab``) but not simulated at the top level. That
+       ``HAS_SOFT`` = 1 without BP fails to elaborate is not tested.
    * - SPEC-RO-1
      - Readout unit ``test_readout`` (every test: the residual syndrome of
        each lane at the lane start against the bench's model, data
