@@ -2008,6 +2008,117 @@ a loaded machine. The nine ``bp`` tests also passed at seed 2.
        slowed by random gaps, and those rounds must also run at most one
        iteration.
 
+Soft reliabilities (``test_soft``, ``test_soft_usecases``)
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+These tests run on the BP builds, where ``HAS_SOFT`` is 1, and fail on a
+build whose FEATURES report no BP or no soft. The block model takes SOFT and
+the applied LLR table with each frame, packs the soft section from classes
+per check, and predicts every beat of a soft round, so each output beat is
+checked against it. No expected value comes from the design. The tests
+return SOFT and the table to their reset values when they end.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 32 8 60
+
+   * - Test
+     - Build
+     - What it checks
+   * - ``test_soft::test_soft_registers``
+     - bp
+     - FEATURES bit 3, the reset values of SOFT and both tables, byte
+       strobes on the shadow table, writes to the active table ignored, and
+       LLR_APPLY alone and beside another CONTROL bit.
+   * - ``test_soft::test_soft_costs_no_cycle``
+     - bp
+     - Rounds sent hard and then soft under the reset table, and under an
+       applied table of all 127, at ``W`` = 1 and 2, give the same beats
+       and the same cycles used (SPEC-SOFT-4, SPEC-SOFT-7).
+   * - ``test_soft::test_soft_framing_errors``
+     - bp
+     - Soft frames one beat short, one beat long and of the hard length
+       are answered FRAMING in both lanes and change no frame bit, and good
+       soft frames in both buffers after each of them decode as the model
+       says.
+   * - ``test_soft::test_soft_written_at_first_beat``
+     - bp
+     - SOFT changed from 0 to 1 and from 1 to 0 with a frame's first beat
+       before, in and after the write's BVALID cycle. A soft frame must
+       decode when it latched 1 and be answered FRAMING when it latched 0.
+   * - ``test_soft::test_table_applied_at_first_beat``
+     - bp
+     - LLR_APPLY with the first beat 3 and 1 cycles before, in, and 1 and 3
+       cycles after the apply's BVALID cycle (design review R32).
+   * - ``test_soft::test_soft_written_during_frame``
+     - bp
+     - SOFT written during a frame, which keeps its latched length and flag.
+   * - ``test_soft::test_soft_round_taken_at_once``
+     - bp
+     - Lanes idle, so each round is taken in the cycle after its last beat.
+       The last soft beat of each frame differs from those of the two
+       frames before, which the model shows to decode differently (design
+       review R28).
+   * - ``test_soft::test_soft_frames_back_to_back``
+     - bp
+     - Both round buffers filled with soft frames while a soft round
+       decodes.
+   * - ``test_soft::test_soft_every_class``
+     - bp
+     - Every check in one class, for each class, under a table whose
+       entries differ and whose class 0 maps to 0, then random classes. At
+       least 8 of the 15 class rounds must decode differently from class 15
+       in the model, so that the classes show in the output.
+   * - ``test_soft::test_soft_no_code``
+     - bp
+     - Soft and hard lengths of frame without a code are answered NO_CODE
+       and counted, and soft rounds after the load decode as the model
+       says.
+   * - ``test_soft::test_readout_between_soft_rounds``
+     - bp
+     - Readouts between soft rounds whose classes are all 0 under a table
+       that maps class 0 to 0, so a readout that read classes would differ
+       from the model's hard decode (design review R29).
+   * - ``test_soft::test_soft_across_code_loads``
+     - bp
+     - Soft rounds on the 400-qubit code, a readout as the first frame
+       after a smaller code is loaded, soft rounds on it, and soft rounds
+       on the larger code again, with SOFT and the table kept across the
+       loads.
+   * - ``test_soft::test_soft_window_and_clear``
+     - bp
+     - Soft rounds at ``W`` = 1 and 2 and across FRAME_CLEAR.
+   * - ``test_soft::test_soft_deadline_and_reserve_cuts``
+     - bp
+     - Soft rounds cut by the deadline, and by a reserve swept so that BP
+       runs 0 to 3 iterations, against the model truncated at the block's
+       cut.
+   * - ``test_soft::test_reset_in_mid_soft_frame``
+     - bp
+     - A reset in the middle of a soft frame returns SOFT and both tables
+       to their reset values, and every port takes a transfer in the first
+       cycle after it.
+   * - ``test_bp::test_iteration_length_hgp32_soft``
+     - full_bp
+     - The BP iteration of the 1,600-qubit code in soft rounds, against 60
+       cycles (``make test-bp-full``, outside CI, design review R31).
+   * - ``test_soft_usecases::test_soft_latency``
+     - full_bp
+     - The soft latency target: 1,600-qubit code, ``W = 2``,
+       phenomenological ``p = q = 0.1%`` with classes and the study table,
+       300 rounds in shots of 10 with FRAME_CLEAR between shots, bit for
+       bit, 99% within 800 cycles and none past 1,000 (``make
+       test-soft-latency``, outside CI).
+   * - ``test_soft_usecases::test_soft_streaming``
+     - bp
+     - The soft streaming target: 400-qubit code, ``W = 2``, circuit-level
+       noise at ``p = 0.05%`` with classes and the study table, rounds at
+       the 533-cycle period with random output stalls in shots that end in
+       a readout. No overrun, every beat equal, the frame equal after every
+       whole round, the parities equal and each residual checked with
+       galois. CI runs 4 shots of 10 rounds, and ``make
+       test-soft-streaming`` all 20.
+
 Unit tests
 ~~~~~~~~~~
 
