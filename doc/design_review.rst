@@ -546,3 +546,129 @@ withdrawn before any of it was built, so its findings are not listed.
        the rest of the window was built.
      - ``make synth-units`` (engine), ``make synth`` and ``make pnr``
        (see the README for what was run).
+
+Review of soft reliabilities
+----------------------------
+
+Soft measurement reliabilities add a 4-bit class to every syndrome bit of a
+round and limit BP's check messages by a table entry of the class (Soft
+measurement reliabilities in the specification). Its review worked concrete
+cases through the ingest, the lane border, the class store and BP's check
+processor, and recomputed the BP iteration and the study's statistics. It
+found two serious faults and four moderate ones. R33 cannot arise in the
+built BP, and the plan was given a stronger rule for it anyway.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 33 8 30 24
+
+   * - ID
+     - Failing case
+     - Severity
+     - Fix or reason for none
+     - Test or run
+   * - R28
+     - The last soft beat and its round's start reach the lane together. On
+       the 400-qubit code a soft frame's beat 29 (the Z lane's classes of
+       checks 176 to 191) is accepted with ``tlast`` in cycle ``c``, the
+       take leaves in ``c + 1``, and both reach the lane in ``c + 3``. A
+       lane that copies the fill slot into the decode slot as the start
+       arrives copies it while that beat is still being written, so BP
+       limits those sixteen checks with the classes of the frame two before,
+       which filled the same buffer.
+     - Serious
+     - The copy takes in every soft beat for the started buffer that has
+       reached the lane, one that arrives with the start or still sits in
+       the lane's input register included, and BP reads no class before the
+       copy is complete. The next frame into the same buffer has its first
+       soft beat accepted at least three cycles after the take, so none of
+       its beats enters the copy (SPEC-SOFT-5, Classes in the lanes in the
+       specification). A bound assertion checks that no fill-slot write for
+       the started buffer is left behind the copy.
+     - ``test_soft::test_soft_round_taken_at_once`` (lanes idle, so each
+       take follows the last beat at once, and each last soft beat differs
+       from those of the two frames before),
+       ``test_soft_frames_back_to_back``. The ordering proof from a take in
+       the cycle after the last beat, and the class store's bound
+       assertions, do not exist yet.
+   * - R29
+     - A final readout in soft mode reads another round's classes. SOFT is
+       latched at the readout frame's first beat as well, so at its start
+       the lane copies a stale fill slot (round 9's) or keeps round 10's
+       decode slot, BP limits a check that round 9 read poorly, and the
+       seed, and then the parities, can differ from the model's hard
+       readout decode. The first readout after a smaller code is loaded
+       reads stale classes in the same way.
+     - Serious
+     - A round's soft flag is SOFT and not the final-readout flag
+       (SPEC-SOFT-1). A lane whose flag is clear makes no copy, applies no
+       limit and reads no class, so a readout is always decoded with hard
+       messages. A bound assertion checks that BP reads the decode slot
+       only in a soft round.
+     - ``test_soft::test_readout_between_soft_rounds`` (classes all 0
+       under a table that maps class 0 to 0),
+       ``test_soft_across_code_loads`` (a readout as the first frame after
+       a smaller code is loaded),
+       ``test_soft_usecases::test_soft_streaming`` (parities on every
+       readout). The assertion on the decode slot does not exist yet.
+   * - R30
+     - The benefit target failed as worded, and its thresholds lay inside
+       the study's noise. BP at its reset registers includes the LLR table,
+       whose reset entries are all 127, so soft and hard BP would fail on
+       the same shots. At ``W = 2`` the counts of 500 shots (19 against 31,
+       2 against 6) could not rule out a ratio of 1, and 2,000 shots give
+       only about 24 hard failures at ``p = 0.1%, q = 0.3%``.
+     - Moderate
+     - The target names the study table, with every other register at
+       reset, and each target point runs until hard BP has failed at least
+       100 times, in no fewer than 2,000 shots. The ``W = 2`` threshold was
+       set from a larger study run, and the thin ``W = 2`` point is
+       reported and not judged.
+     - ``make model-soft`` at the target points, with the shot counts
+       stated (the model alone, see the README for what was run).
+   * - R31
+     - The fetch, the map and the limit land on BP's message path. The
+       60-cycle iteration of the 1,600-qubit code has no spare drain cycle,
+       a 1,024-to-1 select of the class fills a stage, and a 16-to-1 map
+       and a compare against both minima between the minimum merge and the
+       scaling add a stage from read to write-back. The write-back delay
+       grows, every loaded schedule becomes invalid, and the iteration
+       takes 61 cycles.
+     - Moderate
+     - The class is fetched with the schedule beat that starts the check, a
+       stage before its edge reads, registered and mapped in the next
+       stage, and ``lambda`` is loaded as the starting value of both running
+       minima, which equals limiting them afterwards. No compare is added to
+       the message path and the write-back delay is unchanged (SPEC-SOFT-7).
+     - ``test_bp::test_iteration_length_hgp32_soft`` (``make
+       test-bp-full``), ``test_soft::test_soft_costs_no_cycle``, and
+       ``make synth-units`` on BP with the fetch (see the README for what
+       was run).
+   * - R32
+     - A recalibration tears the table. The host writes the four table
+       registers in cycles ``t`` to ``t + 18`` while rounds stream, and a
+       frame whose first beat is accepted in ``t + 9`` latches entries 0 to
+       7 new and 8 to 15 old, which need not even be monotone.
+     - Moderate
+     - The host writes a shadow table, and LLR_APPLY copies its 16 entries
+       at once into the active table that frames latch. A frame whose first
+       beat is accepted in the cycle in which BVALID is first asserted for
+       the apply, or later, gets the new table, and one accepted earlier the
+       old (SPEC-SOFT-6).
+     - ``test_soft::test_table_applied_at_first_beat`` (first beats 3 and
+       1 cycles before, in, and 1 and 3 cycles after the apply's BVALID
+       cycle), ``test_soft_written_at_first_beat``,
+       ``test_soft_written_during_frame``.
+   * - R33
+     - "No magnitude exceeds 127" was read as unproven. A qubit-to-check
+       value spans -159 to 158 before saturation, so a limit of 127 could
+       differ from release 1.0 at scalings of 3/16 or less.
+     - Moderate (does not arise)
+     - The built BP saturates every extrinsic value at plus or minus 127
+       (step 2 of SPEC-BP-2), as the model does, so the case cannot occur.
+       A round whose soft flag is clear also bypasses the limit
+       (SPEC-SOFT-4), so hard rounds are release 1.0's BP by construction.
+     - The whole existing suite with SOFT = 0 on the ``bp`` and
+       ``full_bp`` builds, ``test_soft::test_soft_costs_no_cycle`` (soft and
+       hard rounds under a table of all 127 give the same beats and
+       cycles).
