@@ -173,7 +173,7 @@ synth-units:
 	$(MAKE) tool-synth-unit UNIT=bol_selector UNIT_PARAMS="-GMAX_GENS=1024 -GNUM_ENGINES=4" || status=1; \
 	$(MAKE) tool-synth-unit UNIT=bol_tracker UNIT_PARAMS="-GMAX_QUBITS=2048 -GMAX_GENS=1024" || status=1; \
 	$(MAKE) tool-synth-unit UNIT=bol_collector UNIT_PARAMS="-GMAX_GENS=1024 -GNUM_ENGINES=4" || status=1; \
-	$(MAKE) tool-synth-unit UNIT=bol_bp UNIT_PARAMS="-GMAX_QUBITS=2048 -GMAX_GENS=1024" \
+	$(MAKE) tool-synth-unit UNIT=bol_bp UNIT_PARAMS="-GMAX_QUBITS=2048 -GMAX_GENS=1024 -GHAS_SOFT=1" \
 	  UNIT_LIST=$(FULL_LIST) || status=1; \
 	$(MAKE) tool-synth-unit UNIT=bol_readout UNIT_PARAMS="-GMAX_QUBITS=2048 -GMAX_GENS=1024 -GMAX_LOGICALS=256" \
 	  UNIT_LIST=$(FULL_LIST) || status=1; \

@@ -29,6 +29,9 @@ module bol_bp (
     elapsed,
     expired,
     live,
+    soft_round,
+    llr_table,
+    classes,
     q2c_rd_en,
     q2c_rd_index,
     q2c_rd_data,
@@ -44,11 +47,13 @@ module bol_bp (
     seed_cut,
     iterations_run,
     seeded,
-    iteration_start
+    iteration_start,
+    class_read
 );
 
   parameter integer MAX_QUBITS = 2048;
   parameter integer MAX_GENS = 1024;
+  parameter integer HAS_SOFT = 0;
 
   /* verilator lint_off UNUSEDPARAM */
   `include "bol_defs.vh"
@@ -120,6 +125,10 @@ module bol_bp (
   input wire [BOL_CYCLES_W-1:0] elapsed;
   input wire expired;
   input wire [MAX_GENS-1:0] live;
+  // The table and the classes are held by the lane for the whole run
+  input wire soft_round;
+  input wire [BOL_LLR_TABLE_W-1:0] llr_table;
+  input wire [MAX_GENS*BOL_CLASS_W-1:0] classes;
   output wire q2c_rd_en;
   output wire [BOL_QUBIT_W-1:0] q2c_rd_index;
   input wire [BOL_Q2C_W-1:0] q2c_rd_data;
@@ -136,6 +145,7 @@ module bol_bp (
   output wire [BOL_BP_ITERS_W-1:0] iterations_run;
   output wire [BOL_BP_SEEDED_W-1:0] seeded;
   output wire iteration_start;
+  output wire class_read;
 
   // Round parameters
   reg [2:0] state_reg;
@@ -284,6 +294,18 @@ module bol_bp (
     end
   end
 
+  // Latch the round's soft flag
+  // A round without soft classes loads no limit, so it is the hard BP.
+  reg soft_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      soft_reg <= 1'b0;
+    end else if (state_reg == STATE_IDLE && start) begin
+      soft_reg <= HAS_SOFT != 0 && soft_round;
+    end
+  end
+
   // Latch the round parameters and the start budget
   // The budget is DEADLINE - RESERVE - (L + DELAY + overhead), taken over two
   // cycles to keep one subtraction per stage.
@@ -372,12 +394,14 @@ module bol_bp (
   wire [ALL_PORTS*POST_W-1:0] write_posterior;
   wire iteration_begin = issue && beat_reg == {BEAT_W{1'b0}};
   wire first_iteration = run_reg == {BOL_BP_ITERS_W{1'b0}};
+  wire [PROCS-1:0] proc_class_read;
 
   genvar proc;
   generate
     for (proc = 0; proc < PROCS; proc = proc + 1) begin : g_proc
       bol_bp_proc #(
-          .MAX_GENS(MAX_GENS)
+          .MAX_GENS(MAX_GENS),
+          .HAS_SOFT(HAS_SOFT)
       ) u_proc (
           .clk            (clk),
           .rst_n          (rst_n),
@@ -386,6 +410,9 @@ module bol_bp (
           .first_iteration(first_iteration),
           .scale          (scale_reg),
           .live           (live),
+          .soft_round     (soft_reg),
+          .llr_table      (llr_table),
+          .classes        (classes),
           .beat_valid     (issued_reg),
           .word           (sched_rd_data[proc*WORD_W+:WORD_W]),
           .port_valid     (port_valid[proc*PORTS+:PORTS]),
@@ -394,7 +421,8 @@ module bol_bp (
           .port_posterior (port_posterior[proc*PORTS*POST_W+:PORTS*POST_W]),
           .write_posterior(write_posterior[proc*PORTS*POST_W+:PORTS*POST_W]),
           .unsatisfied    (proc_unsatisfied[proc]),
-          .sign_changed   (proc_sign_changed[proc])
+          .sign_changed   (proc_sign_changed[proc]),
+          .class_read     (proc_class_read[proc])
       );
     end
   endgenerate
@@ -456,5 +484,6 @@ module bol_bp (
   assign iterations_run = run_reg;
   assign seeded = seed_started_reg ? seed_count : {BOL_BP_SEEDED_W{1'b0}};
   assign iteration_start = iteration_begin;
+  assign class_read = |proc_class_read;
 
 endmodule

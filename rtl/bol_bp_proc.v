@@ -8,6 +8,9 @@ module bol_bp_proc (
     first_iteration,
     scale,
     live,
+    soft_round,
+    llr_table,
+    classes,
     beat_valid,
     word,
     port_valid,
@@ -16,10 +19,12 @@ module bol_bp_proc (
     port_posterior,
     write_posterior,
     unsatisfied,
-    sign_changed
+    sign_changed,
+    class_read
 );
 
   parameter integer MAX_GENS = 1024;
+  parameter integer HAS_SOFT = 0;
 
   /* verilator lint_off UNUSEDPARAM */
   `include "bol_defs.vh"
@@ -53,6 +58,12 @@ module bol_bp_proc (
   input wire first_iteration;
   input wire [BOL_BP_SCALE_W-1:0] scale;
   input wire [MAX_GENS-1:0] live;
+  // The round's soft flag, table and classes go unread without soft
+  /* verilator lint_off UNUSEDSIGNAL */
+  input wire soft_round;
+  input wire [BOL_LLR_TABLE_W-1:0] llr_table;
+  input wire [MAX_GENS*BOL_CLASS_W-1:0] classes;
+  /* verilator lint_on UNUSEDSIGNAL */
   input wire beat_valid;
   input wire [BOL_BP_WORD_W-1:0] word;
   output wire [PORTS-1:0] port_valid;
@@ -62,7 +73,7 @@ module bol_bp_proc (
   output wire [PORTS*POST_W-1:0] write_posterior;
   output wire unsatisfied;
   output wire sign_changed;
-
+  output wire class_read;
 
   // Stage 4 beat
   wire extr_valid;
@@ -118,6 +129,34 @@ module bol_bp_proc (
       .extr_ordinal(extr_ordinal)
   );
 
+  // Check limit of a soft round
+  wire start_load;
+  wire [BOL_LLR_W-1:0] start_lambda;
+
+  generate
+    if (HAS_SOFT != 0) begin : g_limit
+      bol_bp_proc_limit #(
+          .MAX_GENS(MAX_GENS)
+      ) u_limit (
+          .clk         (clk),
+          .rst_n       (rst_n),
+          .flush       (flush),
+          .soft_round  (soft_round),
+          .llr_table   (llr_table),
+          .classes     (classes),
+          .beat_valid  (beat_valid),
+          .word        (word),
+          .class_read  (class_read),
+          .start_load  (start_load),
+          .start_lambda(start_lambda)
+      );
+    end else begin : g_no_limit
+      assign class_read   = 1'b0;
+      assign start_load   = 1'b0;
+      assign start_lambda = {BOL_LLR_W{1'b0}};
+    end
+  endgenerate
+
   bol_bp_proc_minima #(
       .MAX_GENS(MAX_GENS)
   ) u_minima (
@@ -135,6 +174,8 @@ module bol_bp_proc (
       .extr_hard(extr_hard),
       .extr_syndrome(extr_syndrome),
       .extr_ordinal(extr_ordinal),
+      .start_load(start_load),
+      .start_lambda(start_lambda),
       .final_push(final_push),
       .final_result(final_result),
       .done_valid(done_valid),

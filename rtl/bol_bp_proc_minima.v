@@ -15,6 +15,8 @@ module bol_bp_proc_minima (
     extr_hard,
     extr_syndrome,
     extr_ordinal,
+    start_load,
+    start_lambda,
     final_push,
     final_result,
     done_valid,
@@ -68,6 +70,8 @@ module bol_bp_proc_minima (
   input wire [PORTS-1:0] extr_hard;
   input wire extr_syndrome;
   input wire [ORDINAL_W-1:0] extr_ordinal;
+  input wire start_load;
+  input wire [BOL_LLR_W-1:0] start_lambda;
   output wire final_push;
   output wire [RESULT_W-1:0] final_result;
   output wire done_valid;
@@ -175,7 +179,9 @@ module bol_bp_proc_minima (
 
   // Merge the beat into the check (stage 6)
   // The accumulator is emptied after each last beat, so a check always
-  // starts from the empty marker and the earlier beats win ties.
+  // starts from the empty marker and the earlier beats win ties. In a soft
+  // round both minima start at the check's lambda instead, loaded as its
+  // first beat enters the sort stage, which limits them without a compare.
   reg [ABS_W-1:0] acc_min1_reg;
   reg [ABS_W-1:0] acc_min2_reg;
   reg [EDGE_W-1:0] acc_idx_reg;
@@ -209,10 +215,21 @@ module bol_bp_proc_minima (
   assign final_result = final_state[RESULT_W-1:0];
   assign final_push   = sort_valid_reg && sort_last_reg;
 
+  wire restart = flush || start_load || final_push;
+  wire [ABS_W-1:0] acc_start = start_load && !flush ?
+      {{(ABS_W - BOL_LLR_W) {1'b0}}, start_lambda} : ABS_EMPTY;
+
   always @(posedge clk) begin
-    if (!rst_n || flush || final_push) begin
+    if (!rst_n) begin
       acc_min1_reg <= ABS_EMPTY;
       acc_min2_reg <= ABS_EMPTY;
+      acc_idx_reg <= {EDGE_W{1'b0}};
+      acc_sign_parity_reg <= 1'b0;
+      acc_hard_parity_reg <= 1'b0;
+      acc_signs_reg <= {EDGES{1'b0}};
+    end else if (restart) begin
+      acc_min1_reg <= acc_start;
+      acc_min2_reg <= acc_start;
       acc_idx_reg <= {EDGE_W{1'b0}};
       acc_sign_parity_reg <= 1'b0;
       acc_hard_parity_reg <= 1'b0;
