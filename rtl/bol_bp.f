@@ -2,6 +2,7 @@
 bol_bp_proc_extrinsic.v
 bol_bp_proc_minima.v
 bol_bp_proc_limit.v
+bol_class_store.v
 bol_bp_proc_state.v
 bol_bp_proc_writeback.v
 bol_bp_proc.v

@@ -39,7 +39,8 @@ CHECKERS = [
 ]
 
 # Lane with small tables and each engine count, tracker small and full size,
-# and the tracker of a build without the window
+# the tracker of a build without the window, and the class store with a
+# partial last beat
 CONFIGS = {
     "engines2": ("bol_lane", "test_lane", {"MAX_QUBITS": 64, "MAX_GENS": 32, "NUM_ENGINES": 2}),
     "engines4": ("bol_lane", "test_lane", {"MAX_QUBITS": 64, "MAX_GENS": 32, "NUM_ENGINES": 4}),
@@ -48,11 +49,12 @@ CONFIGS = {
     "tracker_full": ("bol_tracker", "test_tracker", {"MAX_QUBITS": 2048, "MAX_GENS": 1024}),
     "tracker_single": ("bol_tracker", "test_tracker", {"MAX_QUBITS": 64, "MAX_GENS": 32, "HAS_WINDOW": 0}),
     "full": ("bol_lane", "test_lane", {"MAX_QUBITS": 2048, "MAX_GENS": 1024, "NUM_ENGINES": 4}),
+    "class_store": ("bol_class_store", "test_class_store", {"MAX_GENS": 40}),
 }
 
 # The shipped builds use two and four engines. The single-engine lane and the
 # full-size lane run only when named, because each build takes minutes.
-DEFAULT_CONFIGS = ["engines2", "engines4", "tracker", "tracker_full"]
+DEFAULT_CONFIGS = ["engines2", "engines4", "tracker", "tracker_full", "class_store"]
 
 # Build jobs and extra Verilator flags (coverage) from dv/run_tests.py
 BUILD_JOBS = int(os.environ.get("BOL_BUILD_JOBS", len(os.sched_getaffinity(0))))
@@ -68,8 +70,8 @@ def count_results(results_xml):
 
 
 def sources(toplevel):
-    if toplevel == "bol_tracker":
-        return [RTL_DIR / "bol_tracker.v", SVA_DIR / "bol_tracker_chk.sv"]
+    if toplevel in ("bol_tracker", "bol_class_store"):
+        return [RTL_DIR / f"{toplevel}.v", SVA_DIR / f"{toplevel}_chk.sv"]
     missing = [unit for unit in UNITS if not (RTL_DIR / f"{unit}.v").exists()]
     if missing:
         raise SystemExit(f"lane: missing RTL {', '.join(missing)}")
@@ -130,7 +132,8 @@ def main():
                 "PYTHONPATH": str(HERE),
                 "PYTHONDONTWRITEBYTECODE": "1",
                 "LANE_MAX_GENS": str(parameters["MAX_GENS"]),
-                "LANE_MAX_QUBITS": str(parameters["MAX_QUBITS"]),
+                "LANE_MAX_QUBITS": str(parameters.get("MAX_QUBITS", 0)),
+                "CLASS_STORE_MAX_GENS": str(parameters["MAX_GENS"]),
                 "LANE_HAS_WINDOW": str(parameters.get("HAS_WINDOW", 1)),
             },
         )
