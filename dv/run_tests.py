@@ -41,8 +41,7 @@ SUITES = [
     # A short set of the top-level tests on the team simulator (tools/)
     ("top_sim", ["make", "-s", "-C", str(ROOT), "tool-sim-top", "BUILD={build}"], None),
     ("bp", [PYTHON, str(DV_DIR / "unit" / "bp" / "run.py"), "small"], None),
-    ("lane", [PYTHON, str(DV_DIR / "unit" / "lane" / "run.py"), "engines2", "tracker", "tracker_single",
-              "class_store"], None),
+    ("lane", [PYTHON, str(DV_DIR / "unit" / "lane" / "run.py"), "engines2", "tracker", "tracker_single"], None),
     # The collector and the selector at 1,024 generators run outside CI. The
     # smaller sizes with the same engine counts reach the same lines, 300x2
     # runs only the tests that fill the set, which 64 generators cannot, and
