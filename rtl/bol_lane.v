@@ -60,10 +60,7 @@ module bol_lane (
   parameter integer HAS_BP = 0;
   parameter integer HAS_READOUT = 0;
   parameter integer HAS_WINDOW = 1;
-  // The class store is not built yet, so the soft port is unread
-  /* verilator lint_off UNUSEDPARAM */
   parameter integer HAS_SOFT = 0;
-  /* verilator lint_on UNUSEDPARAM */
 
   `include "bol_defs.vh"
 
@@ -92,7 +89,8 @@ module bol_lane (
   /* verilator lint_on UNUSEDSIGNAL */
   input wire [BOL_CYCLES_W-1:0] round_elapsed;
   input wire [MAX_GENS-1:0] round_syndrome;
-  // The round buffer and the soft port serve the class store only
+  // The round buffer and the soft port serve the class store, which only
+  // builds with soft and BP
   /* verilator lint_off UNUSEDSIGNAL */
   input wire round_buffer;
   input wire soft_valid;
@@ -263,6 +261,14 @@ module bol_lane (
   wire [BOL_MAX_QUBIT_CHECKS-1:0] bp_tog_check_mask;
   wire bp_cor_push;
   wire [BOL_AXIS_W-1:0] bp_cor_beat;
+
+  // Soft round and class store
+  // The copy's busy flag and BP's class read feed the bound checkers only.
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire soft_round;
+  wire class_read;
+  wire class_copy_busy;
+  /* verilator lint_on UNUSEDSIGNAL */
 
   // Code tables
   bol_code_tables #(
@@ -563,6 +569,8 @@ module bol_lane (
       wire bp_clear_busy;
       wire check_busy;
       wire check_busy_next;
+      wire [BOL_LLR_TABLE_W-1:0] llr_table;
+      wire [MAX_GENS*BOL_CLASS_W-1:0] classes;
 
       // Keep at least the guard in reserve
       // An iteration that ends inside the guard would leave the status beat
@@ -581,6 +589,52 @@ module bol_lane (
         end
       end
 
+      // Hold the soft flag and table, and the round's classes
+      // A readout or any other round kind is decoded with hard messages and
+      // copies no class.
+      if (HAS_SOFT != 0) begin : g_soft
+        reg soft_round_reg;
+        reg [BOL_LLR_TABLE_W-1:0] llr_table_reg;
+        wire round_soft = round_params[BOL_PRM_SOFT_BIT] && round_kind == BOL_ROUND_DECODE;
+
+        always @(posedge clk) begin
+          if (!rst_n) begin
+            soft_round_reg <= 1'b0;
+          end else if (round_start && idle) begin
+            soft_round_reg <= round_soft;
+          end
+        end
+
+        always @(posedge clk) begin
+          if (round_start && idle) begin
+            llr_table_reg <= round_params[BOL_PRM_LLR_LSB+:BOL_LLR_TABLE_W];
+          end
+        end
+
+        bol_class_store #(
+            .MAX_GENS(MAX_GENS)
+        ) u_class_store (
+            .clk        (clk),
+            .rst_n      (rst_n),
+            .soft_valid (soft_valid),
+            .soft_buffer(soft_buffer),
+            .soft_index (soft_index),
+            .soft_data  (soft_data),
+            .copy_start (round_start && idle && round_soft),
+            .copy_buffer(round_buffer),
+            .copy_busy  (class_copy_busy),
+            .classes    (classes)
+        );
+
+        assign soft_round = soft_round_reg;
+        assign llr_table  = llr_table_reg;
+      end else begin : g_hard
+        assign soft_round = 1'b0;
+        assign llr_table = {BOL_LLR_TABLE_W{1'b0}};
+        assign classes = {(MAX_GENS * BOL_CLASS_W) {1'b0}};
+        assign class_copy_busy = 1'b0;
+      end
+
       // Track a run from start to done
       always @(posedge clk) begin
         if (!rst_n) begin
@@ -597,7 +651,8 @@ module bol_lane (
       // of score +1, and its seed still toggles both layers.
       bol_bp #(
           .MAX_QUBITS(MAX_QUBITS),
-          .MAX_GENS  (MAX_GENS)
+          .MAX_GENS  (MAX_GENS),
+          .HAS_SOFT  (HAS_SOFT)
       ) u_bp (
           .clk                 (clk),
           .rst_n               (rst_n),
@@ -627,6 +682,9 @@ module bol_lane (
           .elapsed             (elapsed),
           .expired             (expired),
           .live                (live),
+          .soft_round          (soft_round),
+          .llr_table           (llr_table),
+          .classes             (classes),
           .q2c_rd_en           (q2c_rd_en),
           .q2c_rd_index        (q2c_rd_index),
           .q2c_rd_data         (q2c_rd_data),
@@ -642,7 +700,8 @@ module bol_lane (
           .seed_cut            (bp_seed_cut),
           .iterations_run      (bp_iterations_run),
           .seeded              (bp_seeded),
-          .iteration_start     (bp_iteration_start)
+          .iteration_start     (bp_iteration_start),
+          .class_read          (class_read)
       );
 
       assign round_bp_on =
@@ -678,6 +737,9 @@ module bol_lane (
       assign bp_cor_push = 1'b0;
       assign bp_cor_beat = {BOL_AXIS_W{1'b0}};
       assign tbl_clear_busy = tables_clear_busy;
+      assign soft_round = 1'b0;
+      assign class_read = 1'b0;
+      assign class_copy_busy = 1'b0;
     end
   endgenerate
 

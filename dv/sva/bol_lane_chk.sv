@@ -454,3 +454,77 @@ bind bol_lane bol_lane_chk #(
     .cor_push(cor_push),
     .cor_room(cor_room)
 );
+
+// Soft round checker
+module bol_lane_soft_chk (
+    input logic clk,
+    input logic rst_n,
+    input logic round_start,
+    input logic idle,
+    input logic [1:0] round_kind,
+    input logic round_soft_bit,
+    input logic soft_round,
+    input logic bp_start,
+    input logic class_read,
+    input logic class_copy_busy
+);
+
+  // Hold the checks off until reset has been seen
+  // The block's resets pass through registers, which hold arbitrary values
+  // before the first clock edges.
+  logic reset_seen;
+  initial reset_seen = 1'b0;
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      reset_seen <= 1'b1;
+    end
+  end
+
+  /* verilator lint_off UNUSEDPARAM */
+  `include "bol_defs.vh"
+  /* verilator lint_on UNUSEDPARAM */
+
+  // Track BP's run from its start to the next round
+  logic bp_running;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      bp_running <= 1'b0;
+    end else if (round_start && idle) begin
+      bp_running <= 1'b0;
+    end else if (bp_start) begin
+      bp_running <= 1'b1;
+    end
+  end
+
+  // A hard round or a readout runs with the flag clear
+  a_hard_round_flag_clear :
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
+                   round_start && idle && !(round_soft_bit && round_kind == BOL_ROUND_DECODE) |=>
+                   !soft_round)
+  else $error("%m: soft flag set for a hard round or a readout");
+
+  // BP reads the decode slot only in a soft round, after its copy
+  a_class_read_in_soft_round :
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
+                   class_read |-> soft_round && bp_running)
+  else $error("%m: class read outside a soft round");
+
+  a_class_read_after_copy :
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) class_read |-> !class_copy_busy)
+  else $error("%m: class read before the round's copy completed");
+
+endmodule
+
+bind bol_lane bol_lane_soft_chk u_lane_soft_chk (
+    .clk(clk),
+    .rst_n(rst_n),
+    .round_start(round_start),
+    .idle(idle),
+    .round_kind(round_kind),
+    .round_soft_bit(round_params[BOL_PRM_SOFT_BIT]),
+    .soft_round(soft_round),
+    .bp_start(bp_start),
+    .class_read(class_read),
+    .class_copy_busy(class_copy_busy)
+);
