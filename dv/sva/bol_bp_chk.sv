@@ -32,7 +32,9 @@ module bol_bp_chk #(
     input logic [128*$clog2(MAX_QUBITS/128)-1:0] read_row,
     input logic [127:0] write_valid,
     input logic [128*$clog2(MAX_QUBITS/128)-1:0] write_row,
-    input logic store_fault
+    input logic store_fault,
+    input logic soft_round,
+    input logic class_read
 );
 
   // Hold the checks off until reset has been seen
@@ -256,6 +258,11 @@ module bol_bp_chk #(
   assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) chk_start |-> (!running || done) && !chk_busy)
   else $error("table check started during a run or a check");
 
+  // Classes are read only in a soft round
+  a_class_read_in_soft_round :
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) class_read |-> running && soft_round)
+  else $error("class read outside a soft round");
+
   a_check_done_pulse :
   assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) chk_done |=> !chk_done)
   else $error("check done held");
@@ -351,7 +358,9 @@ bind bol_bp bol_bp_chk #(
     .read_row(u_store.read_row),
     .write_valid(u_store.write_valid),
     .write_row(u_store.write_row),
-    .store_fault(store_fault)
+    .store_fault(store_fault),
+    .soft_round(soft_reg),
+    .class_read(class_read)
 );
 
 bind bol_bp_proc bol_bp_proc_chk u_bp_proc_chk (

@@ -5,4 +5,5 @@ bol_bp_check_chk.sv
 bol_class_store_chk.sv
 bol_readout_chk.sv
 bol_bp_cover_chk.sv
+bol_bp_limit_cover_chk.sv
 bol_term_bp_cover_chk.sv

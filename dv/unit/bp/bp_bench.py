@@ -9,6 +9,7 @@ import numpy as np
 from cocotb.clock import Clock
 from cocotb.triggers import FallingEdge, RisingEdge
 
+import bp_soft_ref
 import bp_tables as bt
 
 DV_DIR = Path(__file__).resolve().parents[2]
@@ -31,6 +32,10 @@ DRAIN_TIMEOUT = 4 * FIFO_DEPTH
 # still toggle a few cycles after it. A later toggle means the seed ignored
 # the limit.
 SEED_STOP_LAG = 2
+CLASS_W = 4
+CLASSES = 16
+LLR_W = 7
+LLR_RESET = 127
 DONE_LAG = 24
 
 # The iteration start rule is checked to within this many cycles of the
@@ -143,10 +148,24 @@ class RunParams:
     drain_probability: float = 0.5
     stall_until: int = None      # cycles after start when a stalled FIFO starts draining
     prefill: int = 0             # beats already in the output FIFO at start
+    soft: int = 0                # the round's soft flag
+    llr_table: list = None       # lambda of each class, all 127 if not given
+    classes: list = None         # class of each check, 0 if not given
+
+    def table(self):
+        return list(self.llr_table) if self.llr_table is not None else [LLR_RESET] * CLASSES
+
+    def lambdas(self, checks):
+        table = self.table()
+        classes = list(self.classes) if self.classes is not None else []
+        return [table[classes[check]] if check < len(classes) else table[0] for check in range(checks)]
 
     def describe(self):
-        return (f"iterations {self.iterations} scale {self.scale} prior {self.prior} reserve {self.reserve}"
+        text = (f"iterations {self.iterations} scale {self.scale} prior {self.prior} reserve {self.reserve}"
                 f" deadline {self.deadline} E0 {self.elapsed_start} drain {self.drain}")
+        if self.soft:
+            text += f" soft table {self.table()}"
+        return text
 
 
 @dataclass
@@ -166,8 +185,9 @@ class RunResult:
 
 
 class BpBench:
-    def __init__(self, dut, max_qubits, max_gens, seed=1):
+    def __init__(self, dut, max_qubits, max_gens, seed=1, has_soft=False):
         self.dut = dut
+        self.has_soft = has_soft
         self.log = dut._log
         self.max_qubits = max_qubits
         self.max_gens = max_gens
@@ -220,6 +240,9 @@ class BpBench:
         dut.elapsed.value = 0
         dut.expired.value = 0
         dut.live.value = 0
+        dut.soft_round.value = 0
+        dut.llr_table.value = pack_table([LLR_RESET] * CLASSES)
+        dut.classes.value = 0
         dut.q2c_rd_data.value = 0
         dut.cor_room.value = FIFO_DEPTH
 
@@ -429,6 +452,9 @@ class BpBench:
         dut.reserve.value = params.reserve
         dut.deadline.value = params.deadline
         dut.live.value = self.live_value(live)
+        dut.soft_round.value = int(bool(params.soft))
+        dut.llr_table.value = pack_table(params.table())
+        dut.classes.value = pack_classes(params.classes or [], self.max_gens)
         self.elapsed = params.elapsed_start
         dut.elapsed.value = self.elapsed
         self.occupancy = max(self.occupancy, params.prefill)
@@ -477,6 +503,13 @@ class BpBench:
     # Expected values from the model
 
     def expected(self, live, params, max_iterations=None):
+        # Soft rounds against the bench's own reference; a build without
+        # soft must ignore the flag
+        if params.soft and self.has_soft:
+            return bp_soft_ref.soft_bp_run(self.case.model_tables(), np.asarray(live, dtype=np.uint8),
+                                           params.iterations, params.scale, params.prior,
+                                           lambdas=params.lambdas(self.case.num_checks),
+                                           max_iterations=max_iterations)
         bp = bp_model()
         return bp.bp_run(self.case.model_tables(), np.asarray(live, dtype=np.uint8), params.iterations,
                          params.scale, params.prior, max_iterations=max_iterations)
@@ -572,6 +605,20 @@ class BpBench:
         if run.max_occupancy > FIFO_DEPTH - 1:
             problems.append(f"FIFO filled to {run.max_occupancy}, leaving no room for the status beat")
         return [f"{tag}: {problem}" for problem in problems]
+
+
+def pack_table(table):
+    value = 0
+    for entry, magnitude in enumerate(table):
+        value |= (int(magnitude) & ((1 << LLR_W) - 1)) << (LLR_W * entry)
+    return value
+
+
+def pack_classes(classes, max_gens):
+    value = 0
+    for check, klass in enumerate(classes[:max_gens]):
+        value |= (int(klass) & (CLASSES - 1)) << (CLASS_W * check)
+    return value
 
 
 def correction_beats(qubits):

@@ -20,11 +20,13 @@ for path in (str(HERE), str(DV_DIR)):
     if path not in sys.path:
         sys.path.append(path)
 
-# Small tables (4 and 2 rows per bank) and the full size
+# Small tables (4 and 2 rows per bank) and the full size, all with the class
+# fetch, and the small tables without it
 CONFIGS = {
-    "small": {"MAX_QUBITS": 512, "MAX_GENS": 256},
-    "rows2": {"MAX_QUBITS": 256, "MAX_GENS": 256},
-    "full": {"MAX_QUBITS": 2048, "MAX_GENS": 1024},
+    "small": {"MAX_QUBITS": 512, "MAX_GENS": 256, "HAS_SOFT": 1},
+    "rows2": {"MAX_QUBITS": 256, "MAX_GENS": 256, "HAS_SOFT": 1},
+    "full": {"MAX_QUBITS": 2048, "MAX_GENS": 1024, "HAS_SOFT": 1},
+    "hard": {"MAX_QUBITS": 512, "MAX_GENS": 256, "HAS_SOFT": 0},
 }
 
 # CI runs the small build; rows2 and the full size run when named
@@ -115,6 +117,7 @@ def main():
                 "PYTHONDONTWRITEBYTECODE": "1",
                 "BP_MAX_QUBITS": str(parameters["MAX_QUBITS"]),
                 "BP_MAX_GENS": str(parameters["MAX_GENS"]),
+                "BP_HAS_SOFT": str(parameters["HAS_SOFT"]),
             },
         )
         if not results_xml.exists():

@@ -6,12 +6,15 @@ import cocotb
 import numpy as np
 from cocotb.triggers import RisingEdge
 
+import bp_soft_ref
 import bp_tables as bt
-from bp_bench import GUARD, SEED_STOP_LAG, BpBench, RunParams, bp_model, compiled_case, greedy_case, greedy_code_case
+from bp_bench import (CLASSES, GUARD, LLR_RESET, SEED_STOP_LAG, BpBench, RunParams, bp_model, compiled_case,
+                      greedy_case, greedy_code_case)
 
 MAX_QUBITS = int(os.environ.get("BP_MAX_QUBITS", "512"))
 MAX_GENS = int(os.environ.get("BP_MAX_GENS", "256"))
 SEED = int(os.environ.get("BP_SEED", "20261220"))
+HAS_SOFT = os.environ.get("BP_HAS_SOFT", "0") == "1"
 REPORT_LIMIT = 6
 # Runs on each random code, alternately random and error syndromes
 RUNS_PER_CODE = 3
@@ -23,7 +26,7 @@ ITERATION_TARGET = 60
 
 
 async def open_bench(dut, salt):
-    bench = BpBench(dut, MAX_QUBITS, MAX_GENS, seed=SEED + salt)
+    bench = BpBench(dut, MAX_QUBITS, MAX_GENS, seed=SEED + salt, has_soft=HAS_SOFT)
     await bench.open()
     return bench
 
@@ -572,15 +575,130 @@ async def measure_length(bench, case, rng, problems, name):
     # The 60-cycle target holds for the compiler's schedules of hgp32 only
     await bench.load(case)
     live = random_live(case, rng, 0.5)
-    params = RunParams(iterations=4, scale=12, prior=32)
-    run = await checked_run(bench, live, params, f"{case.name} length", problems)
-    starts = [cycle for cycle, _ in run.iteration_starts]
-    lengths = sorted({b - a for a, b in zip(starts, starts[1:])})
-    bench.log.info("%s: L=%d, iteration length %s cycles", case.name, case.beats, lengths)
     compiled = "greedy" not in case.name
-    if name == "hgp32" and compiled and any(length > ITERATION_TARGET for length in lengths):
-        problems.append(f"{case.name}: iteration of {lengths} cycles, target {ITERATION_TARGET}")
+    lengths_of = {}
+    for soft in (0, 1):
+        params = RunParams(iterations=4, scale=12, prior=32)
+        if soft:
+            params = soft_params(params, random_classes(case, rng), random_table(rng, params.prior))
+        run = await checked_run(bench, live, params, f"{case.name} length{' soft' if soft else ''}", problems)
+        starts = [cycle for cycle, _ in run.iteration_starts]
+        lengths = sorted({b - a for a, b in zip(starts, starts[1:])})
+        lengths_of[soft] = lengths
+        bench.log.info("%s: L=%d, %s iteration length %s cycles", case.name, case.beats,
+                       "soft" if soft else "hard", lengths)
+        if name == "hgp32" and compiled and any(length > ITERATION_TARGET for length in lengths):
+            problems.append(f"{case.name}: {'soft ' if soft else ''}iteration of {lengths} cycles,"
+                            f" target {ITERATION_TARGET}")
+    if lengths_of[1] and lengths_of[0] and lengths_of[1] != lengths_of[0]:
+        problems.append(f"{case.name}: soft iterations of {lengths_of[1]} cycles, hard {lengths_of[0]}")
     for index in range(2):
         await checked_run(bench, error_live(case, rng, 0.02), random_params(rng), f"{case.name} run {index}",
                           problems)
-    return 3
+    return 4
+
+
+# Soft rounds
+
+
+def random_classes(case, rng):
+    # Every class on some check, the rest at random
+    classes = [int(value) for value in rng.integers(0, CLASSES, size=case.num_checks)]
+    for klass, check in enumerate(rng.permutation(case.num_checks)[:CLASSES]):
+        classes[int(check)] = klass
+    return classes
+
+
+def random_table(rng, prior):
+    # Lambda of 0, 127 and the prior (every edge's magnitude in the first
+    # iteration) among random entries, class 0 on a value of its own
+    table = [int(value) for value in rng.integers(1, 127, size=CLASSES)]
+    slots = [int(entry) for entry in rng.permutation(CLASSES - 1)[:3] + 1]
+    table[slots[0]] = 0
+    table[slots[1]] = LLR_RESET
+    table[slots[2]] = prior
+    while table[0] in table[1:]:
+        table[0] = int(rng.integers(1, 127))
+    return table
+
+
+def soft_params(params, classes, table):
+    params.soft = 1
+    params.classes = classes
+    params.llr_table = table
+    return params
+
+
+def limited_checks(bench, live, params):
+    # Checks whose limit is below 127, and whether the limit changes the result
+    table = params.table()
+    limited = sum(1 for klass in params.classes if table[klass] < LLR_RESET)
+    hard = bp_model().bp_run(bench.case.model_tables(), np.asarray(live, dtype=np.uint8), params.iterations,
+                             params.scale, params.prior)
+    soft = bench.expected(live, params)
+    differs = (soft.iterations_run != hard.iterations_run or list(soft.seed) != list(hard.seed) or
+               not np.array_equal(soft.posteriors, hard.posteriors))
+    return limited, differs
+
+
+def reference_agrees(bench, live, params, problems, label):
+    # The bench's reference without a limit must be the model's hard BP
+    hard = bp_model().bp_run(bench.case.model_tables(), np.asarray(live, dtype=np.uint8), params.iterations,
+                             params.scale, params.prior)
+    mine = bp_soft_ref.soft_bp_run(bench.case.model_tables(), np.asarray(live, dtype=np.uint8), params.iterations,
+                                   params.scale, params.prior)
+    if (mine.iterations_run != hard.iterations_run or mine.fault != bool(hard.fault) or
+            list(mine.seed) != list(hard.seed) or not np.array_equal(mine.posteriors, hard.posteriors)):
+        problems.append(f"{label}: the soft reference without a limit differs from the model's BP"
+                        f" (iterations {mine.iterations_run} against {hard.iterations_run})")
+
+
+@cocotb.test()
+async def test_soft_rounds(dut):
+    bench = await open_bench(dut, 15)
+    rng = np.random.default_rng(SEED + 15)
+    problems = []
+    runs = 0
+    changed = 0
+    cases = [greedy_case("soft random", MAX_QUBITS * 3 // 4, MAX_GENS * 3 // 4, MAX_QUBITS, rng),
+             greedy_case("soft light", MAX_QUBITS // 2, MAX_GENS // 2, MAX_QUBITS, rng, max_weight=3)]
+    for case in cases:
+        weights = np.asarray(case.h).sum(axis=1)
+        if not np.any(weights == 1):
+            problems.append(f"{case.name}: no check of one edge, the case is not built right")
+        await bench.load(case)
+        tables = [("random", lambda prior: random_table(rng, prior)),
+                  ("all 0", lambda prior: [0] * CLASSES),
+                  ("all prior", lambda prior: [prior] * CLASSES),
+                  ("all 127", lambda prior: [LLR_RESET] * CLASSES),
+                  ("random", lambda prior: random_table(rng, prior))]
+        for index, (name, make_table) in enumerate(tables):
+            live = error_live(case, rng, 0.03, least=3) if index % 2 else random_live(case, rng, 0.2)
+            params = RunParams(iterations=int(rng.integers(4, 17)), scale=int(rng.integers(8, 16)),
+                               prior=int(rng.choice([16, 32, 48])))
+            params = soft_params(params, random_classes(case, rng), make_table(params.prior))
+            label = f"{case.name} soft table {name} {index}"
+            reference_agrees(bench, live, params, problems, label)
+            limited, differs = limited_checks(bench, live, params)
+            changed += int(differs)
+            soft_run = await checked_run(bench, live, params, label, problems)
+            runs += 1
+
+            # The same round hard, right after the soft one
+            hard_params = RunParams(iterations=params.iterations, scale=params.scale, prior=params.prior)
+            hard_run = await checked_run(bench, live, hard_params, f"{label} then hard", problems)
+            runs += 1
+            bench.log.info("%s: %d checks limited below 127, soft result %s the hard one", label, limited,
+                           "differs from" if differs else "equals")
+
+            # Under the reset table a soft round costs no cycle
+            if name == "all 127" and soft_run.done_cycle is not None and hard_run.done_cycle is not None:
+                soft_cycles = soft_run.done_cycle - soft_run.start_cycle
+                hard_cycles = hard_run.done_cycle - hard_run.start_cycle
+                if soft_cycles != hard_cycles:
+                    problems.append(f"{label}: soft round under the reset table took {soft_cycles} cycles,"
+                                    f" hard {hard_cycles}")
+    if HAS_SOFT and changed < 4:
+        problems.append(f"only {changed} soft rounds differ from hard BP in the reference, the limit is barely"
+                        " exercised")
+    finish(bench, problems, "soft rounds", runs)

@@ -155,6 +155,9 @@ class Harness:
         dut.deadline.value = 0xFFFF
         dut.elapsed.value = 0
         dut.live.value = 0
+        dut.soft_round.value = 0
+        dut.llr_table.value = 0
+        dut.classes.value = 0
         dut.cor_room.value = self.room
         dut.rst_n.value = 0
         for _ in range(3):
