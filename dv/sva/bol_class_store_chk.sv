@@ -69,8 +69,8 @@ module bol_class_store_chk #(
 
   // Expected decode slot of each start, beat of the start cycle included
   logic [Delay-1:0] expect_valid;
-  logic [SlotW-1:0] expect_slot  [Delay];
-  logic [SlotW-1:0] expect_known [Delay];
+  logic [SlotW-1:0] expect_slot[Delay];
+  logic [SlotW-1:0] expect_known[Delay];
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
