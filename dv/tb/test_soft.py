@@ -634,8 +634,9 @@ async def test_soft_every_class(dut):
     await tb.driver.set_soft(1)
 
     # Every check of a round in one class, under a table whose entries all
-    # differ and whose class 0 maps to 0
-    tables = [SPREAD_TABLE, [int(value) for value in np.concatenate(([0], rng.permutation(126)[:15] + 1))]]
+    # differ and whose class 0 maps to 0. The random table stays below 41,
+    # since limits above that seldom change a decode on this code.
+    tables = [SPREAD_TABLE, [int(value) for value in np.concatenate(([0], rng.permutation(40)[:15] + 1))]]
     for table in tables:
         await set_table(tb, table)
         params = soft_parameters(tb)
