@@ -105,16 +105,11 @@ test:
 test-bp-full:
 	BUILD_DIR=$(abspath $(BUILD))/tb $(PYTHON) dv/tb/run.py --module test_bp --only-build full_bp
 
-# Soft reliabilities: the latency target on the full-size BP build, and the
-# streaming target at all 200 rounds on the layout build (outside CI)
-.PHONY: test-soft-latency test-soft-streaming
+# Soft reliability latency on the full-size BP build (outside CI)
+.PHONY: test-soft-latency
 test-soft-latency:
 	BUILD_DIR=$(abspath $(BUILD))/tb $(PYTHON) dv/tb/run.py --module test_soft_usecases \
 	  --testcase test_soft_latency
-
-test-soft-streaming:
-	BUILD_DIR=$(abspath $(BUILD))/tb BOL_SOFT_STREAM_SHOTS=20 $(PYTHON) dv/tb/run.py --module test_soft_usecases \
-	  --testcase test_soft_streaming --run-dir $(abspath $(BUILD))/tb/soft_streaming_full
 
 test-case4-full:
 	BUILD_DIR=$(abspath $(BUILD))/tb BOL_CASE4_PATTERNS=2000 $(PYTHON) dv/tb/run.py --module test_bp \

@@ -38,9 +38,8 @@ LATENCY_TARGET_FRACTION = 0.99
 LATENCY_DEADLINE = 1000
 LATENCY_SEED = 8000
 
-# Soft streaming figures; BOL_SOFT_STREAM_SHOTS sets the shot count, 20
-# shots of 10 rounds in make test-soft-streaming and fewer in CI
-STREAM_SHOTS = int(os.environ.get("BOL_SOFT_STREAM_SHOTS", "4"))
+# Soft streaming figures; BOL_SOFT_STREAM_SHOTS sets the shot count
+STREAM_SHOTS = int(os.environ.get("BOL_SOFT_STREAM_SHOTS", "20"))
 STREAM_SHOT_ROUNDS = 10
 STREAM_NOISE = 0.0005
 STREAM_PERIOD = 533
