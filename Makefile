@@ -8,18 +8,20 @@ SIM_LIST := rtl/bol_sim.f
 LINT_WAIVERS := rtl/bol_lint.vlt
 
 # Shipped builds, their top-level parameters and file lists, and the layout
-# build without the window logic, which is linted and elaborated beside them
+# build without the window logic and without soft reliabilities, which are
+# linted and elaborated beside them
 # The lean list leaves the BP and readout files out, which is enough while
 # HAS_BP and HAS_READOUT are 0. The shipped builds keep the default
-# HAS_WINDOW of 1.
+# HAS_WINDOW of 1. Soft reliabilities need BP, so the lean build has none.
 BUILDS := lean layout full nowindow nosoft
 PARAMS_lean := -GMAX_QUBITS=2048 -GMAX_GENS=1024 -GNUM_ENGINES=4
-PARAMS_layout := -GMAX_QUBITS=512 -GMAX_GENS=256 -GNUM_ENGINES=2 -GHAS_BP=1 -GHAS_READOUT=1 \
-  -GMAX_LOGICALS=64 -GHAS_SOFT=1
+PARAMS_layout_hard := -GMAX_QUBITS=512 -GMAX_GENS=256 -GNUM_ENGINES=2 -GHAS_BP=1 -GHAS_READOUT=1 \
+  -GMAX_LOGICALS=64
+PARAMS_layout := $(PARAMS_layout_hard) -GHAS_SOFT=1
 PARAMS_full := -GMAX_QUBITS=2048 -GMAX_GENS=1024 -GNUM_ENGINES=4 -GHAS_BP=1 -GHAS_READOUT=1 \
   -GMAX_LOGICALS=256 -GHAS_SOFT=1
 PARAMS_nowindow := $(PARAMS_layout) -GHAS_WINDOW=0
-PARAMS_nosoft := $(PARAMS_layout) -GHAS_SOFT=0
+PARAMS_nosoft := $(PARAMS_layout_hard) -GHAS_SOFT=0
 LIST_lean := $(RTL_LIST)
 LIST_layout := $(FULL_LIST)
 LIST_full := $(FULL_LIST)
@@ -50,16 +52,17 @@ PNR_PARAMS_bol_bp_check := -GMAX_QUBITS=512 -GMAX_GENS=256
 PNR_PARAMS_bol_bp_tables := -GMAX_QUBITS=512
 PNR_PARAMS_bol_bp_proc := -GMAX_GENS=256
 PNR_PARAMS_bol_bp_store := -GMAX_QUBITS=512
-PNR_PARAMS_bol_bp := -GMAX_QUBITS=512 -GMAX_GENS=256
+PNR_PARAMS_bol_bp := -GMAX_QUBITS=512 -GMAX_GENS=256 -GHAS_SOFT=1
 PNR_PARAMS_bol_host_regs := -GMAX_QUBITS=512 -GMAX_GENS=256 -GNUM_ENGINES=2 -GHAS_BP=1 -GHAS_READOUT=1 \
-  -GMAX_LOGICALS=64
+  -GMAX_LOGICALS=64 -GHAS_SOFT=1
 PNR_PARAMS_bol_table_loader := -GMAX_QUBITS=512 -GMAX_GENS=256 -GHAS_BP=1 -GHAS_READOUT=1 -GMAX_LOGICALS=64
-PNR_PARAMS_bol_syn_ingest := -GMAX_QUBITS=512 -GMAX_GENS=256 -GHAS_READOUT=1
+PNR_PARAMS_bol_syn_ingest := -GMAX_QUBITS=512 -GMAX_GENS=256 -GHAS_READOUT=1 -GHAS_SOFT=1
 PNR_PARAMS_bol_cor_output := -GHAS_READOUT=1
 PNR_PARAMS_bol_readout_lane := -GMAX_QUBITS=512 -GMAX_GENS=256 -GMAX_LOGICALS=64
 PNR_PARAMS_bol_readout := -GMAX_QUBITS=512 -GMAX_GENS=256 -GMAX_LOGICALS=64
 PNR_PARAMS_bol_top := $(PARAMS_layout)
-PNR_PARAMS_bol_lane_border := -GMAX_QUBITS=512 -GMAX_GENS=256 -GNUM_ENGINES=2 -GHAS_BP=1 -GHAS_READOUT=1
+PNR_PARAMS_bol_lane_border := -GMAX_QUBITS=512 -GMAX_GENS=256 -GNUM_ENGINES=2 -GHAS_BP=1 -GHAS_READOUT=1 \
+  -GHAS_SOFT=1
 PNR_PARAMS = $(PNR_PARAMS_$(PNR_UNIT))
 
 include tools/flow.mk
