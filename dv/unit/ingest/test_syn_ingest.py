@@ -33,6 +33,12 @@ HAS_READOUT = int(os.environ.get("INGEST_HAS_READOUT", "0")) != 0
 HAS_SOFT = int(os.environ.get("INGEST_HAS_SOFT", "0")) != 0
 SEED = int(os.environ.get("INGEST_SEED", "12345"))
 
+# Register the soft tests only in builds with soft reliabilities, and the
+# hard-only test only in builds without, since a skipped test counts as a
+# failure in make test
+soft_test = cocotb.test if HAS_SOFT else (lambda function: function)
+hard_test = (lambda function: function) if HAS_SOFT else cocotb.test
+
 
 def part_beats(checks):
     return (checks + WORD_BITS - 1) // WORD_BITS
@@ -931,7 +937,7 @@ def soft_shapes():
     return [(x, z) for x, z in shapes if x <= MAX_GENS and z <= MAX_GENS]
 
 
-@cocotb.test(skip=not HAS_SOFT)
+@soft_test
 async def test_soft_frame_lengths(dut):
     """Soft frames of the right length, one beat short or long, hard length, and readouts while SOFT is set."""
     bench = Bench(dut, SEED + 20)
@@ -979,7 +985,7 @@ async def test_soft_frame_lengths(dut):
     bench.finish()
 
 
-@cocotb.test(skip=not HAS_SOFT)
+@soft_test
 async def test_soft_beats_both_buffers(dut):
     """Back-to-back soft frames fill both buffers; every class beat reaches its lane with buffer, index and data."""
     bench = Bench(dut, SEED + 21)
@@ -1018,7 +1024,7 @@ async def test_soft_beats_both_buffers(dut):
     bench.finish()
 
 
-@cocotb.test(skip=not HAS_SOFT)
+@soft_test
 async def test_soft_no_code_and_mode_changes(dut):
     """A soft frame with no code still presents its classes; SOFT changing mid-frame acts from the next frame."""
     bench = Bench(dut, SEED + 22)
@@ -1054,7 +1060,7 @@ async def test_soft_no_code_and_mode_changes(dut):
     bench.finish()
 
 
-@cocotb.test(skip=not HAS_SOFT)
+@soft_test
 async def test_soft_random_stream(dut):
     """Random soft, hard and readout frames with SOFT toggling, gaps, takes and holds."""
     bench = Bench(dut, SEED + 23)
@@ -1090,7 +1096,7 @@ async def test_soft_random_stream(dut):
     bench.finish()
 
 
-@cocotb.test(skip=HAS_SOFT)
+@hard_test
 async def test_soft_bit_ignored_without_soft(dut):
     """Without soft reliabilities a set SOFT bit changes nothing: hard lengths decode, soft lengths are framing errors."""
     bench = Bench(dut, SEED + 24)
