@@ -93,6 +93,12 @@ module bol_class_store_chk #(
                    ((classes ^ expect_slot[Delay-1]) & expect_known[Delay-1]) == '0)
   else $error("%m: decode slot differs from the started buffer's classes");
 
+  // Busy from the cycle after a start until its copy
+  a_copy_busy_window :
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
+                   wait_valid == expect_valid[0] && copy_valid == expect_valid[1])
+  else $error("%m: copy stages out of step with the starts");
+
   // No write for the started buffer left behind the copy
   a_no_write_left_behind :
   assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
