@@ -147,7 +147,7 @@ module bol_soft_order_formal #(
   logic [Lanes-1:0] store_beat_valid;
   logic [Lanes-1:0] copy_valid;
   logic [Lanes-1:0] copy_busy;
-  logic [SlotW-1:0] classes[Lanes];
+  logic [Lanes-1:0][SlotW-1:0] classes;
 
   for (genvar lane = 0; lane < Lanes; lane++) begin : g_lane
     logic lane_rst_n;
@@ -221,10 +221,10 @@ module bol_soft_order_formal #(
 
   // Frame layout
   logic [PosW-1:0] hard_beats;
-  logic [PosW-1:0] soft_beats[Lanes];
-  logic [PosW-1:0] section_start[Lanes];
+  logic [Lanes-1:0][PosW-1:0] soft_beats;
+  logic [Lanes-1:0][PosW-1:0] section_start;
   logic [PosW-1:0] frame_beats;
-  logic [BOL_NG_W-1:0] lane_checks[Lanes];
+  logic [Lanes-1:0][BOL_NG_W-1:0] lane_checks;
 
   assign lane_checks[0] = x_checks;
   assign lane_checks[1] = z_checks;
@@ -235,9 +235,12 @@ module bol_soft_order_formal #(
   assign section_start[1] = hard_beats + soft_beats[0];
   assign frame_beats = hard_beats + soft_beats[0] + soft_beats[1];
 
-  // Keep the geometry inside the build
+  // Keep the geometry inside the build, with at least one check
+  // A code without checks makes the frame's expected last beat wrap to the
+  // beat counter's limit.
   always_comb begin
     assume (x_checks <= BOL_NG_W'(MAX_GENS) && z_checks <= BOL_NG_W'(MAX_GENS));
+    assume (x_checks != '0 || z_checks != '0);
     assume (num_qubits <= BOL_NQ_W'(MAX_QUBITS));
   end
 
@@ -275,10 +278,10 @@ module bol_soft_order_formal #(
   end
 
   // Record each buffer's last frame and its classes
-  logic [FrameW-1:0] buffer_frame[2];
-  logic buffer_soft_whole[2];
-  logic [SlotW-1:0] shadow[Lanes][2];
-  logic [PosW-1:0] beat_offset[Lanes];
+  logic [1:0][FrameW-1:0] buffer_frame;
+  logic [1:0] buffer_soft_whole;
+  logic [Lanes-1:0][1:0][SlotW-1:0] shadow;
+  logic [Lanes-1:0][PosW-1:0] beat_offset;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -290,18 +293,16 @@ module bol_soft_order_formal #(
     end
   end
 
-  for (genvar lane = 0; lane < Lanes; lane++) begin : g_shadow
-    assign beat_offset[lane] = position - section_start[lane];
+  assign beat_offset[0] = position - section_start[0];
+  assign beat_offset[1] = position - section_start[1];
 
-    for (genvar check = 0; check < MAX_GENS; check++) begin : g_check
-      localparam integer Beat = check / PerBeat;
-      localparam integer Slot = check % PerBeat;
-
-      always_ff @(posedge clk) begin
+  always_ff @(posedge clk) begin
+    for (int lane = 0; lane < Lanes; lane++) begin
+      for (int check = 0; check < MAX_GENS; check++) begin
         if (rst_n && accept && frame_soft && position >= section_start[lane] &&
-            beat_offset[lane] < soft_beats[lane] && beat_offset[lane] == PosW'(Beat)) begin
+            beat_offset[lane] < soft_beats[lane] && beat_offset[lane] == PosW'(check / PerBeat)) begin
           shadow[lane][frame_buffer][check*ClassW+:ClassW] <=
-              s_axis_syn_tdata[Slot*ClassW+:ClassW];
+              s_axis_syn_tdata[(check%PerBeat)*ClassW+:ClassW];
         end
       end
     end
@@ -309,7 +310,7 @@ module bol_soft_order_formal #(
 
   // Tag each soft beat with its frame through the ingest, link, border and
   // the store's beat register
-  logic [FrameW-1:0] beat_frame[1:BeatStages];
+  logic [BeatStages:1][FrameW-1:0] beat_frame;
 
   always_ff @(posedge clk) begin
     beat_frame[1] <= frame_reg;
@@ -318,7 +319,7 @@ module bol_soft_order_formal #(
     end
   end
 
-  logic [Lanes-1:0] stage_valid[1:BeatStages];
+  logic [BeatStages:1][Lanes-1:0] stage_valid;
 
   assign stage_valid[1] = soft_valid;
   assign stage_valid[2] = link_soft_valid;
@@ -337,16 +338,14 @@ module bol_soft_order_formal #(
   end
 
   // Expected decode slot of each soft start, from its take to its copy
-  logic expect_valid[1:Track];
-  logic expect_buffer[1:Track];
-  logic [FrameW-1:0] expect_frame[1:Track];
-  logic [SlotW-1:0] expect_classes[1:CopyDone][Lanes];
+  logic [Track:1] expect_valid;
+  logic [Track:1] expect_buffer;
+  logic [Track:1][FrameW-1:0] expect_frame;
+  logic [CopyDone:1][Lanes-1:0][SlotW-1:0] expect_classes;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      for (int stage = 1; stage <= Track; stage++) begin
-        expect_valid[stage] <= 1'b0;
-      end
+      expect_valid <= '0;
     end else begin
       expect_valid[1] <= soft_start;
       for (int stage = 2; stage <= Track; stage++) begin
@@ -368,7 +367,7 @@ module bol_soft_order_formal #(
   end
 
   // Checks of a lane's code, the rest are pad
-  logic [SlotW-1:0] check_mask[Lanes];
+  logic [Lanes-1:0][SlotW-1:0] check_mask;
 
   for (genvar lane = 0; lane < Lanes; lane++) begin : g_mask
     for (genvar check = 0; check < MAX_GENS; check++) begin : g_check
