@@ -296,6 +296,8 @@ module bol_soft_order_formal #(
   assign beat_offset[0] = position - section_start[0];
   assign beat_offset[1] = position - section_start[1];
 
+  // Write the whole shadow from one process. With a process per check the
+  // synthesis flow folded the decode slot check to a constant.
   always_ff @(posedge clk) begin
     for (int lane = 0; lane < Lanes; lane++) begin
       for (int check = 0; check < MAX_GENS; check++) begin
