@@ -108,6 +108,12 @@ test:
 test-bp-full:
 	BUILD_DIR=$(abspath $(BUILD))/tb $(PYTHON) dv/tb/run.py --module test_bp --only-build full_bp
 
+# Soft reliability latency on the full-size BP build (outside CI)
+.PHONY: test-soft-latency
+test-soft-latency:
+	BUILD_DIR=$(abspath $(BUILD))/tb $(PYTHON) dv/tb/run.py --module test_soft_usecases \
+	  --testcase test_soft_latency
+
 test-case4-full:
 	BUILD_DIR=$(abspath $(BUILD))/tb BOL_CASE4_PATTERNS=2000 $(PYTHON) dv/tb/run.py --module test_bp \
 	  --testcase test_case4_bp_matches_model
