@@ -588,9 +588,11 @@ built BP, and the plan was given a stronger rule for it anyway.
      - ``test_soft::test_soft_round_taken_at_once`` (lanes idle, so each
        take follows the last beat at once, and each last soft beat differs
        from those of the two frames before),
-       ``test_soft_frames_back_to_back``. The ordering proof from a take in
-       the cycle after the last beat, and the class store's bound
-       assertions, do not exist yet.
+       ``test_soft_frames_back_to_back``, the class store's bound
+       assertions ``a_copy_equals_fill`` and ``a_no_write_left_behind`` in
+       every test with BP, and the ordering proof ``bol_soft_order`` in
+       ``make formal-full`` (from a take in the cycle after the last beat,
+       bounded to 30 cycles).
    * - R29
      - A final readout in soft mode reads another round's classes. SOFT is
        latched at the readout frame's first beat as well, so at its start
@@ -610,7 +612,8 @@ built BP, and the plan was given a stronger rule for it anyway.
        ``test_soft_across_code_loads`` (a readout as the first frame after
        a smaller code is loaded),
        ``test_soft_usecases::test_soft_streaming`` (parities on every
-       readout). The assertion on the decode slot does not exist yet.
+       readout), and the bound assertions ``a_class_read_in_soft_round``
+       of the lane and BP checkers in every test with BP.
    * - R30
      - The benefit target failed as worded, and its thresholds lay inside
        the study's noise. BP at its reset registers includes the LLR table,

@@ -3393,8 +3393,11 @@ properties are ``checker.property``.
        ``test_soft_across_code_loads``, ingest
        ``test_syn_ingest::test_soft_beats_both_buffers`` and
        ``test_soft_no_code_and_mode_changes``
-     - No formal proof of the order of soft beats and round starts, and no
-       bound checker of the class store, is named yet.
+     - The class store checker (``a_copy_equals_fill``,
+       ``a_no_write_left_behind``, ``a_copy_busy_window``) and the lane
+       checker (``a_class_read_after_copy``) run in every test with BP.
+       The ordering proof ``bol_soft_order`` (``make formal-full``) holds
+       to 30 cycles from reset, not without a bound.
    * - SPEC-SOFT-6
      - ``test_soft::test_soft_registers``,
        ``test_table_applied_at_first_beat`` (first beats 3 and 1 cycles

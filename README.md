@@ -77,17 +77,27 @@ decoder under a per-round deadline. The RTL is Verilog-2005 for ASAP7 at
   `W = 1` is single-shot decoding bit for bit, and a final readout is always
   decoded single shot. The build parameter `HAS_WINDOW` (1 in all three
   builds) can leave the window out.
+- Soft measurement reliabilities in BP, chosen per round by the SOFT
+  register: a soft syndrome frame carries a 4-bit reliability class with
+  every syndrome bit, a host table (LLR_SHADOW and LLR_APPLY) maps each
+  class to a magnitude, and BP limits both minima of each check to its
+  class's magnitude before the scaling. SSF, the window scores and every
+  final readout keep the hard bits, and a round under the reset table gives
+  the hard messages bit for bit. The build parameter `HAS_SOFT` (1 in the
+  full and layout builds, 0 in the lean build) needs BP.
 
 Three builds are offered, each with its own file list:
 
-| Build | Size | Engines per lane | BP | Readout (operators per lane) | File list |
-|---|---|---|---|---|---|
-| full | 2,048 qubits, 1,024 generators | 4 | yes | yes (256) | `rtl/bol_full.f` |
-| layout | 512 qubits, 256 generators (the 400-qubit code) | 2 | yes | yes (64) | `rtl/bol_full.f` |
-| lean | 2,048 qubits, 1,024 generators | 4 | no | no | `rtl/bol_lean.f` |
+| Build | Size | Engines per lane | BP | Soft reliabilities | Readout (operators per lane) | File list |
+|---|---|---|---|---|---|---|
+| full | 2,048 qubits, 1,024 generators | 4 | yes | yes | yes (256) | `rtl/bol_full.f` |
+| layout | 512 qubits, 256 generators (the 400-qubit code) | 2 | yes | yes | yes (64) | `rtl/bol_full.f` |
+| lean | 2,048 qubits, 1,024 generators | 4 | no | no | no | `rtl/bol_lean.f` |
 
 The Makefile's `PARAMS_full`, `PARAMS_layout` and `PARAMS_lean` give the
-top-level parameters of each. The testbench's `bp` configuration is the
+top-level parameters of each. `make lint` and `make elab` also check the
+layout build without the window (`nowindow`) and without soft
+reliabilities (`nosoft`). The testbench's `bp` configuration is the
 layout build, and its `test` configuration (512 qubits, two engines, no BP
 or readout) serves the short top-level tests.
 
@@ -171,10 +181,48 @@ Every earlier test runs at `W = 1` on the builds with the window, on a
 model that is the single-shot model bit for bit there. No data corruption
 or hang is known.
 
-### Runs on the final RTL
+### Soft reliabilities
 
-The final RTL is that of commit 97ecfa7. These were run on it, each in a
-clean clone or a build folder of its own:
+The current feature is soft measurement reliabilities fed into BP (Soft
+measurement reliabilities in the specification). Its RTL, model and tests
+are complete. Its closure (whole-block layout, equivalence, gate level,
+mutant rows on its lines, full-size synthesis with no failing endpoint) is
+not done yet, and the full build now misses the clock (see Known issues).
+
+- SOFT (0x7C) is a per-round parameter latched at a frame's first accepted
+  beat. The LLR table is written as a shadow (0x80 to 0x8C) and copied
+  whole into the active table (0x90 to 0x9C) by CONTROL bit 4, so a frame
+  never latches a table that is half old and half new. A build without
+  soft answers SOFT = 1 with SLVERR and clears FEATURES bit 3.
+- The syndrome ingest takes a soft frame as the hard frame followed by the
+  X lane's classes and then the Z lane's, sixteen per beat (30 beats on
+  the 400-qubit code, 160 at full size), and clears the soft flag of every
+  final readout. It buffers no class. Each soft beat leaves it from a
+  register the cycle after it is accepted and crosses the lane border with
+  the latency of the round start.
+- Each lane keeps a class store in flops, a fill slot per round buffer and
+  a decode slot (`bol_class_store`). At the start of a soft round the lane
+  copies the round's fill slot into the decode slot two cycles late, so a
+  last soft beat that reaches the lane with the start is in the copy
+  (R28), and the next frame into that buffer cannot reach it.
+- Each BP check processor fetches the class of a check with the schedule
+  beat that starts the check, maps it through the round's table and starts
+  both running minima at the class's magnitude. No stage is added to the
+  message path, so the iteration of the 1,600-qubit code stays 60 cycles.
+- The reference model has soft BP, the Gaussian readout model of classes
+  and the study table, and `make model-soft` measures the benefit.
+
+Every earlier test runs with SOFT = 0 on the `bp` and `full_bp` models,
+which are built with soft reliabilities.
+
+### Runs on the window release
+
+The window release's final RTL is that of commit 97ecfa7. These were run
+on it, each in a clean clone or a build folder of its own. The soft
+reliability RTL changes the ingest, the host registers, the lane border,
+the lane and BP, so the layout, equivalence and gate-level figures here
+are those of the window release and were not taken again. The figures
+taken on the soft RTL are in Measured results.
 
 | Run | Result | Make target |
 |---|---|---|
@@ -228,6 +276,8 @@ make test-case3-full  # use case 3 with 50 shots on the 1,600-qubit code (not in
 make test-readout-196 # readout of the 196-operator code on the full BP build (not in CI)
 make model-figures    # the model's BP figures (not in CI)
 make model-window     # the sliding-window model's benefit study, circuit-level noise (not in CI)
+make model-soft       # the model's study of soft against hard BP at W = 1 and 2 (not in CI)
+make test-soft-latency # soft latency on the full BP build, 1,600-qubit code, W = 2 (not in CI)
 make test-border-full # the lane border tests with their wider sweeps (not in CI)
 make mutants-prove    # equivalence proofs of the mutant rows that have one (not in CI)
 make formal-full      # every formal task, the lane proof and covers included (not in CI)
@@ -264,9 +314,9 @@ test module names the model of each of its tests.
 | Model | Size | In CI (`make test`) | Outside CI |
 |---|---|---|---|
 | `test` | 512 qubits, 256 generators, two engines, no BP or readout | the corner, port, reset and host-edge tests, the lane border tests, use case 2, a hash-set fill after a commit, the readout frame on a lean build | `make test-border-full` |
-| `bp` | as `test`, with BP and readout (the layout build) | the BP tests, use case 4 at 100 patterns, the BP wiring smoke, the readout tests, the lane border tests of seeds and readouts, use case 3 at two shots on the 400-qubit code | `make test-case4-full` (2,000 patterns), `make test-border-full` |
+| `bp` | as `test`, with BP, soft reliabilities and readout (the layout build) | the soft reliability tests and soft streaming, the BP tests, use case 4 at 100 patterns, the BP wiring smoke, the readout tests, the lane border tests of seeds and readouts, use case 3 at two shots on the 400-qubit code | `make test-case4-full` (2,000 patterns), `make test-border-full` |
 | `full` | 2,048 qubits, 1,024 generators, four engines, no BP or readout | use case 1 (300 rounds), use case 5, the hash-set burst | |
-| `full_bp` | as `full`, with BP and readout | none | `make test-bp-full` (use case 1 with BP, BP iteration length), `make test-case3-full` (1,600-qubit code, 50 shots), `make test-readout-196` |
+| `full_bp` | as `full`, with BP, soft reliabilities and readout | none | `make test-soft-latency`, `make test-bp-full` (use case 1 with BP, BP iteration length in hard and soft rounds), `make test-case3-full` (1,600-qubit code, 50 shots), `make test-readout-196` |
 
 ## Measured results
 
@@ -292,7 +342,7 @@ test module names the model of each of its tests.
 | Decode at the build limits, lean build (2,048 qubits, 1,024 generators per type, every generator of weight 8 with 16 adjacent checks) | bit for bit | 4 rounds at 0.5% and a probe, equal to the model, all CONVERGED or ZERO | `make test` (`test_decode_at_build_limits`) |
 | Zero syndrome, last syndrome beat to Z status beat | 40 cycles | 12 cycles (8 before the lane borders) | `make test` (`test_zero_syndrome_latency`, `test_border` probes) |
 | Window benefit, model (400-qubit code, stim circuit-level noise, shots of 10 rounds and a final readout, 2,000 shots a point) | BP off: `W = 2` fails on at most 0.7 times as many shots as `W = 1` at `p` = 0.01% and 0.02%, and on fewer at 0.05% | met. Failed shots at `p` = 0.01%, 0.02%, 0.05%, 0.1%, 0.2%, BP off: `W = 1` 347, 778, 1,658, 1,993, 2,000; `W = 2` 105, 365, 1,422, 1,982, 2,000 (0.30, 0.47 and 0.86 times `W = 1` at the first three); three layers 109, 375, 1,457, 1,991, 2,000. BP on: `W = 1` 205, 402, 1,060, 1,823, 2,000; `W = 2` with BP on the checks of score +1 72, 210, 1,018, 1,892, 2,000; `W = 2` with BP on the newer layer 38, 120, 697, 1,642, 1,999 (the choice built); three layers 51, 152, 884, 1,868, 2,000. 2,264 s on three processes | `make model-window` |
-| Full build (BP, readout, four engines), slow corner, 1.876 ns | no negative slack | two runs of the current RTL (four threads), identical: the timing of the whole netlist with ideal clocks and wires by fan-out lists no endpoint with negative slack (worst +43.4 ps), and the synthesis estimate meets the clock by 2 ps; 2,649,066 cells, 394,399 registers, 518,002.6 um2. Before the hash set looked up its taken and kept rows side by side, the window RTL listed 14 endpoints at -10.5 ps in the Z lane's collector, from the hash set's `lane_kept_reg` to the walk's `active_gens_reg` | `make synth` |
+| Full build (BP, soft reliabilities, readout, four engines), slow corner, 1.876 ns | no negative slack | missed on the soft RTL (commit af27724): 2,975,156 cells, 422,329 registers, estimate +1 ps, but the timing of the whole netlist with ideal clocks and wires by fan-out lists 2,185 endpoints with negative slack, worst -129.9 ps, all but two in the Z lane's collector and every one of those from the hash set's `lane_kept_reg`. A trial on a copy with a second register for the stage pick (not on main) left 31 endpoints at up to -44.4 ps in the X lane's hash set, from `stage_first_reg`. On the window release's RTL two runs listed none (2,649,066 cells, worst +43.4 ps) | `make synth` |
 | Layout build (512 qubits, 256 generators, two engines, BP and readout), cells after synthesis | none stated | one lane 497,282 cells and the top with the two lanes as black boxes 381,841, so 1,376,405 in all, against 1,573,976 for release 1.0, whose BP check processors held 64 check states | `make pnr` (its synthesis steps) |
 | Layout build routed at 1.876 ns, lane block and top, slow (WC) and fast (BC) corners | no negative setup or hold slack, no DRC violation or unrouted net | lane: setup +268.1 ps and hold +48.0 ps at WC, +921.7 and +5.1 ps at BC; top: +251.3 and +38.1 ps at WC, +610.1 and +8.8 ps at BC; no DRC violation or unrouted net (see Layout) | `make pnr` (`make pnr-check`) |
 | Routed lane block and top against their RTL | equivalent | both equivalent in one command of 761 s: the lane in 557 s, and the top, with the lanes as black boxes, in 197 s with an x of the reference as don't care (see Layout) | `make eq` |
@@ -300,13 +350,19 @@ test module names the model of each of its tests.
 | Selector alone (1,024 generators, four engines), slow corner | no negative slack | +100 ps (estimate), 135,942 cells, no endpoint with negative slack in the whole-netlist timing | `make synth-units` |
 | Frame and syndrome tracker alone (2,048 qubits, 1,024 generators), slow corner | no negative slack | +9 ps (estimate), 138,963 cells, no endpoint with negative slack in the whole-netlist timing (worst +208.3 ps) | `make synth-units` |
 | Collector alone (1,024 generators, four engines), slow corner | no negative slack | +18 ps (estimate), 73,717 cells, no endpoint with negative slack in the whole-netlist timing (worst +46.6 ps, against +20.2 ps before the hash-set lookup was split) | `make synth-units` |
-| BP pre-decoder alone (2,048 qubits), slow corner | no negative slack | +21 ps (estimate), 488,666 cells, no endpoint with negative slack in the whole-netlist timing | `make synth-units` |
+| BP pre-decoder alone (2,048 qubits), slow corner | no negative slack | with the soft class fetch: +1 ps (estimate), 608,817 cells, no endpoint with negative slack in the whole-netlist timing (worst +25.3 ps); the same unit without soft reliabilities gave +11 ps, 491,650 cells (worst +55.8 ps) | `make synth-units` (BP line) |
 | Readout decoder alone (2,048 qubits, 256 operators), slow corner | no negative slack | +60 ps (estimate), 357,245 cells, no endpoint with negative slack in the whole-netlist timing (35 endpoints at up to -64.8 ps before the toggle queue planned its drain at the push) | `make synth-units` |
 | Mutant table (63 one-line faults, deliberate test bugs on copies of the RTL) | every row killed, or proved equivalent, at most two waived | 57 killed, 5 proved equivalent (M21, M24, M39, M48 and M52, M39 proved again after the hash set's change in 1,645 s), 1 waived (M46), none survived or undecided; M63 to M67 are killed by the lane link checker; 1,692 s of the 1,800 s budget on two loaded cores (commit b33e159) | `make mutants-ci` |
 | Synthesized layout build (the lane block's netlist, 497,282 cells, for both lanes and the top's, 381,841, as `make pnr` synthesizes them), reset from unknown state in the simulator with the kit's cell models, four states | every control output known after reset | no control output unknown at the end of 16 reset cycles or in any of the 8 cycles after it, 89 s | `make gate-sim` (`test_reset_from_x`) |
 | Synthesized layout build, decoded rounds with BP of the 400-qubit code hgp16, three at `W = 1` and three patterns at `W = 2` in two rounds each (the second pattern with BP off), compiled two-state model of the netlists with the kit's cell models, every flop drawn at random before reset | bit for bit with the model | 9 rounds checked, 0 mismatches, 28,398 cycles in 101 s of simulation after a model build of 121 s with a peak of 9.1 GB | `make gate-sim` (`test_gate_rounds`, hgp16) |
 | Synthesized layout build, the same rounds of the 13-qubit code surface3, compiled two-state model | bit for bit with the model | 9 rounds checked, 0 mismatches, 3,125 cycles in 13 s of simulation | `make gate-sim` (`test_gate_rounds`, surface3) |
 | Synthesized layout build, the same rounds of surface3 in four states | bit for bit with the model | 9 rounds checked, 0 mismatches, 3,124 cycles in 1,817 s of simulation (about 1.7 cycles per second), 1,854 s in all with a peak of 17.6 GB while compiling and 8.7 GB while simulating | `make gate-sim-four-state` |
+| Soft benefit in the model (400-qubit code, shots of 10 rounds and a readout, study table, BP on, seed 2026): shots failed, soft against hard | at most 0.5 times at `W = 1` (`p = q = 0.3%` and `p = 0.1%, q = 0.3%`), at most 0.85 times at `W = 2` (`p = q = 0.3%`) | met: `W = 1`, `p = q = 0.3%`, 83 against 182 of 2,000 (0.456); `W = 1`, `p = 0.1%, q = 0.3%`, 18 against 102 of 2,756 (0.176); `W = 2`, `p = q = 0.3%`, 101 against 149 of 2,000 (0.678). Reported: `W = 2`, `p = 0.1%, q = 0.3%`, 19 against 48 (0.396); `p = q = 0.2%`, 35 against 102 at `W = 1` (0.343) and 38 against 58 at `W = 2` (0.655); circuit-level `p` = 0.02%, 0.05% and 0.1%, 2,000 shots each, ratios 0.992, 0.979 and 0.988 at `W = 1` and 1.031, 0.946 and 0.963 at `W = 2` (391 s on two processes). The `W = 1` point at `p = q = 0.3%` has little margin: a second seed (2027) gave 0.472 | `make model-soft` |
+| Soft costs no cycle (`bp` model): the same rounds hard and soft under the reset table and under an applied table of all 127 | same beats and cycles used | equal beats and equal cycles used (2,378 cycles at `W = 1`, 1,339 at `W = 2`) | `make test` (`test_soft_costs_no_cycle`) |
+| BP iteration of the 1,600-qubit code in soft rounds, both lanes | 60 cycles | 60 cycles in both lanes, hard and soft | `make test-bp-full` (`test_iteration_length_hgp32_soft`) |
+| Soft latency: full BP build, 1,600-qubit code, `W = 2`, phenomenological `p = q = 0.1%` with classes and the study table, 300 rounds in shots of 10 with FRAME_CLEAR between | 99% within 800 cycles, none past 1,000, bit for bit | 300 of 300 within 800 (99th percentile 520, maximum 551, mean 256.7), none past 1,000, 300 of 300 equal to the model | `make test-soft-latency` |
+| Soft streaming: layout build, 400-qubit code, `W = 2`, circuit-level `p = 0.05%` with classes and the study table, 200 rounds at the 533-cycle period with random output stalls, 20 shots ending in a readout | no overrun, every beat equal, frame equal after every round, parities equal, residuals checked with galois | no overrun, every beat and the frame after all 260 answered frames equal to the model, parities equal on all 20 readouts (2 X and 8 Z logical failures, as the model predicts) | `make test` (`test_soft_streaming`) |
+| Soft class ordering (the ingest, both lanes' link and border registers and class stores at 32 checks per lane, free stream and takes): at every soft round's copy the decode slot equals that round's frame classes, and no beat of the frame is left behind the copy | proved, depth stated | bounded to 30 cycles from reset (three frames of the longest layout and their takes), 283 s; k-induction failed its step at depth 12 and PDR did not close in 23 minutes, so no unbounded result | `make formal-full` (`bol_soft_order`) |
 | CI time, `.ci/run` in a clean clone with an empty HOME | 90 minutes on two cores, about 30 on eight | missed on a loaded machine: final RTL (commit 0d28b04) 5,780 s (96 minutes) on two cores of an eight-core machine loaded by layouts and full-size runs, failed at the mutant budget; commit b33e159 5,637 s; no eight-core run of the window release; targets in the verification plan, Measured CI time | `.ci/run` |
 | Line and branch coverage of the shipped RTL over the CI tests, unit benches and top level | 90% of lines and of branches, every cover point hit | on the final RTL, 2,229 of 2,272 lines (98.1%) and 1,060 of 1,070 branches (99.1%), with the exclusions and their reasons in `dv/cover/exclusions.tsv`; 46 of 46 cover points hit, `cp_bp_off_by_register` in the BP unit testbench only; the full-size models are not instrumented | `make coverage` (after `make test`, 665 tests passed, commit 0d28b04) |
 | Formal proofs in CI (`make formal`, 14 tasks) | proved, depth stated, every cover reached | SPEC-INV-1 on the tracker with its count of checks of score +1, the readout toggle queue and the hash set (no generator twice, no bucket past four, forwarded rows) proved without a bound; collector exactly once bounded to 13 cycles at two generators, with its first dispatching epoch (step 10) and first sweep fallback (step 12) inside the bound; output order bounded to 12 cycles; a commit toggles exactly its subset's frame bits and covered checks, with the tracker, proved without a bound; the selector names the best entry since the last clear, bounded to 8 cycles; every cover reached within its proof's depth; the lane's invariants by parts (below); all 14 tasks passed in CI's run on the final RTL (478 s on two loaded cores, commit b33e159) | `make formal` |
@@ -317,7 +373,8 @@ The clock result of the full build is the timing of the whole netlist
 with ideal clocks and wires by fan-out, which `make synth` runs after
 synthesis and which is stricter than the synthesis tool's own estimate of
 the layout. It lists every endpoint with negative slack, grouped by unit
-and register, and on the current RTL it lists none. The rows of the units
+and register. On the window release's RTL it listed none, and on the soft
+RTL it lists the collector endpoints of the row above. The rows of the units
 alone give the estimate.
 
 The gate-level rows of the current netlists were taken by
@@ -592,7 +649,12 @@ each must fail with, so that `make test` counts them apart from new failures.
 | Lane proof at `W = 2` bounded and outside CI | The lane proof by parts at `W = 2` passes 80 cycles for one round from reset with one hash set event (both commits and the selection after them) and 27 cycles with every input free, in `make formal-full` only (25 tasks passed, 2,424 s on three jobs). The tracker's count of checks with score +1 is proved without a bound on the tracker alone (`MAX_QUBITS` 8, `MAX_GENS` 4, `make formal`) |
 | Window streaming runs close to the round period | In `test_window_streaming` (layout build, `p = 0.1%` circuit-level noise, BP on) BP runs all 8 iterations in most rounds, so rounds under output stalls take about 630 cycles on average against the 533-cycle period and the probe rounds at the end of a shot start 130 to 230 cycles late. No round overruns, but BP's reserve cuts 46 to 57 rounds and the deadline stops a few, so the test compares the frame with the model's uncut decode only in shots with no cut; every beat is still compared with the model that follows the cuts. At `W = 1` the same noise gives the same BP load |
 | Window engine area | The -1 bits need sixteen more 1,024:1 gather multiplexers per engine, so the engine alone grew from 40,770 to 48,753 cells (+21% area) at full size (`make synth-units`) |
-| Full build meets the clock with little margin (`make synth`) | Two runs on the current RTL list no endpoint with negative slack (worst +43.4 ps) and meet the estimate by 2 ps. Unrelated changes have moved paths across the clock before: the border registers, which touched no collector logic, put 14 collector endpoints at up to -64.0 ps until the collector's two cuts, and a trial of the hash-set fix that also duplicated `lane_kept_reg` put 133 endpoints at up to -47.3 ps in the syndrome ingest, the table loader and the dispatch window, none of which it touched |
+| Full build misses the clock on the soft RTL (`make synth`) | The soft logic adds about 326,000 cells (2,975,156 against 2,649,066), and the whole-netlist timing of the full build now lists 2,185 endpoints with negative slack, worst -129.9 ps, on paths from the Z lane hash set's `lane_kept_reg` (fan-out 25, then nets of 23 to 124 loads) into the collector walk and the bucket rows, none of which the soft RTL touched. The X lane's identical paths pass. A second register for the stage pick, tried on a copy, moved the miss to 31 endpoints at -44.4 ps from `stage_first_reg` in the X lane. The BP pre-decoder with the class fetch meets the clock alone (+1 ps estimate, no failing endpoint). These are two attempts; the fix still to make is in the hash set's grant path (duplicated selects and stage registers placed by fan-out), and the window release's RTL met the clock with little margin (+2 ps estimate) before |
+| Soft closure not done | The soft RTL was not laid out (`make pnr`), checked for equivalence (`make eq`), simulated at gate level with soft frames (`make gate-sim`, `make gate-sim-four-state`), or given mutant rows on its lines, and `make synth-cells`, `make formal-full` and `make test-case4-full`, `make test-case3-full`, `make test-readout-196` and `make test-case1-check` were not rerun on it. The layout and gate-level figures in the release section are the window release's |
+| Soft cover points of the lane not in the coverage gate | Cover points for a soft framing error, a readout while SOFT = 1, a refused SOFT write and the class fetch (class 0 and class 15) are counted. A soft round decoded, a soft beat written while a soft round decodes, the copy from each buffer and a beat caught by the copy in flight are asserted in the class store checker but not yet written as cover points |
+| Soft ordering proof bounded | The proof that every soft round's decode slot holds its own frame's classes holds for 30 cycles from reset (three frames and their takes at 32 checks per lane), in `make formal-full` only (283 s). k-induction failed its step at depth 12 and PDR did not close in 23 minutes. The harness replaces `bol_lane` by a stand-in that starts the class store's copy as the lane does |
+| Soft benefit thin at one target point and absent under circuit-level noise | At `W = 1`, `p = q = 0.3%` soft BP failed 83 shots against a limit of 91 (0.456 of hard), about one standard deviation inside the target; a second seed gave 0.472. Under circuit-level noise soft BP fails 0.95 to 1.03 times as many shots as hard BP, where the plan sets no target (`make model-soft`) |
+| HAS_SOFT without BP refused by elaboration only | A build with `HAS_SOFT = 1` and `HAS_BP = 0` fails elaboration through a missing module, which was seen with Verilator; CI does not run that failing configuration |
 | A buffered round starts 4 cycles after the lanes finish | The lanes' idle flags cross the border before the next start does, so a round waiting in the round buffer starts 4 cycles after both lanes are done, where it started in the same cycle before the borders (SPEC-RND-9). No target is affected: use case 2 streams at 533 cycles with no overrun, and use case 1 sends each round after the last status |
 | Unit layouts not taken on the current RTL | `make pnr-unit` was not run on the current RTL, and the figures of release 1.0 were taken out (see Layout, Unit by unit) |
 | Gate-level rounds of the 400-qubit code in two states only | The rounds tests of `make gate-sim` run on a compiled two-state model of the netlists, so an unknown value that reaches an output during a round cannot show there. The reset check and `make gate-sim-four-state`, the 13-qubit rounds, run in four states. Both passed on the current netlists. The four-state simulator ran the 13-qubit rounds at about 1.7 cycles per second, so the 400-qubit rounds (28,398 cycles with those at `W = 2`) would take about 4.6 hours in it and were not run |
