@@ -4508,12 +4508,24 @@ CI and full runs
        ``full_bp`` top-level builds), which is compiled at ``-O1`` because
        at ``-O0`` the BP tests outlast their time limit. A survivor counts
        as equivalent only when a proof is recorded for exactly the current
-       inputs (below). CI runs it last.
+       inputs (below), and a row whose proof is recorded for the current
+       inputs is reported equivalent without running its test, which
+       cannot kill an equivalent mutant. CI runs it last.
    * - ``make mutants``
      - The same rows without a budget, rerunning any proof whose inputs
        changed, and writes ``dv/mutants/results.tsv`` and the proof record.
    * - ``make mutants-prove``
      - Only the equivalence proofs, and records them.
+
+The unit benches that take their design folder from ``BOL_RTL_DIR`` (every
+bench except the lane and BP benches) run from the checked-out tree on the
+mutant's copy of ``rtl/``, and the top-level models are built inside the
+mutant's copy with paths relative to it. Each model of a mutant then holds
+the same file names as the first model of its kind, so the simulator's C++
+of every module that the fault leaves unchanged is the same and ccache
+serves it. The models of different mutants build side by side. Each row's
+detail gives the CPU seconds of its builds and runs, and the run ends with
+its wall-clock and CPU time.
 
 Every wait of every testbench has a cycle bound, so a mutant that stops a
 handshake fails its test instead of hanging it. Each run writes

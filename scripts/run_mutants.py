@@ -6,6 +6,7 @@ import hashlib
 import json
 import os
 import re
+import resource
 import shlex
 import shutil
 import signal
@@ -66,7 +67,7 @@ UNIT_BENCHES = {
                  ("64x1", "64x2", "64x4", "1024x1", "1024x2", "1024x4")),
     # Lint warnings are not fatal here, as in the top-level mutant builds
     "score_engine": (["make", "-s", "-C", "dv/unit/score_engine", "sim", "BUILD_DIR={build}",
-                      "MAX_GENS={config}", "EXTRA_ARGS=-Wno-fatal"], None),
+                      "MAX_GENS={config}", "EXTRA_ARGS=-Wno-fatal", "RTL_DIR={rtl}"], None),
     "commit": ([PYTHON, "dv/unit/commit/run_commit.py"], ()),
     "cor_output": ([PYTHON, "dv/unit/cor_output/run.py"], ()),
     "lane": ([PYTHON, "dv/unit/lane/run.py", "{config}"],
@@ -78,6 +79,14 @@ UNIT_BENCHES = {
     "bp_check": ([PYTHON, "dv/unit/bp_check/run.py", "{config}"], ("small", "mid", "full")),
     "readout": ([PYTHON, "dv/unit/readout/run.py", "{config}"], ("small", "layout", "full")),
 }
+
+# Benches whose runner takes its design folder from BOL_RTL_DIR (the score
+# engine's from RTL_DIR above). These run from this tree on the mutant's
+# rtl/, so that their checkers and bench files have the same paths in every
+# mutant's model and ccache serves the C++ that the mutant leaves unchanged.
+# The others run wholly inside the mutant's copied tree.
+RTL_DIR_BENCHES = {"host_regs", "ingest", "loader", "selector", "score_engine", "commit", "cor_output",
+                   "collector", "bp_smoke", "bp_check", "readout"}
 
 # Benches that hold each RTL file, cheapest first; --search runs the first
 SEARCH = {
@@ -226,6 +235,14 @@ def mutated_line(row, current):
 LIVE = set()
 LIVE_LOCK = threading.Lock()
 
+# CPU seconds (user and system) of the commands each thread ran, with every
+# process they waited for, so that each row reports what it cost
+CPU = threading.local()
+
+
+def cpu_used():
+    return getattr(CPU, "seconds", 0.0)
+
 
 def execute(command, timeout, **options):
     # Run a command in its own process group and end the whole group on a
@@ -236,12 +253,23 @@ def execute(command, timeout, **options):
     process = subprocess.Popen(command, start_new_session=True, **options)
     with LIVE_LOCK:
         LIVE.add(process.pid)
+    end = time.time() + timeout
+    timed_out = False
     try:
-        return process.wait(timeout=timeout)
-    except subprocess.TimeoutExpired:
-        os.killpg(process.pid, signal.SIGKILL)
-        process.wait()
-        return None
+        # Reap the command with its resource use, which covers every process
+        # it waited for
+        while True:
+            pid, status, usage = os.wait4(process.pid, 0 if timed_out else os.WNOHANG)
+            if pid:
+                break
+            if time.time() > end:
+                os.killpg(process.pid, signal.SIGKILL)
+                timed_out = True
+                continue
+            time.sleep(0.2)
+        process.returncode = os.waitstatus_to_exitcode(status)
+        CPU.seconds = cpu_used() + usage.ru_utime + usage.ru_stime
+        return None if timed_out else process.returncode
     except BaseException:
         os.killpg(process.pid, signal.SIGKILL)
         raise
@@ -326,21 +354,32 @@ def build_top(folder, rtl, build_name, jobs, timeout):
     control_lines = ["`verilator_config", 'public_flat_rw -module "bol_top" -var "*"']
     control_lines += [f'public_flat_rw -module "bol_lane" -var "{name}"' for name in tb_run.LANE_PROBES]
     control.write_text("\n".join(control_lines) + "\n")
+
+    # Verilator runs in the copied tree and is given its files relative to
+    # it, so that the file names the model's C++ holds (in its assertion
+    # messages) are the same for every mutant. Files the mutant leaves
+    # unchanged then compile to the same C++, which ccache serves from the
+    # first build of that model.
+    tree = rtl.parent
+
+    def local(path):
+        return os.path.relpath(path, tree)
+
     command = (
-        ["verilator", "-cc", "--exe", "-Mdir", str(obj), "--top-module", "bol_top", "--vpi", "--prefix", "Vtop",
+        ["verilator", "-cc", "--exe", "-Mdir", local(obj), "--top-module", "bol_top", "--vpi", "--prefix", "Vtop",
          "-o", "bol_top", "-LDFLAGS",
          f"-Wl,-rpath,{cocotb_config.libs_dir} -L{cocotb_config.libs_dir} -lcocotbvpi_verilator"]
         + FLAGS
         + [f"-G{name}={value}" for name, value in parameters.items()]
-        + [f"-I{path}" for path in includes]
+        + [f"-I{local(path)}" for path in includes]
         + options
-        + [str(cocotb_config.share_dir / "lib" / "verilator" / "verilator.cpp"), str(control)]
-        + [str(path) for path in sources]
+        + [str(cocotb_config.share_dir / "lib" / "verilator" / "verilator.cpp"), local(control)]
+        + [local(path) for path in sources]
     )
     start = time.time()
     log_name = "build.log" if build_name == tb_run.DEFAULT_TEST_BUILD else f"build_{build_name}.log"
     with open(folder / log_name, "w") as log:
-        code = execute(command, timeout, stdout=log, stderr=subprocess.STDOUT)
+        code = execute(command, timeout, stdout=log, stderr=subprocess.STDOUT, cwd=tree)
         if code == 0:
             options = [f"OPT_FAST={TOP_FAST.get(build_name, '-O0')}"] + SLOW_OPTIONS
             code = execute(["make", "-j", str(jobs), "-C", str(obj), "-f", "Vtop.mk"] + options,
@@ -406,9 +445,14 @@ def run_unit(folder, tree, parsed, timeout, optimize):
     if run_dir.exists():
         shutil.rmtree(run_dir)
     run_dir.mkdir(parents=True)
+    rtl = tree / "rtl"
     command = [word.replace("{config}", parsed["config"] or "").replace("{build}", str(run_dir))
-               for word in command_template]
+               .replace("{rtl}", str(rtl)) for word in command_template]
     environment = dict(os.environ, BUILD_DIR=str(run_dir), PYTHONDONTWRITEBYTECODE="1")
+    environment.pop("BOL_RTL_DIR", None)
+    if parsed["bench"] in RTL_DIR_BENCHES:
+        command = [str(ROOT / word) if word.startswith("dv/") else word for word in command]
+        environment["BOL_RTL_DIR"] = str(rtl)
 
     # Compile the model's C++ at the given level, or the bench's own, through
     # make's own flags, because the bench runners do not pass it on
@@ -419,7 +463,6 @@ def run_unit(folder, tree, parsed, timeout, optimize):
         environment["MAKEFLAGS"] = f"-- OPT_FAST={optimize} OPT_SLOW={optimize} OPT_GLOBAL={optimize}"
     else:
         environment.pop("MAKEFLAGS", None)
-    environment.pop("BOL_RTL_DIR", None)
     environment.pop("PYTHONPATH", None)
     if parsed["tests"] != ["*"]:
         names = "|".join(re.escape(name) for name in parsed["tests"])
@@ -446,21 +489,26 @@ class Top:
         self.args = args
         self.parameters = parameters
         self.lock = threading.Lock()
+        self.locks = {}
         self.obj = {}
 
     def get(self, folder, tree, build_name, timeout):
+        # Hold a lock per model only, so that the models of different
+        # mutants build side by side
+        key = (folder, build_name)
         with self.lock:
+            lock = self.locks.setdefault(key, threading.Lock())
+        with lock:
             # The unmutated baseline may run on make test's own model of the
             # same sources, which saves a top-level build
-            if (folder, build_name) not in self.obj and folder.name == "base" and self.args.base_models:
+            if key not in self.obj and folder.name == "base" and self.args.base_models:
                 current = tb_run.build(build_name, self.args.base_models, True, False, True, check_only=True)
                 if current is not None:
                     say(f"baseline runs on the up-to-date {build_name} model in {current}")
-                    self.obj[(folder, build_name)] = (current, 0.0)
-            if (folder, build_name) not in self.obj:
-                self.obj[(folder, build_name)] = build_top(folder, tree / "rtl", build_name, self.args.make_jobs,
-                                                           timeout)
-            return self.obj[(folder, build_name)]
+                    self.obj[key] = (current, 0.0)
+            if key not in self.obj:
+                self.obj[key] = build_top(folder, tree / "rtl", build_name, self.args.make_jobs, timeout)
+            return self.obj[key]
 
 
 def top_build_of(parsed, default):
@@ -647,6 +695,15 @@ class Run:
             return limit
         return min(limit, self.deadline - time.time())
 
+    def proof_current(self, row, number):
+        # CI mode only: the row has a proof script and a record of it passing
+        # on exactly the current inputs
+        if not self.args.ci or self.args.reprove or self.args.search or self.args.tests or number is None:
+            return False
+        if not (PROOFS / f"{row['id']}.eqy").exists():
+            return False
+        return self.proved.get(row["id"]) == fingerprint(row, number, self.parameters)
+
     def specs_of(self, row):
         if self.args.search:
             places = SEARCH.get(row["file"], [])
@@ -672,35 +729,50 @@ class Run:
             names = ["*"] if "*" in names else names
             timeout = self.remaining(self.args.test_timeout)
             if timeout <= 0:
-                return place, {name: "not-run" for name in names}, 0.0
+                return place, {name: "not-run" for name in names}, 0.0, 0.0
+            before = cpu_used()
             outcomes, _, seconds, _ = run_spec(folder, tree, f"{place}::{','.join(names)}", self.args, self.top,
                                                timeout)
-            return place, outcomes, seconds
+            return place, outcomes, seconds, cpu_used() - before
 
         baseline = {}
         with ThreadPoolExecutor(max_workers=self.args.jobs) as pool:
-            for place, outcomes, seconds in pool.map(one, sorted(places)):
+            for place, outcomes, seconds, cpu in pool.map(one, sorted(places)):
                 baseline[place] = outcomes
                 for name, outcome in sorted(outcomes.items()):
                     say(f"baseline {place}::{name}: {outcome}")
-                say(f"baseline {place}: {seconds:.0f} s")
+                say(f"baseline {place}: {seconds:.0f} s, {cpu:.0f} s of CPU")
         return baseline
 
     # One mutant
 
     def mutant(self, row, located, baseline):
+        # The row's outcome, with the CPU time of its builds and runs added
+        # to its detail
+        before = cpu_used()
+        row, status, killer, seconds, detail = self.mutant_outcome(row, located, baseline)
+        return row, status, killer, seconds, f"{detail}; {cpu_used() - before:.0f} s of CPU"
+
+    def mutant_outcome(self, row, located, baseline):
         state, number, current = located
         started = time.time()
         if number is None:
             return row, state, "-", 0.0, "line no longer holds the old text"
         if self.remaining(self.args.test_timeout) <= 0:
             return row, "not-run", "-", 0.0, "wall-clock budget spent"
+        moved = "" if state == "ok" else f"{state}; "
+
+        # In CI a row whose proof is recorded for exactly the current inputs
+        # is equivalent whatever its test does, so its test is not run: a
+        # test cannot kill a mutant that is proved equivalent
+        if self.proof_current(row, number):
+            return (row, "equivalent", "-", time.time() - started,
+                    f"{moved}proof {self.proved[row['id']]} recorded for these inputs; test not run in CI")
         folder = self.args.build_dir / row["id"]
         if folder.exists():
             shutil.rmtree(folder)
         folder.mkdir(parents=True)
         tree = make_tree(folder, row, number, current)
-        moved = "" if state == "ok" else f"{state}; "
 
         outcomes = {}
         times = {}
@@ -942,7 +1014,8 @@ def main():
         rows = [row for row in rows if (PROOFS / f"{row['id']}.eqy").exists()]
         job = run.prove_only
     else:
-        live = [row for row in rows if located[row["id"]][1] is not None]
+        live = [row for row in rows if located[row["id"]][1] is not None
+                and not run.proof_current(row, located[row["id"]][1])]
         baseline = run.baseline([spec for row in live for spec in run.specs_of(row)])
 
         def job(row, located_row):
@@ -974,7 +1047,10 @@ def main():
     for _, status, _, _, _ in results:
         counts[status] = counts.get(status, 0) + 1
     say("summary: " + ", ".join(f"{count} {status}" for status, count in sorted(counts.items())))
-    say(f"wall time {wall:.0f} s, results in {record}")
+    children = resource.getrusage(resource.RUSAGE_CHILDREN)
+    own = resource.getrusage(resource.RUSAGE_SELF)
+    cpu = children.ru_utime + children.ru_stime + own.ru_utime + own.ru_stime
+    say(f"wall time {wall:.0f} s, {cpu:.0f} s of CPU, results in {record}")
     if args.prune:
         gone = {row["id"] for row, status, _, _, _ in results if status in ("no-build", "line-gone")}
         if gone:

@@ -10,7 +10,8 @@ from cocotb_tools.runner import get_results, get_runner
 
 HERE = Path(__file__).resolve().parent
 ROOT = HERE.parents[2]
-RTL = ROOT / "rtl"
+# BOL_RTL_DIR names another design folder, as the mutant runs use
+RTL = Path(os.environ.get("BOL_RTL_DIR", ROOT / "rtl"))
 TESTS = 4
 
 # Build jobs and extra Verilator flags (coverage) from dv/run_tests.py

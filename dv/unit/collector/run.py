@@ -74,7 +74,8 @@ def main():
     parser = argparse.ArgumentParser(description=__doc__)
     parser.add_argument("configs", nargs="*", help=f"configurations to run, default {' '.join(DEFAULT_CONFIGS)}")
     parser.add_argument("--test", action="append", help="run only this test (repeatable)")
-    parser.add_argument("--rtl", default=str(ROOT / "rtl"), help="design folder, default rtl/ of this tree")
+    parser.add_argument("--rtl", default=os.environ.get("BOL_RTL_DIR", str(ROOT / "rtl")),
+                        help="design folder, default BOL_RTL_DIR or rtl/ of this tree")
     parser.add_argument("--seed", type=int, default=1)
     parser.add_argument("--no-checker", action="store_true", help="leave out bol_collector_chk")
     parser.add_argument("--fill-only", action="store_true",

@@ -11,7 +11,8 @@ from cocotb_tools.runner import get_results, get_runner
 
 HERE = Path(__file__).resolve().parent
 ROOT = HERE.parents[2]
-RTL = ROOT / "rtl"
+# BOL_RTL_DIR names another design folder, as the mutant runs use
+RTL = Path(os.environ.get("BOL_RTL_DIR", ROOT / "rtl"))
 
 CONFIGS = [(gens, engines) for gens in (64, 1024) for engines in (1, 2, 4)]
 
