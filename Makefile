@@ -128,6 +128,13 @@ test-case3-full:
 test-border-full:
 	BUILD_DIR=$(abspath $(BUILD))/tb BOL_BORDER_SWEEP=full $(PYTHON) dv/tb/run.py --module test_border
 
+# The window streaming case at the plan's 20 shots (200 rounds); CI streams
+# 10 shots, which reach the same lines (outside CI)
+.PHONY: test-window-streaming-full
+test-window-streaming-full:
+	BUILD_DIR=$(abspath $(BUILD))/tb BOL_STREAM_SHOTS=20 $(PYTHON) dv/tb/run.py --module test_window_usecases \
+	  --testcase test_window_streaming --run-dir $(abspath $(BUILD))/tb/window_streaming_full
+
 # Readout of the 196-operator code on the full-size BP build (outside CI)
 .PHONY: test-readout-196
 test-readout-196:

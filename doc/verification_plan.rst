@@ -810,6 +810,7 @@ Outside CI you run the configurations that ``make test`` leaves out:
    make test-case3-full CASE3_SHOTS=50
    make test-readout-196
    make test-border-full
+   make test-window-streaming-full
    make mutants
 
 ``make test-case1-check`` runs ``test_case1_latency`` on the check seed set
@@ -832,6 +833,11 @@ targets run ``dv/tb/run.py`` directly, so a known failure is reported
 there as a failure. For their measured figures, see the README's Measured results.
 ``make test-border-full`` runs the ``test_border`` tests with their wider
 sweeps (``BOL_BORDER_SWEEP=full``, see "Lane borders").
+``make test-window-streaming-full`` runs ``test_window_streaming`` at the
+plan's 20 shots of 10 rounds (``BOL_STREAM_SHOTS``), where CI streams 10
+shots. The 10-shot run reached every line, branch and cover point that the
+20-shot run reached (its coverage data compared point by point) in 186,255
+ns of simulated time against 328,675 ns.
 
 What is not run
 ~~~~~~~~~~~~~~~
@@ -864,6 +870,8 @@ What is not run
   full``).
 - The wider sweeps of ``test_border`` in CI. They run by
   ``make test-border-full``.
+- The window streaming case at 20 shots in CI. CI streams 10 shots, and
+  ``make test-window-streaming-full`` the 20.
 - A proof of SPEC-INV-2 and SPEC-INV-3 on the lane at ``W = 2``. The lane
   proof by parts runs at ``W = 1``, and the window forms are checked by the
   bound checkers in every test at ``W = 2`` (see Window decoding).
@@ -1611,7 +1619,9 @@ or with a blank round and a fresh error, which is committed at once at
    * - ``test_window_usecases::test_window_streaming``
      - bp
      - The plan's window streaming case: 400-qubit code, ``W = 2``,
-       circuit-level noise at ``p = 0.1%`` from stim, 200 rounds at the
+       circuit-level noise at ``p = 0.1%`` from stim, 100 rounds in CI
+       (10 shots) and the plan's 200 (20 shots) by
+       ``make test-window-streaming-full``, at the
        533-cycle period with output stalls, in shots of 10 rounds, two
        probe rounds and a final readout (READOUT_LIMIT 1,200 and its gap).
        No overrun, every beat equal to the model's, parities equal to the

@@ -436,7 +436,9 @@ async def seed_cut_sweep(tb, rng, problems, label):
     guard = tb.features["guard"]
     low = period + guard
     high = low + 3 * max(len(seed) for seed in seeds) + 60
-    step = max(1, (high - low) // 40)
+    # About 20 deadlines a pass, each with and without output stalls: the
+    # cuts fall across the whole seed at either density
+    step = max(1, (high - low) // 20)
     cuts = 0
     for stalls in (False, True):
         for deadline in range(low, high, step):

@@ -1,5 +1,6 @@
 # Window decoding use cases
 
+import os
 import time
 from collections import Counter
 from types import SimpleNamespace
@@ -37,8 +38,10 @@ LATENCY_TARGET_FRACTION = 0.99
 LATENCY_DEADLINE = 1000
 LATENCY_SEED = 6000
 
-# Window streaming figures
-STREAM_SHOTS = 20
+# Window streaming figures. CI streams 10 shots (100 rounds), which reach
+# the same lines; make test-window-streaming-full streams the plan's 20
+# (BOL_STREAM_SHOTS sets the count).
+STREAM_SHOTS = int(os.environ.get("BOL_STREAM_SHOTS", "10"))
 STREAM_SHOT_ROUNDS = 10
 STREAM_NOISE = 0.001
 STREAM_PERIOD = 533

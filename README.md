@@ -226,6 +226,7 @@ make test-case1-check # use case 1 on its check seed set (not in CI)
 make test-case4-full  # use case 4 on all 2,000 patterns (not in CI)
 make test-case3-full  # use case 3 with 50 shots on the 1,600-qubit code (not in CI)
 make test-readout-196 # readout of the 196-operator code on the full BP build (not in CI)
+make test-window-streaming-full # the window streaming case at 20 shots, 200 rounds; CI streams 10 (not in CI)
 make model-figures    # the model's BP figures (not in CI)
 make model-window     # the sliding-window model's benefit study, circuit-level noise (not in CI)
 make test-border-full # the lane border tests with their wider sweeps (not in CI)
@@ -264,7 +265,7 @@ test module names the model of each of its tests.
 | Model | Size | In CI (`make test`) | Outside CI |
 |---|---|---|---|
 | `test` | 512 qubits, 256 generators, two engines, no BP or readout | the corner, port, reset and host-edge tests, the lane border tests, use case 2, a hash-set fill after a commit, the readout frame on a lean build | `make test-border-full` |
-| `bp` | as `test`, with BP and readout (the layout build) | the BP tests, use case 4 at 100 patterns, the BP wiring smoke, the readout tests, the lane border tests of seeds and readouts, use case 3 at two shots on the 400-qubit code | `make test-case4-full` (2,000 patterns), `make test-border-full` |
+| `bp` | as `test`, with BP and readout (the layout build) | the BP tests, use case 4 at 100 patterns, the window streaming case at 10 shots, the BP wiring smoke, the readout tests, the lane border tests of seeds and readouts, use case 3 at two shots on the 400-qubit code | `make test-case4-full` (2,000 patterns), `make test-window-streaming-full` (20 shots), `make test-border-full` |
 | `full` | 2,048 qubits, 1,024 generators, four engines, no BP or readout | use case 1 (300 rounds), use case 5, the hash-set burst | |
 | `full_bp` | as `full`, with BP and readout | none | `make test-bp-full` (use case 1 with BP, BP iteration length), `make test-case3-full` (1,600-qubit code, 50 shots), `make test-readout-196` |
 
