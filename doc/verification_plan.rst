@@ -570,128 +570,184 @@ runs its three builds side by side, ``make mutants-ci`` runs the baseline of
 a top-level test on the model of ``make test`` and starts its longest rows
 first, and M35 is killed by a shorter test.
 
-The CPU time of each suite of ``make test`` in the two-core and six-core
-runs of the released tree, with the run before those cuts for comparison:
+CPU profile of make test and make mutants-ci
+^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^
+
+The profile that replaces the earlier per-suite figures was taken on
+commit ead2843 (the soft port in the RTL, before the soft tests of the host
+registers and the ingest were merged), with ``taskset -c 5-7 make test``:
+three cores of the eight-core machine, a cold compiler cache, and a load
+average of 4 to 6 with the other engineers' work on the other cores. CPU
+time is user plus system time of each suite with every process it waited
+for, as ``dv/run_tests.py`` prints it and writes to ``times.tsv``; the
+per-test figures are the wall times in the cocotb result files. The run took
+1,243 s of wall time and 3,300 s of CPU in its suites (3,299 s for the whole
+``make test``), and passed 645 tests. The 20 that failed were five tests of
+the host register bench in each of its four configurations, whose RTL had
+already gained the soft registers while the bench had not (fixed by the
+merge b227448). The CPU figures of the earlier runs, 7,982 s and 7,785 s
+over the suites, were taken on a machine loaded with layouts and full-size
+runs, where every simulation ran two to three times slower; they are
+superseded by this table.
 
 .. list-table::
    :header-rows: 1
-   :widths: 34 22 22 22
+   :widths: 40 30 30
 
-   * - Suite
-     - Before the cuts (s)
-     - Two cores (s)
-     - Six cores (s)
-   * - ``collector``
-     - 1,814
-     - 801
-     - 803
-   * - ``top_readout``
-     - 776
-     - 795
-     - 778
+   * - Suite or model build
+     - CPU (s)
+     - Wall (s)
    * - ``top_bp``
-     - 724
-     - 777
-     - 760
-   * - ``build_full``
-     - 734
-     - 618
-     - 619
-   * - ``build_bp``
-     - 703
-     - 574
-     - 532
-   * - ``top_full``
-     - 415
-     - 546
-     - 574
-   * - ``bp``
-     - 685
-     - 534
-     - 595
-   * - ``lane``
-     - 852
-     - 427
-     - 445
-   * - ``loader``
-     - 390
-     - 393
-     - 402
-   * - ``top_full_corners``
+     - 526
+     - 606
+   * - ``collector``
+     - 315
      - 338
-     - 374
-     - 360
-   * - ``build_test``
-     - 423
-     - 348
-     - 352
-   * - ``top``
+   * - ``build_full``
+     - 276
      - 277
-     - 281
-     - 270
-   * - ``top_corners``
-     - 234
+   * - ``build_bp``
      - 220
-     - 215
-   * - ``selector``
-     - 210
-     - 211
-     - 208
-   * - ``top_sim``
-     - 169
-     - 196
-     - 198
-   * - ``bp_check``
-     - 292
-     - 186
-     - 192
-   * - ``score_engine``
-     - 181
-     - 149
-     - 182
-   * - ``bp_smoke``
-     - 165
-     - 141
+     - 220
+   * - ``top_readout``
+     - 199
+     - 200
+   * - ``top``
+     - 176
+     - 230
+   * - ``bp``
+     - 173
+     - 203
+   * - ``loader``
+     - 168
+     - 170
+   * - ``top_full_corners``
+     - 158
+     - 206
+   * - ``build_test``
+     - 156
      - 157
-   * - ``readout``
-     - 136
-     - 116
-     - 142
-   * - ``model``
-     - 146
-     - 109
-     - 139
-   * - ``ingest``
+   * - ``top_full``
+     - 118
+     - 118
+   * - ``lane``
      - 106
-     - 78
-     - 97
-   * - ``top_case3``
-     - 52
-     - 50
-     - 48
+     - 113
+   * - ``selector``
+     - 87
+     - 89
+   * - ``bp_check``
+     - 83
+     - 84
+   * - ``score_engine_single``
+     - 77
+     - 92
+   * - ``top_sim``
+     - 68
+     - 85
+   * - ``top_corners``
+     - 66
+     - 67
+   * - ``readout``
+     - 64
+     - 65
+   * - ``bp_smoke``
+     - 60
+     - 61
+   * - ``score_engine``
+     - 58
+     - 65
+   * - ``model``
+     - 57
+     - 56
+   * - ``ingest``
+     - 36
+     - 49
    * - ``host_regs``
-     - 40
+     - 20
      - 29
-     - 40
+   * - ``top_case3``
+     - 19
+     - 19
    * - ``cor_output``
-     - 26
-     - 22
-     - 25
+     - 10
+     - 15
    * - ``commit``
-     - 9
-     - 7
-     - 9
-   * - All suites
-     - 9,897
-     - 7,982
-     - 8,142
+     - 4
+     - 6
 
-The ``-O1`` compile of the full-size model saved less on its build (734 to
-618 s) than it cost its simulations (``top_full`` 415 to 546 s and
-``top_full_corners`` 338 to 374 s), so that model is better compiled at
-the earlier level. The top-level suites now take 3,239 s of the 7,982 s,
-and most of their time is loading codes through the host port, which is
-the next place to cut.
+The three model builds took 652 s (20%), the top-level suites 1,334 s
+(40%) and the unit benches and model tests the rest. The largest single
+tests were ``test_window_usecases::test_window_streaming`` (133 s of
+``top_bp``), ``test_usecases::test_case1_latency`` (104 s of ``top_full``),
+``test_bp::test_loader_refuses_bad_schedules`` (77 s, six loads of the
+400-qubit code with BP tables), ``test_window_usecases::test_window_latency``
+(67 s), ``test_limits::test_decode_at_build_limits`` (55 s),
+``test_corners::test_hash_set_burst`` (53 s), ``test_bp::test_case4_bp_matches_model``
+(41 s), ``test_usecases::test_case2_streaming`` (40 s) and the two seed-cut
+sweeps of ``test_bp`` (39 s and 26 s). In the collector bench, whose 315 s
+are 259 s of simulation, ``test_set_fills_with_write_in_flight`` at 300
+generators (46 s) and ``test_random_epochs`` (22 s and 23 s) lead.
+
+Cuts of ``make test`` made on this profile, each checked by comparing the
+coverage data of the changed run point by point with the run before it
+(every line, branch and cover point hit before is still hit):
+
+- ``test_window_streaming`` streams 10 shots (100 rounds) in CI, and the
+  plan's 20 in ``make test-window-streaming-full`` (below). Simulated time
+  186,255 ns against 328,675 ns, about 55 s of CPU less.
+- ``seed_cut_sweep`` of ``test_bp`` sweeps about 20 deadlines a pass
+  across the seed instead of 40, with and without output stalls as before.
+  Its two tests took 5.5 s and 16.5 s against 25.8 s and 39.2 s, and still
+  cut 22 and 24 rounds inside the seed.
+- A cut of ``test_random_epochs`` of the collector bench from 25 to 15
+  epochs per block was tried and left out: with the random stream it
+  changed, the 64x1 run simulated longer (18,277 ns against 16,377 ns).
+
+``make test`` after these cuts, on the merged tree (b227448 with the cuts),
+is given at the end of this section.
+
+``make mutants-ci`` was profiled on the merged tree with the runner's new
+CPU accounting: each row's detail ends with the CPU seconds of its builds
+and runs, each baseline line gives its own, and the run ends with its
+wall-clock and CPU time. A first run with ``taskset -c 5-7`` (three mutants
+at once) beside another ``make test`` on the same three cores took 1,082 s of
+wall time and 1,569 s of CPU: 1,234 s in the 63 rows and the rest in the
+baselines and the runner. The rows that build a top-level model took: M33
+(``bp`` build) 247 s, M64 and M66 107 s each (the first ``test`` builds of
+the run, made side by side before the cache held any), M62 52 s, M59, M60
+and M67 46 s, M63 and M65 40 s. The lane bench rows, which still build in
+the mutant's own tree, took 94 s (M02), 28 s and 26 s; every other unit row
+took 2 to 18 s, and the ten loader rows 6 to 7 s each.
+
+The runner then starts the longest row of each top-level build first, the
+unit rows after it and the other top-level rows last. A second run, on the
+same tree (b227448 with commit d7861e9 and the ordering) with an empty
+compiler cache, again with three mutants at once beside a ``make test`` on
+the same three cores, took 1,181 s of wall time and 1,698 s of CPU: 386 s
+in the baselines of the 16 places that the rows name, 725 s in the nine
+top-level rows (M33 on the ``bp`` build 259 s, M66, the first ``test``
+build, 113 s, and the other seven 44 to 60 s), 519 s in the 49 unit rows
+(the lane bench rows 98, 34 and 33 s, the rest 2 to 36 s) and 64 s in the
+five rows whose proofs are stale (below). Both runs decided 57 rows killed
+by their named tests and M46 waived.
+
+Before the change, ``dv/mutants/results.tsv`` records 75 s for each loader
+row, 40 to 44 s for each host register row and 84 to 368 s for each
+top-level build. Every model of a mutant held the absolute paths of the
+mutant's own copy of the tree in its assertion messages, so ccache could
+serve only the C++ files without an assertion. A top-level model built
+after an unmutated one of the same size took 39 to 41 s of wall time with
+the paths relative to the tree (M63 and M64) and 64 s with the absolute
+paths (M65), both on a warm cache, and a loader row 6 s against 75 s.
+
+Rows whose proof is recorded for the current inputs are reported
+equivalent in CI without running their test. On the merged tree none of
+the five proofs (M21, M24, M39, M48 and M52) matches: the soft-port
+commits changed ``bol_defs.vh``, which every proof's fingerprint covers, so
+``make mutants-ci`` fails on these five rows until ``make mutants-prove``
+is run and its record committed. The other 58 rows were decided (57
+killed, M46 waived), each by its own named test.
 
 Top-level suites after the load cuts
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -4533,7 +4589,10 @@ mutant's copy of ``rtl/``, and the top-level models are built inside the
 mutant's copy with paths relative to it. Each model of a mutant then holds
 the same file names as the first model of its kind, so the simulator's C++
 of every module that the fault leaves unchanged is the same and ccache
-serves it. The models of different mutants build side by side. Each row's
+serves it. The models of different mutants build side by side. The
+longest row of each top-level build starts first, the unit rows after it
+and the other top-level rows last, so that those find the cache filled by
+the first model of their kind. Each row's
 detail gives the CPU seconds of its builds and runs, and the run ends with
 its wall-clock and CPU time.
 

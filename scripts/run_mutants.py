@@ -1027,6 +1027,23 @@ def main():
     results = []
     with ThreadPoolExecutor(max_workers=args.jobs) as pool:
         order = sorted(rows, key=lambda row: -recorded.get(row["id"], 0.0))
+
+        # A top-level model of a mutant is cheap only once ccache holds the
+        # unchanged C++ of its kind, so the longest row of each top-level
+        # build starts first, the unit rows after it, and the other rows of
+        # that build last, when the first has filled the cache
+        def top_build(row):
+            kinds = {top_build_of(parsed, args.build) for parsed in map(parse_test, run.specs_of(row))
+                     if parsed["kind"] == "top"}
+            return min(kinds) if kinds else None
+
+        first = {}
+        for row in order:
+            first.setdefault(top_build(row), row["id"])
+        first.pop(None, None)
+        leaders = [row for row in order if row["id"] in first.values()]
+        units = [row for row in order if top_build(row) is None]
+        order = leaders + units + [row for row in order if row not in leaders and row not in units]
         futures = [pool.submit(job, row, located[row["id"]]) for row in order]
         for future in futures:
             row, status, killer, seconds, detail = future.result()
