@@ -749,6 +749,36 @@ commits changed ``bol_defs.vh``, which every proof's fingerprint covers, so
 is run and its record committed. The other 58 rows were decided (57
 killed, M46 waived), each by its own named test.
 
+``make test`` after the cuts was run on the merged tree (b227448 with
+commits d7861e9 and a92becb) with ``taskset -c 5-7 make test BUILD=build/after``,
+a cold compiler cache, and for its first 21 minutes beside the second
+``make mutants-ci`` run above on the same three cores. It took 1,902 s of
+wall time and 3,863 s of CPU in its suites: models 327 s (``full``), 267 s
+(``bp``) and 194 s (``test``), ``top_bp`` 539 s, ``collector`` 376 s,
+``top_readout`` 224 s, ``bp`` 205 s, ``loader`` 200 s, ``top_full_corners``
+and ``top`` 197 s each, ``top_full`` 145 s, ``lane`` 134 s, ``selector`` 111
+s, the other suites under 100 s each. It ran 710 tests, 45 more than the
+profile run (the soft tests of the host register and ingest benches), and
+passed 697. The 13 failures are the soft feature's work in progress, not
+these cuts: ``test_ports::test_register_reset_values`` and
+``test_register_access`` (top level and team simulator), which find the new
+soft registers at addresses they expect unmapped, and five soft tests of the
+ingest bench in each of two configurations, which the bench reports as
+skipped. ``make coverage`` on it counted 2,265 of 2,308 lines (98.1%), 1,086
+of 1,096 branches (99.1%) and 50 of 52 cover points; the two missed,
+``cp_soft_refused`` and ``cp_soft_frame_framing``, came with the merge. Its
+CPU figures are not comparable with the profile run's: the suites that these
+cuts did not touch took 5 to 20% more CPU beside the mutant run (the
+collector 376 s against 315 s). The simulated time of ``top_bp`` fell from
+1,583,260 to 1,410,650 ns (11%).
+
+With ``make test`` at about 3,300 to 3,900 s of CPU on three cores and
+``make mutants-ci`` at about 1,700 s, the two come to 5,000 to 5,600 s of
+CPU before ``make lint``, ``make elab`` and ``make formal``, which were not
+measured in this work. The aim of about 6,000 CPU-seconds for the whole of
+``.ci/run`` is therefore not shown met; a two-core ``.ci/run`` in a clean
+clone was not run.
+
 Top-level suites after the load cuts
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 

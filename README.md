@@ -588,7 +588,7 @@ each must fail with, so that `make test` counts them apart from new failures.
 | Item | Reason |
 |---|---|
 | Top's equivalence check takes an x of the reference as don't care | `make eq` proves the routed top with every x of its reference free to take any value, because with the checker's stricter default it ended with no answer after 40 minutes and a two-hour run was stopped unfinished. The x comes from reads of the output FIFOs (36 entries) and the readout toggle queues (12) past their last entry, so the check does not show that such a read never happens; the pointers' wrap and the bound assertions in simulation do. The routed lane is proved with the stricter default |
-| CI over 90 minutes on two loaded cores | Both two-core runs of the window release took longer than 90 minutes (5,637 s and 5,780 s) on a machine that also ran layouts, a four-state gate-level run, a full formal run and the other CI run. `make test` took 3,302 and 3,324 s of them and `make mutants-ci` up to its budget, which the five lane link rows, each building the top level, raised by about 500 s. The last run failed when `make mutants-ci` spent its 1,800 s budget; the budget is now 2,200 s. No run on two quiet cores was made |
+| CI over 90 minutes on two loaded cores | Both two-core runs of the window release took longer than 90 minutes (5,637 s and 5,780 s) on a machine that also ran layouts, a four-state gate-level run, a full formal run and the other CI run. `make test` took 3,302 and 3,324 s of them and `make mutants-ci` up to its budget, which the five lane link rows, each building the top level, raised by about 500 s. The last run failed when `make mutants-ci` spent its 1,800 s budget; the budget is now 2,200 s. No run on two quiet cores was made. On three cores of the soft-port tree `make test` took 3,300 s of CPU (1,243 s of wall time) and `make mutants-ci`, now that its mutant models share their unchanged C++ through ccache, 1,698 s of CPU (1,181 s beside another run); see the verification plan, CPU profile of make test and make mutants-ci. No `.ci/run` was timed after these changes |
 | CI not timed on eight cores for the window release | `.ci/run` on the final tree was run on two cores of a loaded eight-core machine only (see Measured results). The last eight-core figure, 2,043 s on a loaded machine, is from the tree before the window, whose CI ran 583 tests against 665 now |
 | Lane proof at `W = 2` bounded and outside CI | The lane proof by parts at `W = 2` passes 80 cycles for one round from reset with one hash set event (both commits and the selection after them) and 27 cycles with every input free, in `make formal-full` only (25 tasks passed, 2,424 s on three jobs). The tracker's count of checks with score +1 is proved without a bound on the tracker alone (`MAX_QUBITS` 8, `MAX_GENS` 4, `make formal`) |
 | Window streaming runs close to the round period | In `test_window_streaming` (layout build, `p = 0.1%` circuit-level noise, BP on) BP runs all 8 iterations in most rounds, so rounds under output stalls take about 630 cycles on average against the 533-cycle period and the probe rounds at the end of a shot start 130 to 230 cycles late. No round overruns, but BP's reserve cuts 46 to 57 rounds and the deadline stops a few, so the test compares the frame with the model's uncut decode only in shots with no cut; every beat is still compared with the model that follows the cuts. At `W = 1` the same noise gives the same BP load |
