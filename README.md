@@ -274,6 +274,7 @@ make test-case1-check # use case 1 on its check seed set (not in CI)
 make test-case4-full  # use case 4 on all 2,000 patterns (not in CI)
 make test-case3-full  # use case 3 with 50 shots on the 1,600-qubit code (not in CI)
 make test-readout-196 # readout of the 196-operator code on the full BP build (not in CI)
+make test-window-streaming-full # the window streaming case at 20 shots, 200 rounds; CI streams 10 (not in CI)
 make model-figures    # the model's BP figures (not in CI)
 make model-window     # the sliding-window model's benefit study, circuit-level noise (not in CI)
 make model-soft       # the model's study of soft against hard BP at W = 1 and 2 (not in CI)
@@ -314,7 +315,7 @@ test module names the model of each of its tests.
 | Model | Size | In CI (`make test`) | Outside CI |
 |---|---|---|---|
 | `test` | 512 qubits, 256 generators, two engines, no BP or readout | the corner, port, reset and host-edge tests, the lane border tests, use case 2, a hash-set fill after a commit, the readout frame on a lean build | `make test-border-full` |
-| `bp` | as `test`, with BP, soft reliabilities and readout (the layout build) | the soft reliability tests and soft streaming, the BP tests, use case 4 at 100 patterns, the BP wiring smoke, the readout tests, the lane border tests of seeds and readouts, use case 3 at two shots on the 400-qubit code | `make test-case4-full` (2,000 patterns), `make test-border-full` |
+| `bp` | as `test`, with BP, soft reliabilities and readout (the layout build) | the soft reliability tests and soft streaming, the BP tests, use case 4 at 100 patterns, the window streaming case at 10 shots, the BP wiring smoke, the readout tests, the lane border tests of seeds and readouts, use case 3 at two shots on the 400-qubit code | `make test-case4-full` (2,000 patterns), `make test-window-streaming-full` (20 shots), `make test-border-full` |
 | `full` | 2,048 qubits, 1,024 generators, four engines, no BP or readout | use case 1 (300 rounds), use case 5, the hash-set burst | |
 | `full_bp` | as `full`, with BP, soft reliabilities and readout | none | `make test-soft-latency`, `make test-bp-full` (use case 1 with BP, BP iteration length in hard and soft rounds), `make test-case3-full` (1,600-qubit code, 50 shots), `make test-readout-196` |
 
@@ -644,7 +645,7 @@ each must fail with, so that `make test` counts them apart from new failures.
 | Item | Reason |
 |---|---|
 | Top's equivalence check takes an x of the reference as don't care | `make eq` proves the routed top with every x of its reference free to take any value, because with the checker's stricter default it ended with no answer after 40 minutes and a two-hour run was stopped unfinished. The x comes from reads of the output FIFOs (36 entries) and the readout toggle queues (12) past their last entry, so the check does not show that such a read never happens; the pointers' wrap and the bound assertions in simulation do. The routed lane is proved with the stricter default |
-| CI over 90 minutes on two loaded cores | Both two-core runs of the window release took longer than 90 minutes (5,637 s and 5,780 s) on a machine that also ran layouts, a four-state gate-level run, a full formal run and the other CI run. `make test` took 3,302 and 3,324 s of them and `make mutants-ci` up to its budget, which the five lane link rows, each building the top level, raised by about 500 s. The last run failed when `make mutants-ci` spent its 1,800 s budget; the budget is now 2,200 s. No run on two quiet cores was made |
+| CI over 90 minutes on two loaded cores | Both two-core runs of the window release took longer than 90 minutes (5,637 s and 5,780 s) on a machine that also ran layouts, a four-state gate-level run, a full formal run and the other CI run. `make test` took 3,302 and 3,324 s of them and `make mutants-ci` up to its budget, which the five lane link rows, each building the top level, raised by about 500 s. The last run failed when `make mutants-ci` spent its 1,800 s budget; the budget is now 2,200 s. No run on two quiet cores was made. On three cores of the soft-port tree `make test` took 3,300 s of CPU (1,243 s of wall time) and `make mutants-ci`, now that its mutant models share their unchanged C++ through ccache, 1,698 s of CPU (1,181 s beside another run); see the verification plan, CPU profile of make test and make mutants-ci. No `.ci/run` was timed after these changes |
 | CI not timed on eight cores for the window release | `.ci/run` on the final tree was run on two cores of a loaded eight-core machine only (see Measured results). The last eight-core figure, 2,043 s on a loaded machine, is from the tree before the window, whose CI ran 583 tests against 665 now |
 | Lane proof at `W = 2` bounded and outside CI | The lane proof by parts at `W = 2` passes 80 cycles for one round from reset with one hash set event (both commits and the selection after them) and 27 cycles with every input free, in `make formal-full` only (25 tasks passed, 2,424 s on three jobs). The tracker's count of checks with score +1 is proved without a bound on the tracker alone (`MAX_QUBITS` 8, `MAX_GENS` 4, `make formal`) |
 | Window streaming runs close to the round period | In `test_window_streaming` (layout build, `p = 0.1%` circuit-level noise, BP on) BP runs all 8 iterations in most rounds, so rounds under output stalls take about 630 cycles on average against the 533-cycle period and the probe rounds at the end of a shot start 130 to 230 cycles late. No round overruns, but BP's reserve cuts 46 to 57 rounds and the deadline stops a few, so the test compares the frame with the model's uncut decode only in shots with no cut; every beat is still compared with the model that follows the cuts. At `W = 1` the same noise gives the same BP load |
@@ -662,6 +663,7 @@ each must fail with, so that `make test` counts them apart from new failures.
 | Readout toggle queue proof rests on an assumption | The proof that the twelve-entry queue never overflows assumes that at most ten toggles reach it after the last cycle in which it showed room (six from the lane's handling of seeds and commits, four for the border's round trip), which is read from the lane and the border and is not proved on the lane. A bound assertion checks the queue in every test |
 | Output FIFO and toggle queue depths not powers of two | The output FIFOs hold 36 beats and the readout toggle queues 12, so their read pointers have unused values (up to 63 and 15). The pointers wrap at the last entry and reset to zero, so no read passes the end after reset, but the equivalence reference warns that such a read would give an unknown value, and a fault that corrupted a pointer would read past the array rather than wrap |
 | Full-size tests mostly outside CI | Use case 1 with BP, the BP iteration length, use case 4 on all 2,000 patterns, use case 3 on the 1,600-qubit code and the 196-operator readout run by `make test-bp-full`, `make test-case4-full`, `make test-case3-full` and `make test-readout-196`, so CI builds no full-size BP model. CI runs use case 3 with two shots on the 400-qubit code. |
+| Mutant proofs stale after the soft header | The soft-port commits changed `rtl/bol_defs.vh`, which the fingerprint of every recorded equivalence proof covers, so none of the five recorded proofs (M21, M24, M39, M48, M52) matches the current inputs and `make mutants-ci` fails on those five rows until `make mutants-prove` is run (about 8,400 s of proofs on the last record) and `dv/mutants/proofs/proved.tsv` is committed. The other 58 rows are decided |
 | Mutant M46 waived | The fault changes only the reset value of the readout walk row, which the idle state overwrites before any walk; it is equivalent by reasoning. An eqy proof was tried and did not finish, because induction does not settle the readout state machine once the row is left unmatched. A second eqy attempt at the readout bench's small build left the partitions that hold the state machine undecided, and its PDR engine reported counterexamples that were not traced |
 | `bol_top.v` and `bol_lane.v` past 600 lines | They stay whole (1,040 and 645 lines), because about 90 lines of each are logic and the rest are ports, declarations and instances; the top names every border signal of each lane's link and block |
 | Size | BP takes about 488,000 cells per lane and the readout decoder about 357,000 in all, mostly the 64-slot check decode of the walk into 1,024 checks per lane, so the full build is about 2.65 million cells against the plan's 0.9 million (see Cells by unit) |
