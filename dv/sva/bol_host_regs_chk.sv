@@ -41,6 +41,10 @@ module bol_host_regs_chk #(
     assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
         !soft_reg && !params[SOFT_BIT])
     else $error("%m: SOFT set in a build without soft reliabilities");
+
+    // Cover a refused write only where SOFT can be refused
+    cp_soft_refused :
+    cover property (@(posedge clk) disable iff (!rst_n || !reset_seen) soft_refused);
   end else begin : g_soft
     soft_never_refused :
     assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) !soft_refused)
@@ -72,9 +76,6 @@ module bol_host_regs_chk #(
   assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
       params[SOFT_BIT] == soft_reg && params[LLR_LSB+:LLR_TABLE_W] == llr_table_reg)
   else $error("%m: the parameter bundle differs from SOFT or the active LLR table");
-
-  cp_soft_refused :
-  cover property (@(posedge clk) disable iff (!rst_n || !reset_seen) soft_refused);
 
 endmodule
 

@@ -144,19 +144,20 @@ module bol_syn_ingest_chk #(
     assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
         round_valid && round_kind == ROUND_READOUT |-> !round_params[SOFT_BIT])
     else $error("%m: readout round with its soft flag set");
+
+    // Cover soft frames only where they can arrive
+    cp_soft_frame_framing :
+    cover property (@(posedge clk) disable iff (!rst_n || !reset_seen) ev_framing && closed_soft);
+
+    cp_readout_while_soft :
+    cover property (@(posedge clk) disable iff (!rst_n || !reset_seen)
+        beat && !in_frame && params[SOFT_BIT] && tuser);
   end else begin : g_no_soft
     no_soft_beat_without_soft :
     assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
         !soft_valid_x && !soft_valid_z)
     else $error("%m: soft beat presented in a build without soft reliabilities");
   end
-
-  cp_soft_frame_framing :
-  cover property (@(posedge clk) disable iff (!rst_n || !reset_seen) ev_framing && closed_soft);
-
-  cp_readout_while_soft :
-  cover property (@(posedge clk) disable iff (!rst_n || !reset_seen)
-      beat && !in_frame && params[SOFT_BIT] && tuser);
 
 endmodule
 

@@ -663,7 +663,6 @@ each must fail with, so that `make test` counts them apart from new failures.
 | Readout toggle queue proof rests on an assumption | The proof that the twelve-entry queue never overflows assumes that at most ten toggles reach it after the last cycle in which it showed room (six from the lane's handling of seeds and commits, four for the border's round trip), which is read from the lane and the border and is not proved on the lane. A bound assertion checks the queue in every test |
 | Output FIFO and toggle queue depths not powers of two | The output FIFOs hold 36 beats and the readout toggle queues 12, so their read pointers have unused values (up to 63 and 15). The pointers wrap at the last entry and reset to zero, so no read passes the end after reset, but the equivalence reference warns that such a read would give an unknown value, and a fault that corrupted a pointer would read past the array rather than wrap |
 | Full-size tests mostly outside CI | Use case 1 with BP, the BP iteration length, use case 4 on all 2,000 patterns, use case 3 on the 1,600-qubit code and the 196-operator readout run by `make test-bp-full`, `make test-case4-full`, `make test-case3-full` and `make test-readout-196`, so CI builds no full-size BP model. CI runs use case 3 with two shots on the 400-qubit code. |
-| Mutant proofs stale after the soft header | The soft-port commits changed `rtl/bol_defs.vh`, which the fingerprint of every recorded equivalence proof covers, so none of the five recorded proofs (M21, M24, M39, M48, M52) matches the current inputs and `make mutants-ci` fails on those five rows until `make mutants-prove` is run (about 8,400 s of proofs on the last record) and `dv/mutants/proofs/proved.tsv` is committed. The other 58 rows are decided |
 | Mutant M46 waived | The fault changes only the reset value of the readout walk row, which the idle state overwrites before any walk; it is equivalent by reasoning. An eqy proof was tried and did not finish, because induction does not settle the readout state machine once the row is left unmatched. A second eqy attempt at the readout bench's small build left the partitions that hold the state machine undecided, and its PDR engine reported counterexamples that were not traced |
 | `bol_top.v` and `bol_lane.v` past 600 lines | They stay whole (1,040 and 645 lines), because about 90 lines of each are logic and the rest are ports, declarations and instances; the top names every border signal of each lane's link and block |
 | Size | BP takes about 488,000 cells per lane and the readout decoder about 357,000 in all, mostly the 64-slot check decode of the walk into 1,024 checks per lane, so the full build is about 2.65 million cells against the plan's 0.9 million (see Cells by unit) |
