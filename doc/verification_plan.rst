@@ -577,7 +577,7 @@ The profile that replaces the earlier per-suite figures was taken on
 commit ead2843 (the soft port in the RTL, before the soft tests of the host
 registers and the ingest were merged), with ``taskset -c 5-7 make test``:
 three cores of the eight-core machine, a cold compiler cache, and a load
-average of 4 to 6 with the other engineers' work on the other cores. CPU
+average of 4 to 6 with other work on the other cores. CPU
 time is user plus system time of each suite with every process it waited
 for, as ``dv/run_tests.py`` prints it and writes to ``times.tsv``; the
 per-test figures are the wall times in the cocotb result files. The run took

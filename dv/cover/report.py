@@ -16,6 +16,8 @@ LINE_TARGET = 90.0
 BRANCH_TARGET = 90.0
 KNOWN_MISSES = ROOT / "dv" / "cover" / "known_misses.tsv"
 LOGIC = re.compile(r"\b(always|assign)\b")
+# A tie-off to a constant has no point of its own either
+CONSTANT_TIE = re.compile(r"\bassign\s+\w+\s*=\s*(\{[^;]*\}|\d*'[bdh][0-9a-fA-F_]+)\s*;")
 COVER_LABEL = re.compile(r"\b(cp_\w+)\s*:\s*cover\s+property\b")
 
 
@@ -201,9 +203,11 @@ def main():
               f"{row[2]:6d}/{row[3]:<6d}{percent(row[2], row[3]):>6s}")
     print(f"  {'total':26s} {totals[0]:6d}/{totals[1]:<6d}{percent(totals[0], totals[1]):>6s} "
           f"{totals[2]:6d}/{totals[3]:<6d}{percent(totals[2], totals[3]):>6s}", flush=True)
-    # A file of declarations and instances alone has no point of its own
+    # A file of declarations, instances and constant tie-offs alone has no
+    # point of its own
     missing = [name for name in sources if name.endswith(".v") and not any(key[0] == name for key in line_hits)]
-    structural = [name for name in missing if not LOGIC.search((RTL_DIR / name).read_text(errors="replace"))]
+    structural = [name for name in missing
+                  if not LOGIC.search(CONSTANT_TIE.sub("", (RTL_DIR / name).read_text(errors="replace")))]
     if structural:
         say(f"no coverage point expected in {', '.join(structural)}: declarations and instances only")
     missing = [name for name in missing if name not in structural]
