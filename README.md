@@ -353,7 +353,7 @@ test module names the model of each of its tests.
 | Collector alone (1,024 generators, four engines), slow corner | no negative slack | +18 ps (estimate), 73,717 cells, no endpoint with negative slack in the whole-netlist timing (worst +46.6 ps, against +20.2 ps before the hash-set lookup was split) | `make synth-units` |
 | BP pre-decoder alone (2,048 qubits), slow corner | no negative slack | with the soft class fetch: +1 ps (estimate), 608,817 cells, no endpoint with negative slack in the whole-netlist timing (worst +25.3 ps); the same unit without soft reliabilities gave +11 ps, 491,650 cells (worst +55.8 ps) | `make synth-units` (BP line) |
 | Readout decoder alone (2,048 qubits, 256 operators), slow corner | no negative slack | +60 ps (estimate), 357,245 cells, no endpoint with negative slack in the whole-netlist timing (35 endpoints at up to -64.8 ps before the toggle queue planned its drain at the push) | `make synth-units` |
-| Mutant table (63 one-line faults, deliberate test bugs on copies of the RTL) | every row killed, or proved equivalent, at most two waived | 57 killed, 5 proved equivalent (M21, M24, M39, M48 and M52, M39 proved again after the hash set's change in 1,645 s), 1 waived (M46), none survived or undecided; M63 to M67 are killed by the lane link checker; 1,692 s of the 1,800 s budget on two loaded cores (commit b33e159) | `make mutants-ci` |
+| Mutant table (63 one-line faults, deliberate test bugs on copies of the RTL) | every row killed, or proved equivalent, at most two waived | on commit 7d8af7a: 57 killed, 5 proved equivalent (M21, M24, M39, M48 and M52, proved again on the soft header by `make mutants-prove`, 1,832 s), 1 waived (M46), none survived or undecided, 329 s on six cores. No row is drawn on the soft lines yet | `make mutants-ci` |
 | Synthesized layout build (the lane block's netlist, 497,282 cells, for both lanes and the top's, 381,841, as `make pnr` synthesizes them), reset from unknown state in the simulator with the kit's cell models, four states | every control output known after reset | no control output unknown at the end of 16 reset cycles or in any of the 8 cycles after it, 89 s | `make gate-sim` (`test_reset_from_x`) |
 | Synthesized layout build, decoded rounds with BP of the 400-qubit code hgp16, three at `W = 1` and three patterns at `W = 2` in two rounds each (the second pattern with BP off), compiled two-state model of the netlists with the kit's cell models, every flop drawn at random before reset | bit for bit with the model | 9 rounds checked, 0 mismatches, 28,398 cycles in 101 s of simulation after a model build of 121 s with a peak of 9.1 GB | `make gate-sim` (`test_gate_rounds`, hgp16) |
 | Synthesized layout build, the same rounds of the 13-qubit code surface3, compiled two-state model | bit for bit with the model | 9 rounds checked, 0 mismatches, 3,125 cycles in 13 s of simulation | `make gate-sim` (`test_gate_rounds`, surface3) |
@@ -364,8 +364,8 @@ test module names the model of each of its tests.
 | Soft latency: full BP build, 1,600-qubit code, `W = 2`, phenomenological `p = q = 0.1%` with classes and the study table, 300 rounds in shots of 10 with FRAME_CLEAR between | 99% within 800 cycles, none past 1,000, bit for bit | 300 of 300 within 800 (99th percentile 520, maximum 551, mean 256.7), none past 1,000, 300 of 300 equal to the model | `make test-soft-latency` |
 | Soft streaming: layout build, 400-qubit code, `W = 2`, circuit-level `p = 0.05%` with classes and the study table, 200 rounds at the 533-cycle period with random output stalls, 20 shots ending in a readout | no overrun, every beat equal, frame equal after every round, parities equal, residuals checked with galois | no overrun, every beat and the frame after all 260 answered frames equal to the model, parities equal on all 20 readouts (2 X and 8 Z logical failures, as the model predicts) | `make test` (`test_soft_streaming`) |
 | Soft class ordering (the ingest, both lanes' link and border registers and class stores at 32 checks per lane, free stream and takes): at every soft round's copy the decode slot equals that round's frame classes, and no beat of the frame is left behind the copy | proved, depth stated | bounded to 30 cycles from reset (three frames of the longest layout and their takes), 283 s; k-induction failed its step at depth 12 and PDR did not close in 23 minutes, so no unbounded result | `make formal-full` (`bol_soft_order`) |
-| CI time, `.ci/run` in a clean clone with an empty HOME | 90 minutes on two cores, about 30 on eight | missed on a loaded machine: final RTL (commit 0d28b04) 5,780 s (96 minutes) on two cores of an eight-core machine loaded by layouts and full-size runs, failed at the mutant budget; commit b33e159 5,637 s; no eight-core run of the window release; targets in the verification plan, Measured CI time | `.ci/run` |
-| Line and branch coverage of the shipped RTL over the CI tests, unit benches and top level | 90% of lines and of branches, every cover point hit | on the final RTL, 2,229 of 2,272 lines (98.1%) and 1,060 of 1,070 branches (99.1%), with the exclusions and their reasons in `dv/cover/exclusions.tsv`; 46 of 46 cover points hit, `cp_bp_off_by_register` in the BP unit testbench only; the full-size models are not instrumented | `make coverage` (after `make test`, 665 tests passed, commit 0d28b04) |
+| CI time, `.ci/run` in a clean clone with an empty HOME | 90 minutes on two cores, about 30 on eight | not measured whole on the soft tree. On commit 7d8af7a, run on six cores (2 to 7) beside a two-core run on cores 0 and 1: lint 70 s, `make test` 1,286 s (739 passed), elab 11 s, formal 143 s, `make mutants-ci` 329 s (57 killed, 5 proved, M46 waived), 1,843 s in all, with coverage failing on two cover points that could not be hit in some builds (fixed in 84d9a3d). The two-core run beside it passed lint in 137 s and `make test` in 2,179 s and failed coverage the same way; its later targets and a second six-core run on 84d9a3d were cut off when the machine's disk filled. No eight-core run | `.ci/run` |
+| Line and branch coverage of the shipped RTL over the CI tests, unit benches and top level | 90% of lines and of branches, every cover point hit | on the soft RTL (the `make test` data of commit 84d9a3d, reported by the coverage report of 6a74697): 2,288 of 2,331 lines (98.2%), 1,118 of 1,128 branches (99.1%), 51 of 51 cover points | `make coverage` |
 | Formal proofs in CI (`make formal`, 14 tasks) | proved, depth stated, every cover reached | SPEC-INV-1 on the tracker with its count of checks of score +1, the readout toggle queue and the hash set (no generator twice, no bucket past four, forwarded rows) proved without a bound; collector exactly once bounded to 13 cycles at two generators, with its first dispatching epoch (step 10) and first sweep fallback (step 12) inside the bound; output order bounded to 12 cycles; a commit toggles exactly its subset's frame bits and covered checks, with the tracker, proved without a bound; the selector names the best entry since the last clear, bounded to 8 cycles; every cover reached within its proof's depth; the lane's invariants by parts (below); all 14 tasks passed in CI's run on the final RTL (478 s on two loaded cores, commit b33e159) | `make formal` |
 | Scoring engine's best subset, rank and gain for any weight-4 adjacency entry (16 checks) | proved, depth stated | proved without a bound (k-induction, depth 8), 679 s; the selector on two generators bounded to 10 cycles, 184 s; the four-generator collector proof passes its 13 cycles (388 s); all in one run of every task on the final RTL, 2,804 s on two cores | `make formal-full` |
 | Lane invariants and progress by parts (one six-qubit CSS code with weight-4 generators, one engine; the scoring engine, selector and hash set replaced by stand-ins that keep the rules of their own proofs) | proved, depth stated | no assertion fails to 80 cycles in one round from reset with one fill or held-back lane of the hash set (102 s) or with one stretch of short output room (578 s), and to 27 cycles with every input free (51 s), the lane's registered `idle` flag equal to its clean state among the assertions; the covers reach a deadline stop (step 6), a sweep fallback (12), the first selection (22), the first commit (31), the second commit (56) and the selection after it (70) in 348 s; with the real engine and selector a guided round reaches the commits at steps 32 and 56 and the selection after the second at 70 (244 s) | `make formal` (`parts_prove`, `parts_free_prove`), `make formal-full` |
@@ -645,8 +645,7 @@ each must fail with, so that `make test` counts them apart from new failures.
 | Item | Reason |
 |---|---|
 | Top's equivalence check takes an x of the reference as don't care | `make eq` proves the routed top with every x of its reference free to take any value, because with the checker's stricter default it ended with no answer after 40 minutes and a two-hour run was stopped unfinished. The x comes from reads of the output FIFOs (36 entries) and the readout toggle queues (12) past their last entry, so the check does not show that such a read never happens; the pointers' wrap and the bound assertions in simulation do. The routed lane is proved with the stricter default |
-| CI over 90 minutes on two loaded cores | Both two-core runs of the window release took longer than 90 minutes (5,637 s and 5,780 s) on a machine that also ran layouts, a four-state gate-level run, a full formal run and the other CI run. `make test` took 3,302 and 3,324 s of them and `make mutants-ci` up to its budget, which the five lane link rows, each building the top level, raised by about 500 s. The last run failed when `make mutants-ci` spent its 1,800 s budget; the budget is now 2,200 s. No run on two quiet cores was made. On three cores of the soft-port tree `make test` took 3,300 s of CPU (1,243 s of wall time) and `make mutants-ci`, now that its mutant models share their unchanged C++ through ccache, 1,698 s of CPU (1,181 s beside another run); see the verification plan, CPU profile of make test and make mutants-ci. No `.ci/run` was timed after these changes |
-| CI not timed on eight cores for the window release | `.ci/run` on the final tree was run on two cores of a loaded eight-core machine only (see Measured results). The last eight-core figure, 2,043 s on a loaded machine, is from the tree before the window, whose CI ran 583 tests against 665 now |
+| CI not measured whole on the soft tree | The two-core run of the soft tree (commit 7d8af7a, cores 0 and 1 beside a six-core CI run) took 137 s for lint and 2,179 s for `make test`, and the six-core run beside it took 143 s for formal and 329 s for `make mutants-ci`, so the whole two-core run is estimated at about 55 to 65 minutes, but no two-core or eight-core run reached its end on the final tree: the machine's disk filled during the last runs. The window release's two-core runs took 5,637 s and 5,780 s on a loaded machine |
 | Lane proof at `W = 2` bounded and outside CI | The lane proof by parts at `W = 2` passes 80 cycles for one round from reset with one hash set event (both commits and the selection after them) and 27 cycles with every input free, in `make formal-full` only (25 tasks passed, 2,424 s on three jobs). The tracker's count of checks with score +1 is proved without a bound on the tracker alone (`MAX_QUBITS` 8, `MAX_GENS` 4, `make formal`) |
 | Window streaming runs close to the round period | In `test_window_streaming` (layout build, `p = 0.1%` circuit-level noise, BP on) BP runs all 8 iterations in most rounds, so rounds under output stalls take about 630 cycles on average against the 533-cycle period and the probe rounds at the end of a shot start 130 to 230 cycles late. No round overruns, but BP's reserve cuts 46 to 57 rounds and the deadline stops a few, so the test compares the frame with the model's uncut decode only in shots with no cut; every beat is still compared with the model that follows the cuts. At `W = 1` the same noise gives the same BP load |
 | Window engine area | The -1 bits need sixteen more 1,024:1 gather multiplexers per engine, so the engine alone grew from 40,770 to 48,753 cells (+21% area) at full size (`make synth-units`) |
