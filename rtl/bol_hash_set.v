@@ -112,6 +112,10 @@ module bol_hash_set (
   reg [PROBES*BUCKET_W-1:0] stage_first_reg;
   reg [PROBES*BUCKET_W-1:0] stage_second_reg;
   reg [PROBES-1:0] lane_kept_reg;
+  // Copy of lane_kept_reg for the row picks alone. It takes their fan-out
+  // off the flop that selects the lookup and the write way, which missed
+  // the clock in the full build.
+  reg [PROBES-1:0] lane_pick_reg;
   reg [PROBES*WAYS-1:0] taken_first_valid_reg;
   reg [PROBES*WAYS-1:0] taken_second_valid_reg;
   reg [PROBES*ROW_W-1:0] taken_first_gens_reg;
@@ -156,7 +160,7 @@ module bol_hash_set (
   always @(*) begin : p_stage_pick
     integer p;
     for (p = 0; p < PROBES; p = p + 1) begin
-      if (lane_kept_reg[p]) begin
+      if (lane_pick_reg[p]) begin
         stage_first_valid[p*WAYS+:WAYS] = kept_first_valid_reg[p*WAYS+:WAYS];
         stage_second_valid[p*WAYS+:WAYS] = kept_second_valid_reg[p*WAYS+:WAYS];
         stage_first_gens[p*ROW_W+:ROW_W] = kept_first_gens_reg[p*ROW_W+:ROW_W];
@@ -396,8 +400,10 @@ module bol_hash_set (
   always @(posedge clk) begin
     if (!rst_n) begin
       lane_kept_reg <= {PROBES{1'b0}};
+      lane_pick_reg <= {PROBES{1'b0}};
     end else begin
       lane_kept_reg <= ~lane_take;
+      lane_pick_reg <= ~lane_take;
     end
   end
 
