@@ -111,6 +111,20 @@ module bol_class_store_chk #(
                    !(copy_valid && soft_valid && soft_buffer == copy_read_buffer))
   else $error("%m: soft beat for a started buffer between its start and its copy");
 
+  // Copies from each buffer
+  cp_copy_buffer0 :
+  cover property (@(posedge clk) disable iff (!rst_n || !reset_seen) copy_valid && !copy_read_buffer);
+
+  cp_copy_buffer1 :
+  cover property (@(posedge clk) disable iff (!rst_n || !reset_seen) copy_valid && copy_read_buffer);
+
+  // A beat of the started buffer still registered, not yet in its fill slot,
+  // at the start or in the wait cycle after it
+  cp_beat_caught_by_copy :
+  cover property (@(posedge clk) disable iff (!rst_n || !reset_seen)
+                  beat_valid && ((copy_start && beat_buffer == copy_buffer) ||
+                                 (wait_valid && beat_buffer == wait_buffer)));
+
 endmodule
 
 bind bol_class_store bol_class_store_chk #(

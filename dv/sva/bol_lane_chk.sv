@@ -456,14 +456,19 @@ bind bol_lane bol_lane_chk #(
 );
 
 // Soft round checker
-module bol_lane_soft_chk (
+module bol_lane_soft_chk #(
+    parameter integer HAS_SOFT = 0
+) (
     input logic clk,
     input logic rst_n,
     input logic round_start,
     input logic idle,
     input logic [1:0] round_kind,
     input logic round_soft_bit,
+    input logic round_buffer,
     input logic soft_round,
+    input logic soft_valid,
+    input logic soft_buffer,
     input logic bp_start,
     input logic class_read,
     input logic class_copy_busy
@@ -514,16 +519,40 @@ module bol_lane_soft_chk (
   assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) class_read |-> !class_copy_busy)
   else $error("%m: class read before the round's copy completed");
 
+  // Cover soft rounds only where they can run
+  if (HAS_SOFT != 0) begin : g_soft
+    // Hold the buffer of the round in decode
+    logic decode_buffer;
+
+    always_ff @(posedge clk) begin
+      if (round_start && idle) begin
+        decode_buffer <= round_buffer;
+      end
+    end
+
+    cp_soft_round_decoded :
+    cover property (@(posedge clk) disable iff (!rst_n || !reset_seen) bp_start && soft_round);
+
+    cp_soft_beat_while_soft_decodes :
+    cover property (@(posedge clk) disable iff (!rst_n || !reset_seen)
+        soft_valid && soft_buffer != decode_buffer && soft_round && !idle);
+  end
+
 endmodule
 
-bind bol_lane bol_lane_soft_chk u_lane_soft_chk (
+bind bol_lane bol_lane_soft_chk #(
+    .HAS_SOFT(HAS_SOFT)
+) u_lane_soft_chk (
     .clk(clk),
     .rst_n(rst_n),
     .round_start(round_start),
     .idle(idle),
     .round_kind(round_kind),
     .round_soft_bit(round_params[BOL_PRM_SOFT_BIT]),
+    .round_buffer(round_buffer),
     .soft_round(soft_round),
+    .soft_valid(soft_valid),
+    .soft_buffer(soft_buffer),
     .bp_start(bp_start),
     .class_read(class_read),
     .class_copy_busy(class_copy_busy)
