@@ -2835,9 +2835,15 @@ The cover points are ``cover property`` statements in
 in every top-level build, and ``dv/sva/bol_bp_cover_chk.sv`` and
 ``dv/sva/bol_term_bp_cover_chk.sv``, bound in the builds with BP and
 readout. The BP unit testbench binds
-``bol_bp_cover_chk`` as well. With ``--coverage`` each one is counted,
-and each must be hit by the CI tests, at the top level or in a unit
-testbench.
+``bol_bp_cover_chk`` as well. The points of soft reliabilities are in
+the checkers of the units they watch (``dv/sva/bol_lane_chk.sv``,
+``bol_class_store_chk.sv``, ``bol_bp_limit_cover_chk.sv``,
+``bol_syn_ingest_chk.sv`` and ``bol_host_regs_chk.sv``). Each is
+elaborated only in the builds that can reach it, under a ``HAS_SOFT``
+generate branch or in a unit that exists only with soft, so
+``cp_soft_refused`` is in the builds without soft alone. With
+``--coverage`` each one is counted, and each must be hit by the CI tests,
+at the top level or in a unit testbench.
 
 .. list-table::
    :header-rows: 1
@@ -2908,6 +2914,30 @@ testbench.
        ``cp_window_bp_seed``, ``cp_window_deadline_stop``,
        ``cp_window_then_readout`` (a readout after window rounds)
      - ``test_window``, ``test_window_events``
+   * - ``bol_lane_soft_chk``
+     - ``cp_soft_round_decoded`` (BP starts in a round whose soft flag is
+       set), ``cp_soft_beat_while_soft_decodes`` (a soft beat for the
+       other round buffer reaches the lane while a soft round decodes)
+     - ``test_soft::test_soft_round_taken_at_once`` and
+       ``test_soft_frames_back_to_back``. Of the ``test_soft`` tests,
+       only ``test_soft_frames_back_to_back`` hits the second point.
+   * - ``bol_class_store_chk``
+     - ``cp_copy_buffer0`` and ``cp_copy_buffer1`` (the copy of each
+       buffer's fill slot into the decode slot), ``cp_beat_caught_by_copy``
+       (a beat of the started buffer still in the store's input register,
+       not yet in its fill slot, in the start cycle or the cycle after it,
+       design review R28)
+     - ``test_soft::test_soft_round_taken_at_once``,
+       ``test_soft_frames_back_to_back``, and the class store bench
+       ``test_class_store``
+   * - ``bol_bp_limit_cover_chk``, ``bol_syn_ingest_chk``,
+       ``bol_host_regs_chk``
+     - ``cp_class0_fetched`` and ``cp_class15_fetched`` (a check processor
+       fetches class 0 or 15), ``cp_soft_frame_framing`` (a soft frame
+       ends in a framing error), ``cp_readout_while_soft``,
+       ``cp_soft_refused`` (a SOFT = 1 write refused)
+     - ``test_soft``. ``cp_soft_refused`` is hit only by the host register
+       bench ``test_host_regs`` on its builds without soft.
 
 ``cp_bp_off_by_register`` is bound in ``bol_bp`` and counts a start that
 reaches the BP unit while the unit's own enable is low. The termination
