@@ -374,9 +374,11 @@ async def test_window_streaming(dut):
     readout_results = [results[item[1]] for item in readouts]
     readout_latencies = [result.end_latency for result in readout_results if result.end_latency is not None]
     tb.log.info("window streaming: round latency under stalls, last syndrome beat to Z status beat, mean %.1f,"
-                " max %d cycles; readout, last data beat to last parity beat, mean %.1f, max %d cycles",
-                sum(latencies) / len(latencies), max(latencies), sum(readout_latencies) / len(readout_latencies),
-                max(readout_latencies))
+                " p99 %d, max %d cycles, %d of %d rounds within %d; readout, last data beat to last parity beat,"
+                " mean %.1f, max %d cycles",
+                sum(latencies) / len(latencies), nearest_rank(latencies, LATENCY_TARGET_FRACTION), max(latencies),
+                sum(1 for value in latencies if value <= LATENCY_TARGET_CYCLES), len(latencies),
+                LATENCY_TARGET_CYCLES, sum(readout_latencies) / len(readout_latencies), max(readout_latencies))
     log_stop_counts(tb, "window streaming", rounds)
     log_stop_counts(tb, "window streaming readouts", readout_results)
     for lane in (0, 1):
