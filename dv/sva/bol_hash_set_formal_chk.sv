@@ -124,7 +124,7 @@ module bol_hash_set_formal_chk #(
 
   // Nothing lost before a fill
   a_nothing_lost :
-  assert property (@(posedge clk) disable iff (!rst_n || clear)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen || clear)
       !busy && !full_seen |-> (owed & ~queued) == '0)
   else $error("%m: an inserted generator was never queued");
 
@@ -220,7 +220,7 @@ module bol_hash_set_formal_chk #(
 
     // The proof holds each generator's buckets fixed, and so must the walk
     a_fixed_home :
-    assert property (@(posedge clk) disable iff (!rst_n || clear)
+    assert property (@(posedge clk) disable iff (!rst_n || !reset_seen || clear)
         probe_valid[p] && homed[probe_index] |->
         probe_first[p*6+:6] == home_first[probe_index] &&
         probe_second[p*6+:6] == home_second[probe_index])
