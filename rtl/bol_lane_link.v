@@ -244,8 +244,11 @@ module bol_lane_link (
 
   // Lane reset
   // The lane takes its reset from this register and then from its own, so
-  // it leaves reset two cycles after the port's reset ends.
-  reg lane_rst_n_reg;
+  // it leaves reset two cycles after the port's reset ends. This register
+  // and every other one towards the lane is kept: the two links load the
+  // same values, and synthesis would otherwise join them into one flop that
+  // drives both lanes from one side of the die.
+  (* keep *) reg lane_rst_n_reg;
 
   always @(posedge clk) begin
     lane_rst_n_reg <= rst_n_in;
@@ -257,24 +260,24 @@ module bol_lane_link (
 
   // Registers towards the lane
   // Flags reset to no request and no room.
-  reg [BOL_NQ_W-1:0] num_qubits_reg;
-  reg [BOL_NG_W-1:0] num_gens_reg;
-  reg [BOL_NG_W-1:0] num_checks_reg;
-  reg tbl_wr_valid_reg;
-  reg [2-1:0] tbl_wr_table_reg;
-  reg [BOL_QUBIT_W-1:0] tbl_wr_index_reg;
-  reg [BOL_ENTRY_W-1:0] tbl_wr_data_reg;
-  reg tbl_clear_reg;
-  reg frame_clear_reg;
-  reg round_start_reg;
-  reg [2-1:0] round_kind_reg;
-  reg [BOL_ROUND_W-1:0] round_number_reg;
-  reg [BOL_PARAMS_W-1:0] round_params_reg;
-  reg [BOL_CYCLES_W-1:0] round_elapsed_reg;
-  reg [MAX_GENS-1:0] round_syndrome_reg;
-  reg cor_release_reg;
-  reg ro_room_reg;
-  reg chk_start_reg;
+  (* keep *) reg [BOL_NQ_W-1:0] num_qubits_reg;
+  (* keep *) reg [BOL_NG_W-1:0] num_gens_reg;
+  (* keep *) reg [BOL_NG_W-1:0] num_checks_reg;
+  (* keep *) reg tbl_wr_valid_reg;
+  (* keep *) reg [2-1:0] tbl_wr_table_reg;
+  (* keep *) reg [BOL_QUBIT_W-1:0] tbl_wr_index_reg;
+  (* keep *) reg [BOL_ENTRY_W-1:0] tbl_wr_data_reg;
+  (* keep *) reg tbl_clear_reg;
+  (* keep *) reg frame_clear_reg;
+  (* keep *) reg round_start_reg;
+  (* keep *) reg [2-1:0] round_kind_reg;
+  (* keep *) reg [BOL_ROUND_W-1:0] round_number_reg;
+  (* keep *) reg [BOL_PARAMS_W-1:0] round_params_reg;
+  (* keep *) reg [BOL_CYCLES_W-1:0] round_elapsed_reg;
+  (* keep *) reg [MAX_GENS-1:0] round_syndrome_reg;
+  (* keep *) reg cor_release_reg;
+  (* keep *) reg ro_room_reg;
+  (* keep *) reg chk_start_reg;
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -396,7 +399,7 @@ module bol_lane_link (
   // Round layer count
   generate
     if (HAS_WINDOW != 0) begin : g_window
-      reg round_window_reg;
+      (* keep *) reg round_window_reg;
 
       always @(posedge clk) begin
         if (!rst_n) begin
@@ -415,11 +418,11 @@ module bol_lane_link (
   // Soft port
   generate
     if (HAS_SOFT != 0) begin : g_soft
-      reg round_buffer_reg;
-      reg soft_valid_reg;
-      reg soft_buffer_reg;
-      reg [BOL_SOFT_INDEX_W-1:0] soft_index_reg;
-      reg [BOL_AXIS_W-1:0] soft_data_reg;
+      (* keep *) reg round_buffer_reg;
+      (* keep *) reg soft_valid_reg;
+      (* keep *) reg soft_buffer_reg;
+      (* keep *) reg [BOL_SOFT_INDEX_W-1:0] soft_index_reg;
+      (* keep *) reg [BOL_AXIS_W-1:0] soft_data_reg;
 
       always @(posedge clk) begin
         if (!rst_n) begin
@@ -453,11 +456,11 @@ module bol_lane_link (
   // BP table bus
   generate
     if (HAS_BP != 0) begin : g_bp
-      reg [BOL_BP_BEATS_W-1:0] bp_beats_reg;
-      reg ext_wr_valid_reg;
-      reg [2-1:0] ext_wr_sub_reg;
-      reg [BOL_TBL_EXT_INDEX_W-1:0] ext_wr_index_reg;
-      reg [BOL_BP_WORD_W-1:0] ext_wr_data_reg;
+      (* keep *) reg [BOL_BP_BEATS_W-1:0] bp_beats_reg;
+      (* keep *) reg ext_wr_valid_reg;
+      (* keep *) reg [2-1:0] ext_wr_sub_reg;
+      (* keep *) reg [BOL_TBL_EXT_INDEX_W-1:0] ext_wr_index_reg;
+      (* keep *) reg [BOL_BP_WORD_W-1:0] ext_wr_data_reg;
 
       always @(posedge clk) begin
         if (!rst_n) begin
@@ -492,8 +495,8 @@ module bol_lane_link (
   // Readout border
   generate
     if (HAS_READOUT != 0) begin : g_readout
-      reg walk_rd_en_reg;
-      reg [WALK_ROW_W-1:0] walk_rd_row_reg;
+      (* keep *) reg walk_rd_en_reg;
+      (* keep *) reg [WALK_ROW_W-1:0] walk_rd_row_reg;
       reg [WALK_DATA_W-1:0] walk_rd_data_reg;
       reg [MAX_QUBITS-1:0] frame_bits_reg;
       reg [MAX_GENS-1:0] frame_syndrome_bits_reg;
