@@ -253,7 +253,7 @@ tool-pnr-flow:
 # with timing checks off, so every flop starts at x. The rounds tests run on
 # a model of the same files compiled by poppy verilate, two-state with every
 # flop drawn at random before reset, because the four-state run manages
-# about three cycles per second and the 400-qubit code needs about 24,300.
+# about three cycles per second and the 400-qubit code needs about 33,600.
 ASAP7_CELL_MODEL_DIR ?= $(FLOW_HOME)/platforms/asap7/verilog/stdcell
 ASAP7_CELL_MODELS = $(wildcard $(ASAP7_CELL_MODEL_DIR)/asap7sc7p5t_*_RVT_*.v) $(ASAP7_CELL_MODEL_DIR)/empty.v
 # The top's netlist holds the two lanes as boxes, and the lane's netlist
@@ -310,7 +310,7 @@ tool-gate-rounds:
 	done; \
 	echo "gate-sim: rounds on $(words $(GATE_CODES)) codes, $$failed failed"; test $$failed -eq 0
 
-# Rounds of the small code in four states, 1,854 s on the current netlists
+# Rounds of the small code in four states, 1,566 s on the current netlists
 GATE_FOUR_STATE_CODE ?= surface3
 tool-gate-rounds-four-state: tool-gate-inputs
 	@run=$(GATE_DIR)/$(GATE_MODULE).$(GATE_FOUR_STATE_CODE).four_state; \
