@@ -702,3 +702,61 @@ async def test_soft_rounds(dut):
         problems.append(f"only {changed} soft rounds differ from hard BP in the reference, the limit is barely"
                         " exercised")
     finish(bench, problems, "soft rounds", runs)
+
+
+def outcome(result):
+    return (result.iterations_run, bool(result.fault), [int(q) for q in result.seed],
+            np.asarray(result.posteriors).tolist())
+
+
+@cocotb.test()
+async def test_round_inputs_taken_at_start(dut):
+    # The unit takes the iterations, scaling, prior and soft flag in the cycle
+    # of start, so inputs that change during the run must not reach it. The
+    # table and the classes stay driven, as the lane holds them.
+    bench = await open_bench(dut, 16)
+    rng = np.random.default_rng(SEED + 16)
+    problems = []
+    runs = 0
+    case = greedy_case("inputs at start", MAX_QUBITS * 3 // 4, MAX_GENS * 3 // 4, MAX_QUBITS, rng)
+    await bench.load(case)
+    for index in range(6):
+        soft = index % 2 == 0
+
+        # Draw a round whose result changes with every input changed after start
+        for _ in range(100):
+            live = error_live(case, rng, 0.03, least=3) if index % 3 else random_live(case, rng, 0.2)
+            params = RunParams(iterations=int(rng.integers(4, 17)), scale=int(rng.integers(8, 16)),
+                               prior=int(rng.choice([16, 32, 48])))
+            params = soft_params(params, random_classes(case, rng), random_table(rng, params.prior))
+            params.soft = int(soft)
+            later = RunParams(iterations=int(rng.integers(1, 17)), scale=int(rng.integers(0, 16)),
+                              prior=int(rng.choice([0, 1, 64, 127])), soft=int(not soft),
+                              classes=params.classes, llr_table=params.llr_table)
+            flipped = RunParams(iterations=params.iterations, scale=params.scale, prior=params.prior,
+                                soft=int(not soft), classes=params.classes, llr_table=params.llr_table)
+            started = outcome(bench.expected(live, params))
+            if started != outcome(bench.expected(live, later)) and \
+                    (not HAS_SOFT or started != outcome(bench.expected(live, flipped))):
+                break
+        else:
+            problems.append(f"round {index}: no round in 100 draws depends on the inputs changed after start")
+            continue
+
+        # Start the round, then change the inputs in the next cycle
+        label = f"{'soft' if soft else 'hard'} round {index}, inputs changed after start"
+        run = await bench.start_run(live, params)
+        dut.iterations.value = later.iterations
+        dut.scale.value = later.scale
+        dut.prior.value = later.prior
+        dut.soft_round.value = later.soft
+        await bench.wait_done(max(bench.timeout_for(case, params), bench.timeout_for(case, later)))
+        for _ in range(4):
+            await RisingEdge(dut.clk)
+        await bench.drain_fifo()
+        found = bench.compare(live, params, run, label)
+        problems.extend(found)
+        runs += 1
+        bench.log.info("%s: iterations %s, %d cycles%s", label, run.iterations_run,
+                       run.done_cycle - run.start_cycle, "" if not found else f", {len(found)} problems")
+    finish(bench, problems, "round inputs taken at start", runs)
