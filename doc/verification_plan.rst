@@ -4684,7 +4684,7 @@ off by one, an inverted condition, swapped ternary arms, a stuck reset value,
 committed before any run. A row leaves it only when it does not build or its
 line is gone, and later draws only add rows. The table's first line says
 that it is generated and that the test column is set after each draw. It
-holds 63 rows:
+holds 75 rows:
 
 - M01 to M32 from the first draw, less M15 and M22, whose lines are gone.
 - M33 to M39 and M41 from a second draw of ten (``--add --count 10``,
@@ -4708,6 +4708,14 @@ holds 63 rows:
   M61). The last six fall on ``bol_lane_border.v`` and ``bol_lane_link.v``
   (M62 to M67). Eleven of the 21 are control lines. The engine's ranges hold
   no control line, so its part has none.
+- M68 to M79 from a fifth draw of 12, made after soft reliabilities landed,
+  in five parts limited to the lines that the soft feature added or
+  changed. Three fall on the ingest's soft path (the Z beat's valid, the X
+  section's position compare and the round's soft flag, M68 to M70), one
+  on the lane link's soft port (M71), two on the class store (M72 and M73),
+  three on the BP class fetch and limit and the BP unit's soft flag (M74 to
+  M76) and three on the LLR shadow table and the SOFT register (M77 to
+  M79). Six of the 12 are control lines.
 
 .. list-table::
    :header-rows: 1
@@ -4741,7 +4749,8 @@ runner on the named configuration, for example
 engine is its ``MAX_GENS``. The commit and correction output benches take no
 configuration (``unit/commit::beat_packing``), and neither does the BP
 smoke bench (``unit/bp_smoke``). The BP bench takes ``small``, ``rows2`` or
-``full``, the BP table check bench ``small``, ``mid`` or ``full``, and the
+``full``, the BP table check bench ``small``, ``mid`` or ``full``, the lane
+bench ``engines2``, ``tracker`` or ``class_store`` (among others), and the
 collector bench a size such as ``64x4`` (``MAX_GENS`` by engines). A
 top-level test runs on the build that its module names for it in
 ``TEST_BUILDS`` (the BP build for the BP tests), else on the test-size
@@ -4869,9 +4878,10 @@ is not known whether this is an effect of the cut partition or a real
 difference. The run was stopped, the script is not committed, and the row
 stays waived.
 
-Five rows are proved equivalent by eqy at the test-size build: M21, M24,
-M39, M48 and M52 (below). The fingerprint of each in ``proved.tsv`` matches
-the present files. M48 and M52 change only the width of a zero padding.
+Six rows are proved equivalent by eqy: M21, M24, M39, M48, M52 and M76
+(below), each at the test-size build and M76 at the full size too. The
+fingerprint of each in ``proved.tsv`` matches the present files. M48 and
+M52 change only the width of a zero padding.
 Their proofs were run with ``python3 scripts/run_mutants.py --prove --ids
 M48 --record`` (and likewise M52) on a shared machine. M48 split the
 scoring engine into 13,760 partitions and passed in 1,718 s with three eqy
@@ -4944,6 +4954,27 @@ The ranges of the zero fast path cover only the load state's zero check of
 the termination control, because its other zero checks stop a round after a
 BP seed or a commit. The tracker's count and its zero flag are in the
 tracker's ranges.
+
+The fifth draw ran these commands in this order, with a seed of its own.
+Each range holds the lines that the soft feature added or changed in its
+file, as ``git log -p`` shows them:
+
+.. code-block:: sh
+
+   python3 scripts/draw_mutants.py --add --seed bollard-ssf-soft --count 3 \
+     --lines bol_syn_ingest.v:266,bol_syn_ingest.v:437,bol_syn_ingest.v:537,bol_syn_ingest.v:540-649
+   python3 scripts/draw_mutants.py --add --seed bollard-ssf-soft --count 1 --control 1 \
+     --lines bol_lane_border.v:235-277,bol_lane_link.v:415-451
+   python3 scripts/draw_mutants.py --add --seed bollard-ssf-soft --count 2 --files bol_class_store.v
+   python3 scripts/draw_mutants.py --add --seed bollard-ssf-soft --count 3 --control 2 \
+     --lines bol_bp_proc_limit.v:43-101,bol_bp.v:297-306,bol_bp_proc.v:132-157,bol_bp_proc_minima.v:218-220,bol_bp_proc_minima.v:223,bol_bp_proc_minima.v:230-236
+   python3 scripts/draw_mutants.py --add --seed bollard-ssf-soft --count 3 \
+     --lines bol_host_regs_file.v:191-194,bol_host_regs_file.v:216,bol_host_regs_file.v:285-289,bol_host_regs_file.v:313,bol_host_regs_file.v:330,bol_host_regs_file.v:334-372,bol_host_regs_file.v:418-426,bol_host_regs_file.v:439-440,bol_host_regs_access.v:134-136,bol_host_regs_access.v:146-147
+
+The soft ports of the lane border and the lane link are plain register
+copies. The only lines in them that an operator can change are the generate
+condition and the valid's reset condition in each file and the valid's
+reset value in the link, so the two files share one row.
 
 Results
 ~~~~~~~
@@ -5020,6 +5051,72 @@ builds the top level. The target's cost on two cores thus lies between
 these two runs, and on a loaded machine with a cold cache it exceeds the
 budget.
 
+The rows of the fifth draw were first searched (``python3
+scripts/run_mutants.py --search --ids M68,M69,M70,M72,M73,M74,M75,M76,M77,M78,M79
+--jobs 2 --make-jobs 1``, 535 s of wall time; the lane link has no bench to
+search) and then run against the test named for each, so that no killer is
+a test that an earlier assertion had stopped. Ten were killed by tests that
+already existed. The ingest's soft tests kill M68 to M70 through the ingest
+checker's soft-beat assertions and their own beat checks, and the class
+store bench kills M72 through its checker's copy compare and M73 through
+its check of the copy's busy flag. M74 reads a class in hard rounds, which
+the BP checker's assertion that classes are read only in a soft round
+stops in the BP bench's first-iteration test. The host register bench's
+LLR and SOFT tests kill M77 to M79. M71 holds the link's soft valid low
+outside reset, so no soft beat reaches the lane, and
+``test_soft::test_soft_round_taken_at_once`` on the BP build finds the
+decode of stale classes.
+
+M75 survived every test of the BP bench. It latches the BP unit's soft flag
+in every cycle except the cycle of start, so that the flag follows its input
+during the run. The lane holds that input for the whole run, so no
+top-level test can see the fault, but the BP unit takes its round inputs in
+the cycle of start. ``test_round_inputs_taken_at_start`` of the BP bench
+checks this rule. It starts six rounds, soft and hard in turn, changes the
+iterations, scaling, prior and soft flag in the next cycle, and compares
+each result with the model at the values of the start. Each round is drawn
+so that the changed inputs change its result. The test passes on the
+design in the BP bench's ``small`` and ``hard`` builds and kills M75. M76
+survived every test of the BP bench and is proved equivalent.
+
+The hash set later gained a second copy of its kept-lane flop for the row
+picks, so M39's proof was run again beside the new proof of M76 (``python3
+scripts/run_mutants.py --prove --ids M39,M76 --jobs 2 --make-jobs 1``, one
+eqy job each, beside other jobs on the eight-core machine). M39 split the
+collector into 9,578 partitions and passed in 1,007 s. Note that ``make
+mutants-prove`` runs every proof that has a script, not only the stale
+ones, so a single stale proof is cheaper to run by its id. The other four
+records still matched their inputs and were not run again.
+
+M76 changes the condition under which the BP check limit pads the classes
+to the 1,024 entries of the check space. Below the full size both
+conditions pick the padded branch, and at the full size the mutant pads
+with zero bits, which leaves the select unchanged. Its script compares a
+wrapper (``dv/mutants/proofs/bp_limit_sizes.v``) that holds the limit at
+the test size and at the full size side by side, because at the test size
+alone the two copies elaborate to the same netlist. It split into 13,726
+partitions, each proved by SAT induction, and passed in 2,025 s.
+
+M39 and the 12 new rows were then recorded in full mode (``python3
+scripts/run_mutants.py --ids M39,M68,M69,M70,M71,M72,M73,M74,M75,M76,M77,M78,M79
+--jobs 2 --make-jobs 1 --record``, 231 s of wall time and 404 s of CPU):
+11 killed by their named tests, and M39 and M76 equivalent by their
+recorded proofs. Their lines in ``results.tsv`` come from this run. The 19
+older rows whose lines had moved with the soft RTL were then re-pointed
+(``--repoint``).
+
+``make mutants-ci`` on the 75 rows was run once on two cores of the
+eight-core machine (``taskset -c 0,1 make mutants-ci``) at a load average
+of 2 to 3, with the compiler cache that the runs above had filled and
+without make test's models, so the baselines built their own. It ended
+after 954 s of wall time and 1,830 s of CPU, with every row decided: 68
+killed, 6 equivalent by their recorded proofs and M46 waived. The 12 new
+rows took 154 s of one core, 62 s of it in M71, whose test builds the BP
+top level, and the new places in the baselines (the class store bench and
+``test_soft``) 14 s more. With a cold cache M71 builds the BP top level in
+full, which took 259 s for M33 in the cold-cache run under "Measured CI
+time".
+
 Every row names a test of its own unit's bench, except those below.
 
 .. list-table::
@@ -5069,6 +5166,19 @@ Every row names a test of its own unit's bench, except those below.
    * - M62
      - ``test_border::test_credits_at_commit``
      - The lane border has no bench of its own.
+   * - M71
+     - ``test_soft::test_soft_round_taken_at_once``
+     - The lane link has no bench of its own, and the test-size build has
+       no soft port, so the test runs on the BP build.
+   * - M75
+     - ``unit/bp/small::test_round_inputs_taken_at_start``
+     - Survived every earlier test (below), and this test was written for
+       the BP unit's rule that it takes its round inputs at start.
+   * - M76
+     - ``unit/bp/small::test_soft_rounds``
+     - Equivalent. The changed padding condition of the class select picks
+       the same branch below the full size and pads with zero bits at it
+       (eqy on ``bol_bp_proc_limit`` at both sizes).
    * - M63 to M67
      - ``test_border::test_reset_mid_traffic_credits``
      - Survived (above). The lane link has no bench of its own.
