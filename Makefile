@@ -247,7 +247,7 @@ gate-sim:
 	$(MAKE) --no-print-directory tool-pnr-synth PNR_UNIT=bol_top
 	$(MAKE) --no-print-directory tool-gate-sim
 
-# Rounds of the small code in four states on the netlist of make gate-sim, 1,854 s on the current netlists
+# Rounds of the small code in four states on the netlist of make gate-sim, 1,566 s on the current netlists
 gate-sim-four-state:
 	$(MAKE) --no-print-directory tool-gate-rounds-four-state
 

@@ -928,13 +928,9 @@ ns of simulated time against 328,675 ns.
 What is not run
 ~~~~~~~~~~~~~~~
 
-- A layout of the whole layout build that meets setup. ``make pnr`` lays
-  out one lane block (``bol_lane_border``) as a hard block and the top with
-  two of them, and times the ports between the lanes and the shared units
-  on the top's clock tree. On the RTL before the lane borders the top
-  missed setup at the slow corner on paths across the lane blocks'
-  borders, which the border registers are meant to remove. For the layout
-  of the present RTL, see the README, Layout and Known issues.
+- Unit layouts on the present RTL. ``make pnr-unit`` was last run on
+  release 1.0, and the whole layout build is laid out by ``make pnr`` as a
+  lane block and a top with two of them (see the README, Layout).
 - A four-state gate-level run of the 400-qubit code. The start from X and
   the rounds of the 13-qubit code run in four states, and the rounds of the
   400-qubit code run on the simulator's compiled two-state model of the
@@ -2320,7 +2316,10 @@ rules of the interface document.
        ``test_deadline_inside_seed``, ``test_non_monotonic_placement``,
        ``test_reset_mid_iteration``, ``test_reload_smaller``,
        ``test_commit_checker``, ``test_check_limit_decode``,
-       ``test_iteration_length``. The bench
+       ``test_iteration_length``, ``test_soft_rounds``,
+       ``test_round_inputs_taken_at_start`` (iterations, scaling, prior and
+       soft flag changed in the cycle after the start, the run checked
+       against the values at the start). The bench
        writes the tables in random order, answers the qubit-to-check reads
        one cycle later, applies every toggle to its own frame and
        syndromes, models a 32-beat output FIFO with random stalls, and
@@ -3496,8 +3495,13 @@ properties are ``checker.property``.
        FRAME_CLEAR), ``test_soft_deadline_and_reserve_cuts`` (each cut
        against the model truncated at the block's cut),
        ``test_soft_usecases::test_soft_latency`` (``make
-       test-soft-latency``), ``test_soft_streaming``, and the beats of every
-       soft test against the bit-accurate model
+       test-soft-latency``), ``test_soft_streaming``, the beats of every
+       soft test against the bit-accurate model, and on the synthesized
+       layout build ``test_gate_rounds`` (``make gate-sim`` and
+       ``make gate-sim-four-state``: soft rounds at ``W`` = 2 and 1 with
+       class 0 and class 15 in every lane, each frame drawn so that its
+       decode differs from the same frame without the limit, and a readout
+       while SOFT = 1)
      - ``test_soft_every_class`` requires at least 8 of its 15 class rounds
        to decode differently from class 15 in the model, so that the
        classes show in the output. ``test_soft_latency`` runs outside CI.
