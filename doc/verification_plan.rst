@@ -776,8 +776,22 @@ With ``make test`` at about 3,300 to 3,900 s of CPU on three cores and
 ``make mutants-ci`` at about 1,700 s, the two come to 5,000 to 5,600 s of
 CPU before ``make lint``, ``make elab`` and ``make formal``, which were not
 measured in this work. The aim of about 6,000 CPU-seconds for the whole of
-``.ci/run`` is therefore not shown met; a two-core ``.ci/run`` in a clean
-clone was not run.
+``.ci/run`` is therefore not shown met by this profile.
+
+The whole ``.ci/run`` was then measured on the soft release (commit
+80ca983, 75 mutant rows, 740 tests) in clean clones with an empty HOME and a
+cold compiler cache, one run at a time on the otherwise idle machine. On
+two cores (``taskset -c 0,1``) it passed in 3,187 s: ``make lint`` 99 s,
+``make test`` 1,903 s, ``make elab`` 11 s, ``make coverage`` 2 s,
+``make formal`` 232 s and ``make mutants-ci`` 938 s. On all eight it passed
+in 1,503 s: 56, 936, 7, 2, 123 and 377 s. ``make test`` spent 3,728 s and
+3,734 s of CPU in its suites, and ``make mutants-ci`` 1,692 s and 1,543 s,
+so the whole run is about 5,700 CPU-seconds. On two cores the largest
+suites were ``top_bp`` (812 s), ``collector`` (314 s), the ``full`` and
+``bp`` model builds (277 s and 243 s), ``bp`` (234 s), ``top_readout``
+(210 s), ``top`` (183 s), ``loader`` (162 s), ``top_full_corners`` and the
+``test`` model build (158 s each). On eight cores ``make test`` waits on
+``top_bp`` (774 s), which runs its 44 tests on one model in one process.
 
 Top-level suites after the load cuts
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~

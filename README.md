@@ -185,9 +185,12 @@ or hang is known.
 
 The current feature is soft measurement reliabilities fed into BP (Soft
 measurement reliabilities in the specification). Its RTL, model and tests
-are complete. Its closure (whole-block layout, equivalence, gate level,
-mutant rows on its lines, full-size synthesis with no failing endpoint) is
-not done yet, and the full build now misses the clock (see Known issues).
+are complete, and it is closed on its final RTL: the layout build with soft
+reliabilities routes and meets setup and hold at both corners, both routed
+blocks are equivalent to their RTL, and the netlists decode soft frames at
+gate level (see Runs on the soft release). The full build still misses the
+clock in the whole-netlist timing of synthesis, by 72.6 ps on 68 endpoints
+(see Known issues).
 
 - SOFT (0x7C) is a per-round parameter latched at a frame's first accepted
   beat. The LLR table is written as a shadow (0x80 to 0x8C) and copied
@@ -215,37 +218,39 @@ not done yet, and the full build now misses the clock (see Known issues).
 Every earlier test runs with SOFT = 0 on the `bp` and `full_bp` models,
 which are built with soft reliabilities.
 
-### Runs on the window release
+### Runs on the soft release
 
-The window release's final RTL is that of commit 97ecfa7. These were run
-on it, each in a clean clone or a build folder of its own. The soft
-reliability RTL changes the ingest, the host registers, the lane border,
-the lane and BP, so the layout, equivalence and gate-level figures here
-are those of the window release and were not taken again. The figures
-taken on the soft RTL are in Measured results.
+The soft release's final RTL is that of commit 13840c8, which keeps each
+lane link's registers towards its lane apart in synthesis (see Layout).
+These were run on it, or on 89091b5 where the row says so, each in a clean
+clone or a build folder of its own. The two commits differ only in those
+link registers, which no lane block, unit test or model holds, and in the
+hash set checker's hold of two checks until reset.
 
 | Run | Result | Make target |
 |---|---|---|
-| CI's six targets, clean clone, empty HOME, cold compiler cache, two cores of the loaded machine | on commit 0d28b04 (final): lint, `make test` (665 passed, 3,324 s), elab, coverage and formal (486 s) passed; `make mutants-ci` spent its 1,800 s budget before M39's test ended and failed, 5,780 s in all. On commit b33e159 `make mutants-ci` passed all 63 rows in 1,692 s and `make test` failed on `top_sim` alone (fixed by 0d28b04). The budget is now 2,200 s, and `make mutants-ci` run again alone on the final tree (commit d1abbc0) on two cores of the then quiet machine, with the compiler cache of that run, passed all 63 rows in 899 s (57 killed, 5 proved equivalent, M46 waived) | `.ci/run` and `make mutants-ci` |
-| CI's six targets on all eight cores | not run on the window release (2,043 s on eight loaded cores before the window) | `.ci/run` |
-| Full build at the slow corner, twice | both runs identical: 2,649,066 cells, 394,399 registers, 518,002.6 um2, estimate +2 ps, no endpoint with negative slack in the whole-netlist timing (worst +43.4 ps) | `make synth` |
-| Cells by unit | 2,625,517 cells with the module borders kept (see Cells by unit) | `make synth-cells` |
-| Six units alone | engine +119 ps, selector +100, tracker +9, collector +18, BP +21, readout decoder +60, no endpoint with negative slack | `make synth-units` |
-| Use case 1, check seed set | 299 of 300 within 800 cycles, 99th percentile 727, maximum 824, none past 1,000, 300 of 300 equal; commit to commit mean 30.0 (X) and 31.8 (Z) | `make test-case1-check` |
-| Use case 1 with BP and the BP iteration, full build | 300 of 300 within 800 (99th percentile 338, maximum 460); 60-cycle iteration in both lanes | `make test-bp-full` |
-| Use case 4, all 2,000 patterns | 2,000 of 2,000 equal to the model, 3,443 lanes converged in BP early, 957 s | `make test-case4-full` |
-| Use case 3, 50 shots on the 1,600-qubit code | no logical failure and no nonzero residual syndrome in either lane, the parities of all 50 readouts equal to the model, readout latency mean 394.3 and maximum 441 cycles | `make test-case3-full` |
-| Readout of 196 operators | 4 parity beats per lane in each of two readouts (one realistic, one of random data), 5 rounds and 2 readouts equal to the model | `make test-readout-196` |
-| Every formal task | 25 tasks passed with every cover reached inside its depth, 2,804 s two at a time on two cores | `make formal-full` |
-| Layout of the layout build, lane block and top | both blocks routed with no DRC violation or unrouted net and no negative slack: lane 709,371 cells, setup +268.1 ps and hold +48.0 ps at WC, +921.7 and +5.1 ps at BC; top 578,550 cells, +251.3 and +38.1 ps at WC, +610.1 and +8.8 ps at BC; 4,531 s on two threads (see Layout) | `make pnr` |
-| Routed lane and top against their RTL | both equivalent in one command of 761 s, the lane in 557 s over 10,723 compare points and the top (lanes as black boxes) in 197 s with an x of the reference as don't care (see Known issues) | `make eq` |
-| Gate-level reset and rounds of the synthesized layout build | reset from unknown state passed; 9 rounds of hgp16 (3 at `W = 1`, 6 at `W = 2`) and 9 of surface3 equal to the model, on the netlists of `make pnr`, run by the steps after its synthesis | `make gate-sim` (its steps) |
-| Gate-level rounds in four states | 9 rounds of surface3 at `W = 1` and 2 equal to the model, 1,854 s | `make gate-sim-four-state` |
+| CI's six targets, clean clone, empty HOME, cold compiler cache, two cores (`taskset -c 0,1`) of the otherwise idle machine | passed in 3,187 s (53 minutes): lint 99 s, `make test` 1,903 s (740 passed, 3,728 s of CPU in its suites), elab 11 s, coverage 2 s, formal 232 s, `make mutants-ci` 938 s (75 rows: 68 killed, 6 proved equivalent, M46 waived; 1,692 s of CPU) | `.ci/run` |
+| CI's six targets, clean clone, empty HOME, cold compiler cache, all eight cores of the idle machine | passed in 1,503 s (25 minutes): lint 56 s, `make test` 936 s (740 passed, 3,734 s of CPU in its suites, `top_bp` alone 774 s), elab 7 s, coverage 2 s, formal 123 s, `make mutants-ci` 377 s (the same 75 rows; 1,543 s of CPU) | `.ci/run` |
+| Mutant table on the soft lines | 12 new rows (M68 to M79) drawn by `scripts/draw_mutants.py` on the ingest's soft path, the link's soft port, the class store, the BP class fetch and limit and the soft host registers: 10 killed by their named tests, M75 by a new BP test of the inputs taken at the start, M76 proved equivalent (2,025 s); M39 proved again after the hash set's change (1,007 s) | `make mutants-ci`, `make mutants-prove` |
+| Full build at the slow corner | 2,978,526 cells, 423,237 registers, 557,833.9 um2, estimate +1 ps, but 68 endpoints with negative slack in the whole-netlist timing, worst -72.6 ps, from the ingest's `frame_readout_reg` into `z_part_reg` (see Known issues). On 89091b5 two runs gave the same netlist: 2,976,072 cells, estimate +4 ps, 31 endpoints at up to -44.4 ps in the X lane's hash set | `make synth` |
+| Cells by unit (89091b5) | 2,950,280 cells with the module borders kept, the soft logic about 320,000 of them (see Cells by unit) | `make synth-cells` |
+| Use case 1, check seed set (89091b5) | 299 of 300 within 800 cycles, 99th percentile 727, maximum 824, none past 1,000, 300 of 300 equal; commit to commit mean 30.0 (X) and 31.8 (Z) | `make test-case1-check` |
+| Use case 1 with BP and the BP iteration, full build (89091b5) | 300 of 300 within 800 (99th percentile 338, maximum 460); 60-cycle iteration in both lanes, hard and soft | `make test-bp-full` |
+| Use case 4, all 2,000 patterns (89091b5) | 2,000 of 2,000 equal to the model, 3,443 lanes converged in BP early, 767 s of simulation | `make test-case4-full` |
+| Use case 3, 50 shots on the 1,600-qubit code (89091b5) | no logical failure and no nonzero residual syndrome in either lane, the parities of all 50 readouts equal to the model, readout latency mean 394.3 and maximum 441 cycles | `make test-case3-full` |
+| Readout of 196 operators (89091b5) | 4 parity beats per lane in each of two readouts (one realistic, one of random data), 5 rounds and 2 readouts equal to the model | `make test-readout-196` |
+| Soft latency, full BP build (89091b5) | 300 of 300 within 800 cycles, 99th percentile 520, 300 of 300 equal | `make test-soft-latency` |
+| Window latency, `full` model without BP (89091b5, 1,600-qubit code, `W = 2`, `p = q = 0.3%`, 300 rounds in shots of 10) | 300 of 300 within 800 cycles (99th percentile 561, maximum 606, mean 264.5), none past 1,000, 300 of 300 equal; commit to commit mean 30.0 (X) and 31.7 (Z) | `make test` (`test_window_latency`) |
+| Window streaming at 20 shots (89091b5 with the percentile logged) | 200 rounds at 533 cycles, no overrun, frames and parities equal to the model; round latency under output stalls mean 477.7, 99th percentile 800, maximum 879 cycles, 198 of 200 within 800 (no latency target applies under stalls); readout latency mean 481.5, maximum 641 | `make test-window-streaming-full` |
+| Every formal task (89091b5) | 27 tasks passed with every cover reached inside its depth, 1,891 s two at a time. The three hash set and collector tasks passed again with the checker of 13840c8 (31 s) | `make formal-full` |
+| Layout of the layout build, lane block and top | both blocks routed with no DRC violation or unrouted net and no negative slack: lane (89091b5) 777,159 cells, setup +203.4 ps and hold +80.2 ps at WC, +810.0 and +11.5 ps at BC; top 572,988 cells, +215.9 and +27.0 ps at WC, +501.1 and +5.0 ps at BC (see Layout) | `make pnr` |
+| Routed lane and top against their RTL | lane equivalent under the stricter default in 498 s, top (lanes as black boxes) equivalent with an x of the reference as don't care in 135 s | `make eq` |
+| Gate-level reset and rounds of the synthesized layout build | on the netlists of `make pnr` (lane of 89091b5, top of 13840c8), run by the steps after its synthesis: reset from unknown state passed; hgp16 and surface3 each 14 rounds equal to the model, the 9 hard rounds of before (3 at `W = 1`, 6 at `W = 2`) and then, with SOFT = 1 and a table from class 0 at 0 to class 15 at 127, a soft pattern twice at `W = 2`, a readout and two soft rounds at `W = 1` (hgp16 33,619 cycles in 149 s, surface3 4,245 cycles in 21 s) | `make gate-sim` (its steps) |
+| Gate-level rounds in four states | 14 rounds of surface3, hard and soft at `W = 1` and 2 and a readout with SOFT = 1, equal to the model, 4,244 cycles in 1,549 s of simulation, 1,566 s in all | `make gate-sim-four-state` |
 
-The simulation figures equal those taken on the window RTL before the hash
-set's change. `make pnr-unit` and `make test-border-full` were not run on
-the final RTL. `make model-figures` and `make model-window` read no RTL, so
-their figures in Measured results still stand.
+`make pnr-unit`, `make test-border-full`, `make model-figures` and
+`make model-window` were not run on the soft release. The last two read no
+RTL, so their figures in Measured results still stand.
 
 ## Documents
 
@@ -343,29 +348,29 @@ test module names the model of each of its tests.
 | Decode at the build limits, lean build (2,048 qubits, 1,024 generators per type, every generator of weight 8 with 16 adjacent checks) | bit for bit | 4 rounds at 0.5% and a probe, equal to the model, all CONVERGED or ZERO | `make test` (`test_decode_at_build_limits`) |
 | Zero syndrome, last syndrome beat to Z status beat | 40 cycles | 12 cycles (8 before the lane borders) | `make test` (`test_zero_syndrome_latency`, `test_border` probes) |
 | Window benefit, model (400-qubit code, stim circuit-level noise, shots of 10 rounds and a final readout, 2,000 shots a point) | BP off: `W = 2` fails on at most 0.7 times as many shots as `W = 1` at `p` = 0.01% and 0.02%, and on fewer at 0.05% | met. Failed shots at `p` = 0.01%, 0.02%, 0.05%, 0.1%, 0.2%, BP off: `W = 1` 347, 778, 1,658, 1,993, 2,000; `W = 2` 105, 365, 1,422, 1,982, 2,000 (0.30, 0.47 and 0.86 times `W = 1` at the first three); three layers 109, 375, 1,457, 1,991, 2,000. BP on: `W = 1` 205, 402, 1,060, 1,823, 2,000; `W = 2` with BP on the checks of score +1 72, 210, 1,018, 1,892, 2,000; `W = 2` with BP on the newer layer 38, 120, 697, 1,642, 1,999 (the choice built); three layers 51, 152, 884, 1,868, 2,000. 2,264 s on three processes | `make model-window` |
-| Full build (BP, soft reliabilities, readout, four engines), slow corner, 1.876 ns | no negative slack | missed on the soft RTL (commit af27724): 2,975,156 cells, 422,329 registers, estimate +1 ps, but the timing of the whole netlist with ideal clocks and wires by fan-out lists 2,185 endpoints with negative slack, worst -129.9 ps, all but two in the Z lane's collector and every one of those from the hash set's `lane_kept_reg`. A trial on a copy with a second register for the stage pick (not on main) left 31 endpoints at up to -44.4 ps in the X lane's hash set, from `stage_first_reg`. On the window release's RTL two runs listed none (2,649,066 cells, worst +43.4 ps) | `make synth` |
-| Layout build (512 qubits, 256 generators, two engines, BP and readout), cells after synthesis | none stated | one lane 497,282 cells and the top with the two lanes as black boxes 381,841, so 1,376,405 in all, against 1,573,976 for release 1.0, whose BP check processors held 64 check states | `make pnr` (its synthesis steps) |
-| Layout build routed at 1.876 ns, lane block and top, slow (WC) and fast (BC) corners | no negative setup or hold slack, no DRC violation or unrouted net | lane: setup +268.1 ps and hold +48.0 ps at WC, +921.7 and +5.1 ps at BC; top: +251.3 and +38.1 ps at WC, +610.1 and +8.8 ps at BC; no DRC violation or unrouted net (see Layout) | `make pnr` (`make pnr-check`) |
-| Routed lane block and top against their RTL | equivalent | both equivalent in one command of 761 s: the lane in 557 s, and the top, with the lanes as black boxes, in 197 s with an x of the reference as don't care (see Layout) | `make eq` |
+| Full build (BP, soft reliabilities, readout, four engines), slow corner, 1.876 ns | no negative slack | missed after two attempts. Final RTL (commit 13840c8): 2,978,526 cells, 423,237 registers, estimate +1 ps, but the timing of the whole netlist with ideal clocks and wires by fan-out lists 68 endpoints with negative slack, worst -72.6 ps, all from the ingest's `frame_readout_reg` into `z_part_reg`. Best run, commit 89091b5 (the hash set's stage pick on a copy of its kept-lane flop), twice with the same netlist: 31 endpoints, worst -44.4 ps, from the X lane hash set's `stage_first_reg`. First run on the soft RTL (af27724): 2,185 endpoints, worst -129.9 ps, from the Z lane hash set's `lane_kept_reg`. On the window release's RTL two runs listed none (2,649,066 cells, worst +43.4 ps) | `make synth` |
+| Layout build (512 qubits, 256 generators, two engines, BP, soft reliabilities and readout), cells after synthesis | none stated | one lane 541,647 cells and the top with the two lanes as black boxes 385,748, so 1,469,042 in all, against 1,376,405 on the window release and 1,573,976 for release 1.0, whose BP check processors held 64 check states | `make pnr` (its synthesis steps) |
+| Layout build routed at 1.876 ns, lane block and top, slow (WC) and fast (BC) corners | no negative setup or hold slack, no DRC violation or unrouted net | met on the second attempt: lane setup +203.4 ps and hold +80.2 ps at WC, +810.0 and +11.5 ps at BC; top +215.9 and +27.0 ps at WC, +501.1 and +5.0 ps at BC; no DRC violation or unrouted net. The first top missed setup at WC by 50.9 ps (see Layout) | `make pnr` (`make pnr-check`) |
+| Routed lane block and top against their RTL | equivalent | both equivalent: the lane under the stricter default in 498 s, the top, with the lanes as black boxes, in 135 s with an x of the reference as don't care (see Layout) | `make eq` |
 | Scoring engine alone (1,024 generators), slow corner | no negative slack | window RTL: +119 ps (estimate), 48,753 cells, no endpoint with negative slack in the whole-netlist timing; with `HAS_WINDOW = 0` +293 ps, 40,742 cells; release 1.0 +122 ps, 40,770 cells | `make synth-units` |
 | Selector alone (1,024 generators, four engines), slow corner | no negative slack | +100 ps (estimate), 135,942 cells, no endpoint with negative slack in the whole-netlist timing | `make synth-units` |
 | Frame and syndrome tracker alone (2,048 qubits, 1,024 generators), slow corner | no negative slack | +9 ps (estimate), 138,963 cells, no endpoint with negative slack in the whole-netlist timing (worst +208.3 ps) | `make synth-units` |
 | Collector alone (1,024 generators, four engines), slow corner | no negative slack | +18 ps (estimate), 73,717 cells, no endpoint with negative slack in the whole-netlist timing (worst +46.6 ps, against +20.2 ps before the hash-set lookup was split) | `make synth-units` |
 | BP pre-decoder alone (2,048 qubits), slow corner | no negative slack | with the soft class fetch: +1 ps (estimate), 608,817 cells, no endpoint with negative slack in the whole-netlist timing (worst +25.3 ps); the same unit without soft reliabilities gave +11 ps, 491,650 cells (worst +55.8 ps) | `make synth-units` (BP line) |
 | Readout decoder alone (2,048 qubits, 256 operators), slow corner | no negative slack | +60 ps (estimate), 357,245 cells, no endpoint with negative slack in the whole-netlist timing (35 endpoints at up to -64.8 ps before the toggle queue planned its drain at the push) | `make synth-units` |
-| Mutant table (63 one-line faults, deliberate test bugs on copies of the RTL) | every row killed, or proved equivalent, at most two waived | on commit 7d8af7a: 57 killed, 5 proved equivalent (M21, M24, M39, M48 and M52, proved again on the soft header by `make mutants-prove`, 1,832 s), 1 waived (M46), none survived or undecided, 329 s on six cores. No row is drawn on the soft lines yet | `make mutants-ci` |
-| Synthesized layout build (the lane block's netlist, 497,282 cells, for both lanes and the top's, 381,841, as `make pnr` synthesizes them), reset from unknown state in the simulator with the kit's cell models, four states | every control output known after reset | no control output unknown at the end of 16 reset cycles or in any of the 8 cycles after it, 89 s | `make gate-sim` (`test_reset_from_x`) |
-| Synthesized layout build, decoded rounds with BP of the 400-qubit code hgp16, three at `W = 1` and three patterns at `W = 2` in two rounds each (the second pattern with BP off), compiled two-state model of the netlists with the kit's cell models, every flop drawn at random before reset | bit for bit with the model | 9 rounds checked, 0 mismatches, 28,398 cycles in 101 s of simulation after a model build of 121 s with a peak of 9.1 GB | `make gate-sim` (`test_gate_rounds`, hgp16) |
-| Synthesized layout build, the same rounds of the 13-qubit code surface3, compiled two-state model | bit for bit with the model | 9 rounds checked, 0 mismatches, 3,125 cycles in 13 s of simulation | `make gate-sim` (`test_gate_rounds`, surface3) |
-| Synthesized layout build, the same rounds of surface3 in four states | bit for bit with the model | 9 rounds checked, 0 mismatches, 3,124 cycles in 1,817 s of simulation (about 1.7 cycles per second), 1,854 s in all with a peak of 17.6 GB while compiling and 8.7 GB while simulating | `make gate-sim-four-state` |
+| Mutant table (75 one-line faults, deliberate test bugs on copies of the RTL) | every row killed, or proved equivalent, at most two waived | on commit 80ca983: 68 killed, 6 proved equivalent (M21, M24, M39, M48, M52 and M76, by `make mutants-prove`), 1 waived (M46), none survived or undecided; 938 s on two cores and 377 s on eight in the CI runs above. Rows M68 to M79 lie on the soft lines | `make mutants-ci` |
+| Synthesized layout build (the lane block's netlist, 541,647 cells, for both lanes and the top's, 385,748, as `make pnr` synthesizes them), reset from unknown state in the simulator with the kit's cell models, four states | every control output known after reset | no control output unknown at the end of 16 reset cycles or in any of the 8 cycles after it, 23 s | `make gate-sim` (`test_reset_from_x`) |
+| Synthesized layout build, decoded rounds with BP of the 400-qubit code hgp16, three at `W = 1` and three patterns at `W = 2` in two rounds each (the second pattern with BP off), then with SOFT = 1 a soft pattern twice at `W = 2`, a readout and two soft rounds at `W = 1`, every soft frame holding class 0 and class 15 in each lane, compiled two-state model of the netlists with the kit's cell models, every flop drawn at random before reset | bit for bit with the model | 14 rounds checked (one a readout), 0 mismatches, 33,619 cycles (5,203 of them soft) in 149 s of simulation after a model build of 52 s with a peak of 10.3 GB | `make gate-sim` (`test_gate_rounds`, hgp16) |
+| Synthesized layout build, the same rounds of the 13-qubit code surface3, compiled two-state model | bit for bit with the model | 14 rounds checked (one a readout), 0 mismatches, 4,245 cycles (1,049 of them soft) in 21 s of simulation | `make gate-sim` (`test_gate_rounds`, surface3) |
+| Synthesized layout build, the same rounds of surface3 in four states | bit for bit with the model | 14 rounds checked (one a readout), 0 mismatches, 4,244 cycles in 1,549 s of simulation (about 2.7 cycles per second), 1,566 s in all; on the window release 9 rounds in 1,854 s with a peak of 17.6 GB while compiling and 8.7 GB while simulating | `make gate-sim-four-state` |
 | Soft benefit in the model (400-qubit code, shots of 10 rounds and a readout, study table, BP on, seed 2026): shots failed, soft against hard | at most 0.5 times at `W = 1` (`p = q = 0.3%` and `p = 0.1%, q = 0.3%`), at most 0.85 times at `W = 2` (`p = q = 0.3%`) | met: `W = 1`, `p = q = 0.3%`, 83 against 182 of 2,000 (0.456); `W = 1`, `p = 0.1%, q = 0.3%`, 18 against 102 of 2,756 (0.176); `W = 2`, `p = q = 0.3%`, 101 against 149 of 2,000 (0.678). Reported: `W = 2`, `p = 0.1%, q = 0.3%`, 19 against 48 (0.396); `p = q = 0.2%`, 35 against 102 at `W = 1` (0.343) and 38 against 58 at `W = 2` (0.655); circuit-level `p` = 0.02%, 0.05% and 0.1%, 2,000 shots each, ratios 0.992, 0.979 and 0.988 at `W = 1` and 1.031, 0.946 and 0.963 at `W = 2` (391 s on two processes). The `W = 1` point at `p = q = 0.3%` has little margin: a second seed (2027) gave 0.472 | `make model-soft` |
 | Soft costs no cycle (`bp` model): the same rounds hard and soft under the reset table and under an applied table of all 127 | same beats and cycles used | equal beats and equal cycles used (2,378 cycles at `W = 1`, 1,339 at `W = 2`) | `make test` (`test_soft_costs_no_cycle`) |
 | BP iteration of the 1,600-qubit code in soft rounds, both lanes | 60 cycles | 60 cycles in both lanes, hard and soft | `make test-bp-full` (`test_iteration_length_hgp32_soft`) |
 | Soft latency: full BP build, 1,600-qubit code, `W = 2`, phenomenological `p = q = 0.1%` with classes and the study table, 300 rounds in shots of 10 with FRAME_CLEAR between | 99% within 800 cycles, none past 1,000, bit for bit | 300 of 300 within 800 (99th percentile 520, maximum 551, mean 256.7), none past 1,000, 300 of 300 equal to the model | `make test-soft-latency` |
 | Soft streaming: layout build, 400-qubit code, `W = 2`, circuit-level `p = 0.05%` with classes and the study table, 200 rounds at the 533-cycle period with random output stalls, 20 shots ending in a readout | no overrun, every beat equal, frame equal after every round, parities equal, residuals checked with galois | no overrun, every beat and the frame after all 260 answered frames equal to the model, parities equal on all 20 readouts (2 X and 8 Z logical failures, as the model predicts) | `make test` (`test_soft_streaming`) |
 | Soft class ordering (the ingest, both lanes' link and border registers and class stores at 32 checks per lane, free stream and takes): at every soft round's copy the decode slot equals that round's frame classes, and no beat of the frame is left behind the copy | proved, depth stated | bounded to 30 cycles from reset (three frames of the longest layout and their takes), 283 s; k-induction failed its step at depth 12 and PDR did not close in 23 minutes, so no unbounded result | `make formal-full` (`bol_soft_order`) |
-| CI time, `.ci/run` in a clean clone with an empty HOME | 90 minutes on two cores, about 30 on eight | not measured whole on the soft tree. On commit 7d8af7a, run on six cores (2 to 7) beside a two-core run on cores 0 and 1: lint 70 s, `make test` 1,286 s (739 passed), elab 11 s, formal 143 s, `make mutants-ci` 329 s (57 killed, 5 proved, M46 waived), 1,843 s in all, with coverage failing on two cover points that could not be hit in some builds (fixed in 84d9a3d). The two-core run beside it passed lint in 137 s and `make test` in 2,179 s and failed coverage the same way; its later targets and a second six-core run on 84d9a3d were cut off when the machine's disk filled. No eight-core run | `.ci/run` |
-| Line and branch coverage of the shipped RTL over the CI tests, unit benches and top level | 90% of lines and of branches, every cover point hit | on the soft RTL (the `make test` data of commit 84d9a3d, reported by the coverage report of 6a74697): 2,288 of 2,331 lines (98.2%), 1,118 of 1,128 branches (99.1%), 51 of 51 cover points | `make coverage` |
+| CI time, `.ci/run` in a clean clone with an empty HOME | 90 minutes on two cores, about 30 on eight | met on commit 80ca983 with a cold compiler cache on the otherwise idle machine: 3,187 s (53 minutes) on two cores and 1,503 s (25 minutes) on eight (see Runs on the soft release) | `.ci/run` |
+| Line and branch coverage of the shipped RTL over the CI tests, unit benches and top level | 90% of lines and of branches, every cover point hit | on commit 80ca983 (the two-core CI run): 2,288 of 2,331 lines (98.2%), 1,118 of 1,128 branches (99.1%), 59 of 59 cover points, the soft ones among them (a soft round decoded, a soft beat while a soft round decodes, the copy from each buffer, a beat caught by the copy in flight, class 0 and class 15 fetched, a soft framing error, a readout while SOFT = 1, SOFT refused) | `make coverage` |
 | Formal proofs in CI (`make formal`, 14 tasks) | proved, depth stated, every cover reached | SPEC-INV-1 on the tracker with its count of checks of score +1, the readout toggle queue and the hash set (no generator twice, no bucket past four, forwarded rows) proved without a bound; collector exactly once bounded to 13 cycles at two generators, with its first dispatching epoch (step 10) and first sweep fallback (step 12) inside the bound; output order bounded to 12 cycles; a commit toggles exactly its subset's frame bits and covered checks, with the tracker, proved without a bound; the selector names the best entry since the last clear, bounded to 8 cycles; every cover reached within its proof's depth; the lane's invariants by parts (below); all 14 tasks passed in CI's run on the final RTL (478 s on two loaded cores, commit b33e159) | `make formal` |
 | Scoring engine's best subset, rank and gain for any weight-4 adjacency entry (16 checks) | proved, depth stated | proved without a bound (k-induction, depth 8), 679 s; the selector on two generators bounded to 10 cycles, 184 s; the four-generator collector proof passes its 13 cycles (388 s); all in one run of every task on the final RTL, 2,804 s on two cores | `make formal-full` |
 | Lane invariants and progress by parts (one six-qubit CSS code with weight-4 generators, one engine; the scoring engine, selector and hash set replaced by stand-ins that keep the rules of their own proofs) | proved, depth stated | no assertion fails to 80 cycles in one round from reset with one fill or held-back lane of the hash set (102 s) or with one stretch of short output room (578 s), and to 27 cycles with every input free (51 s), the lane's registered `idle` flag equal to its clean state among the assertions; the covers reach a deadline stop (step 6), a sweep fallback (12), the first selection (22), the first commit (31), the second commit (56) and the selection after it (70) in 348 s; with the real engine and selector a guided round reaches the commits at steps 32 and 56 and the selection after the second at 70 (244 s) | `make formal` (`parts_prove`, `parts_free_prove`), `make formal-full` |
@@ -375,7 +380,7 @@ with ideal clocks and wires by fan-out, which `make synth` runs after
 synthesis and which is stricter than the synthesis tool's own estimate of
 the layout. It lists every endpoint with negative slack, grouped by unit
 and register. On the window release's RTL it listed none, and on the soft
-RTL it lists the collector endpoints of the row above. The rows of the units
+RTL it lists the endpoints of the row above. The rows of the units
 alone give the estimate.
 
 The gate-level rows of the current netlists were taken by
@@ -403,7 +408,7 @@ the lanes as black boxes, against its RTL. `tools/README.rst` names the
 tools.
 
 Synthesis writes a black box that has parameters under a name made from
-their values (`bol_lane_border__5869d7163a3913a8` for the layout build with the window), because
+their values (`bol_lane_border__daa7b92e3ce66ccf` for the layout build with soft reliabilities), because
 the router refuses a box instance that carries a parameter list. `make pnr`
 reads that name from an elaboration of the top and gives it to the lane's
 netlist, so the top's instances find the block's views.
@@ -455,24 +460,46 @@ router DRC violation, or a missing or unparsed report.
 
 ### Lane block and top
 
-The figures below were taken on the current RTL by one `make pnr` command,
-with two threads on two cores of an eight-core machine shared with other
-runs, which took 4,531 s in all. `make pnr-check` printed the rows, and
-`make eq` the last column.
+The figures below were taken on the soft release. The lane block comes from
+`make pnr` on commit 89091b5 (four threads, 1,907 s for both blocks). Its
+top missed setup at WC by 50.9 ps (122.0 ps of total negative slack), on paths from the X link's `tbl_wr_data_reg` to the Z
+lane's `ext_wr_data` pins: synthesis had joined the two links' equal
+registers (the table write bus, the round parameters, the round start and
+others), so one flop drove both lanes from one side of the die. The links
+now keep every register towards their lane (commit 13840c8), which changes
+no file of the lane block, and the top was synthesized and laid out again
+against the same lane block by the steps of `make pnr`
+(`make tool-pnr-synth tool-pnr-flow PNR_UNIT=bol_top`, six threads, 855 s).
+`make pnr-check` printed the rows, and `make eq` the last column.
 
 | Block | Cells | Area (um2) | Setup WNS/TNS, WC | Hold WNS/TNS, WC | Setup WNS/TNS, BC | Hold WNS/TNS, BC | DRC, unrouted nets | Equivalence |
 |---|---|---|---|---|---|---|---|---|
-| `bol_lane_border` (MAX_QUBITS 512, MAX_GENS 256, NUM_ENGINES 2, HAS_BP 1, HAS_READOUT 1, 154 RAM macros, 6 um macro halo), as `bol_lane_border__5869d7163a3913a8` | 709,371 | 120,380.6 | +268.1 / 0 ps | +48.0 / 0 ps | +921.7 / 0 ps | +5.1 / 0 ps | 0, 0 | equivalent |
-| `bol_top` (`PARAMS_layout`, two lane blocks) | 578,550 | 658,718.9 | +251.3 / 0 ps | +38.1 / 0 ps | +610.1 / 0 ps | +8.8 / 0 ps | 0, 0 | equivalent, with an x of the reference as don't care |
+| `bol_lane_border` (MAX_QUBITS 512, MAX_GENS 256, NUM_ENGINES 2, HAS_BP 1, HAS_READOUT 1, HAS_SOFT 1, 154 RAM macros, 6 um macro halo), as `bol_lane_border__daa7b92e3ce66ccf` | 777,159 | 127,593.5 | +203.4 / 0 ps | +80.2 / 0 ps | +810.0 / 0 ps | +11.5 / 0 ps | 0, 0 | equivalent |
+| `bol_top` (`PARAMS_layout`, two lane blocks) | 572,988 | 689,217.4 | +215.9 / 0 ps | +27.0 / 0 ps | +501.1 / 0 ps | +5.0 / 0 ps | 0, 0 | equivalent, with an x of the reference as don't care |
 
-The lane synthesizes to 497,282 cells (99,658.0 um2, 86,465 registers,
-estimate +6 ps) and the top to 381,841 cells (55,178.1 um2, 90,096
-registers, estimate +1 ps). The lane's layout steps took 40 minutes in
-all, with a peak of 8.2 GB in a step, and the top's 30 minutes, with a
-peak of 7.7 GB.
+The lane synthesizes to 541,647 cells (104,916.5 um2, 90,769 registers,
+estimate +71 ps) and the top to 385,748 cells (55,860.6 um2, 91,852
+registers, estimate +2 ps), against 385,972 cells and 90,957 registers
+before the link registers were kept. The lane's layout steps took 14
+minutes on four threads, with a peak of 9.0 GB in a step, and the top's 13
+minutes on six, with a peak of 7.5 GB. The lane's repairs put in 127,394
+hold buffers after clock tree synthesis and 42,909 after global routing,
+the top's 89,968 and 63,040. The flow's final report lists pins past the
+maximum slew of their cell or view, which `make pnr-check` does not judge:
+10 in the lane, the worst 155 ps over, and 527 in the top, most at the lane
+blocks' input pins of the BP table bus and the round parameters, the worst
+760 ps over the lane view's 320 ps limit (see Known issues).
+
+The window release's lane and top, which `make pnr` laid out in 4,531 s
+on two threads, gave these rows.
+
+| Block | Cells | Area (um2) | Setup WNS/TNS, WC | Hold WNS/TNS, WC | Setup WNS/TNS, BC | Hold WNS/TNS, BC | DRC, unrouted nets | Equivalence |
+|---|---|---|---|---|---|---|---|---|
+| `bol_lane_border`, window RTL, as `bol_lane_border__5869d7163a3913a8` | 709,371 | 120,380.6 | +268.1 / 0 ps | +48.0 / 0 ps | +921.7 / 0 ps | +5.1 / 0 ps | 0, 0 | equivalent |
+| `bol_top`, window RTL | 578,550 | 658,718.9 | +251.3 / 0 ps | +38.1 / 0 ps | +610.1 / 0 ps | +8.8 / 0 ps | 0, 0 | equivalent, with an x of the reference as don't care |
 
 The lane repairs hold with a margin of 35 ps (`HOLD_SLACK_MARGIN` in
-`syn/layout/config.mk`). Its worst hold path at the fast corner runs from
+`syn/layout/config.mk`). On the window release its worst hold path at the fast corner ran from
 the input `round_syndrome[129]` to its register, at +5.1 ps. The repair
 after clock tree synthesis stopped at its buffer limit with 117,752 hold
 buffers, and the repair after global routing put in 42,021 more. With a
@@ -500,11 +527,12 @@ so it was not split into its units. The lane keeps the stricter default. That th
 pointers never pass the end rests on their wrap and on simulation (see
 Known issues), and `tools/README.rst` gives the checker's settings.
 
-| Check (two threads) | Result | Compare points | Time | Peak memory | Make target |
+| Check | Result | Compare points | Time | Peak memory | Make target |
 |---|---|---|---|---|---|
-| Routed lane | equivalent | 10,723: 1,635 outputs and 9,088 pins of the 154 RAM macros | 832 s, beside the top's layout | 10.9 GB | `make eq PNR_UNIT=bol_lane_border` |
-| Routed top | equivalent | 1,931: 121 outputs and 1,810 input pins of the two lane boxes | 249 s | 9.1 GB | `make eq PNR_UNIT=bol_top` |
-| Both, as one command, alone on the two cores | equivalent, both | as above | 761 s in all: lane 557 s, top 197 s | 11.1 GB (lane) | `make eq` |
+| Routed lane, soft release, two threads | equivalent | 10,723: 1,635 outputs and 9,088 pins of the 154 RAM macros | 498 s, beside the top's layout | 11.0 GB | `make eq PNR_UNIT=bol_lane_border` |
+| Routed top, soft release, three threads | equivalent | 2,303: 121 outputs and 2,182 input pins of the two lane boxes | 135 s | 9.6 GB | `make eq PNR_UNIT=bol_top` |
+| Routed lane, window release, two threads | equivalent | 10,723 | 832 s, beside the top's layout | 10.9 GB | `make eq PNR_UNIT=bol_lane_border` |
+| Routed top, window release, two threads | equivalent | 1,931: 121 outputs and 1,810 input pins of the two lane boxes | 249 s | 9.1 GB | `make eq PNR_UNIT=bol_top` |
 
 The rows of the border RTL before the window follow, with the history of
 that layout.
@@ -595,44 +623,52 @@ release 1.0, so no unit figures are given here.
 
 `make synth-cells` synthesizes the full build with its module borders kept,
 so that the cells can be counted by unit. Logic is still optimised across
-the borders. On the current RTL the run gave 2,625,517 cells, 0.9% fewer
+the borders. On commit 89091b5 the run gave 2,950,280 cells, 0.9% fewer
 than the flat run of `make synth`, and its estimate met the clock by
-118 ps, but its timing is not that of the flat build and is not used as a
+121 ps, but its timing is not that of the flat build and is not used as a
 figure of the design (its whole-netlist timing, which the target does not
-judge, lists 1,891 endpoints with negative slack that the flat run does
+judge, lists 168 endpoints with negative slack that the flat run does
 not). RAM wrappers and FIFOs are counted in the unit that holds them, the
 parts of a split unit are counted together, and each row covers every
 instance in both lanes.
 
 | Unit | Module | Instances | Cells | Flip-flops | RAM macros | Share |
 |---|---|---|---|---|---|---|
-| BP check processors | `bol_bp_proc*` | 64 | 614,802 | 143,818 | 0 | 23.4% |
-| Scoring engines | `bol_score_engine` | 8 | 439,280 | 32,056 | 0 | 16.7% |
-| Readout datapath | `bol_readout_lane` | 2 | 356,770 | 20,876 | 128 | 13.6% |
-| Selector | `bol_selector` | 2 | 263,870 | 37,288 | 0 | 10.1% |
-| Frame and syndrome tracker | `bol_tracker` | 2 | 263,460 | 13,750 | 0 | 10.0% |
-| BP posterior store | `bol_bp_store` | 2 | 250,056 | 61,186 | 0 | 9.5% |
-| Collector hash set | `bol_hash_set` | 2 | 96,900 | 9,774 | 0 | 3.7% |
-| BP table commit check | `bol_bp_check` | 2 | 56,102 | 8,080 | 0 | 2.1% |
-| Collector walk and dispatch | `bol_collector*` | 2 | 43,960 | 6,752 | 0 | 1.7% |
-| Table loader | `bol_table_loader*` | 1 | 39,251 | 9,989 | 0 | 1.5% |
-| BP control | `bol_bp` | 2 | 36,606 | 170 | 0 | 1.4% |
-| Lane glue | `bol_lane` | 2 | 30,662 | 98 | 0 | 1.2% |
-| Lane border | `bol_lane_border` | 2 | 24,792 | 9,862 | 0 | 0.9% |
-| Syndrome ingest | `bol_syn_ingest` | 1 | 18,885 | 8,682 | 0 | 0.7% |
-| Correction output | `bol_cor_output` | 1 | 17,469 | 4,867 | 0 | 0.7% |
-| Code tables | `bol_code_tables` | 2 | 15,238 | 8,914 | 192 | 0.6% |
-| Top-level glue | `bol_top` | 1 | 14,064 | 8 | 0 | 0.5% |
-| Lane link | `bol_lane_link` | 2 | 12,800 | 10,506 | 0 | 0.5% |
-| Readout control | `bol_readout` | 1 | 10,196 | 135 | 0 | 0.4% |
-| BP schedule and placement tables | `bol_bp_tables` | 2 | 9,514 | 5,022 | 144 | 0.4% |
-| BP seed | `bol_bp_seed` | 2 | 4,910 | 724 | 0 | 0.2% |
-| Commit | `bol_commit` | 2 | 2,732 | 768 | 0 | 0.1% |
-| Host registers | `bol_host_regs*` | 1 | 2,090 | 470 | 0 | 0.1% |
-| Termination control | `bol_term_ctrl` | 2 | 1,108 | 294 | 0 | 0.0% |
-| Total | | | 2,625,517 | 394,089 | 464 | 100% |
+| BP check processors | `bol_bp_proc*` | 64 | 856,194 | 145,866 | 0 | 29.0% |
+| Scoring engines | `bol_score_engine` | 8 | 439,392 | 32,056 | 0 | 14.9% |
+| Readout datapath | `bol_readout_lane` | 2 | 353,162 | 20,876 | 128 | 12.0% |
+| Frame and syndrome tracker | `bol_tracker` | 2 | 269,784 | 13,750 | 0 | 9.1% |
+| Selector | `bol_selector` | 2 | 261,304 | 37,288 | 0 | 8.9% |
+| BP posterior store | `bol_bp_store` | 2 | 249,160 | 61,186 | 0 | 8.4% |
+| Collector hash set | `bol_hash_set` | 2 | 96,934 | 9,790 | 0 | 3.3% |
+| Class store | `bol_class_store` | 2 | 67,510 | 24,728 | 0 | 2.3% |
+| BP table commit check | `bol_bp_check` | 2 | 56,074 | 8,080 | 0 | 1.9% |
+| Collector walk and dispatch | `bol_collector*` | 2 | 45,660 | 6,752 | 0 | 1.5% |
+| Table loader | `bol_table_loader*` | 1 | 40,092 | 9,989 | 0 | 1.4% |
+| Lane glue | `bol_lane` | 2 | 39,472 | 324 | 0 | 1.3% |
+| BP control | `bol_bp` | 2 | 37,346 | 172 | 0 | 1.3% |
+| Lane border | `bol_lane_border` | 2 | 25,234 | 10,234 | 0 | 0.9% |
+| Syndrome ingest | `bol_syn_ingest` | 1 | 19,702 | 9,012 | 0 | 0.7% |
+| Correction output | `bol_cor_output` | 1 | 18,012 | 4,867 | 0 | 0.6% |
+| Code tables | `bol_code_tables` | 2 | 15,372 | 8,914 | 192 | 0.5% |
+| Top-level glue | `bol_top` | 1 | 14,820 | 8 | 0 | 0.5% |
+| Lane link | `bol_lane_link` | 2 | 13,136 | 10,693 | 0 | 0.4% |
+| Readout control | `bol_readout` | 1 | 10,429 | 248 | 0 | 0.4% |
+| BP schedule and placement tables | `bol_bp_tables` | 2 | 9,528 | 5,022 | 144 | 0.3% |
+| BP seed | `bol_bp_seed` | 2 | 4,922 | 724 | 0 | 0.2% |
+| Host registers | `bol_host_regs*` | 1 | 3,237 | 701 | 0 | 0.1% |
+| Commit | `bol_commit` | 2 | 2,704 | 768 | 0 | 0.1% |
+| Termination control | `bol_term_ctrl` | 2 | 1,100 | 294 | 0 | 0.0% |
+| Total | | | 2,950,280 | 422,342 | 464 | 100% |
 
-BP takes about 37% of the build. Most flip-flops of its check processors
+Against the same run on the window release (2,625,517 cells), soft
+reliabilities add about 320,000 cells, near the plan's estimate of about
+300,000: 241,392 in the BP check processors (the class fetch, map and
+limit of `bol_bp_proc_limit`, 237,794 cells in its 64 instances), 67,510
+in the two class stores, 8,810 in the lane glue, and about 2,700 in the
+host registers, the ingest, the border and the link.
+
+BP takes about 41% of the build. Most flip-flops of its check processors
 are their 128 message RAMs of 32 by 22 bits (8 by 22 in the layout build), which the RAM wrapper keeps in
 flops because they are under its 4,096-bit limit.
 
@@ -645,26 +681,24 @@ each must fail with, so that `make test` counts them apart from new failures.
 | Item | Reason |
 |---|---|
 | Top's equivalence check takes an x of the reference as don't care | `make eq` proves the routed top with every x of its reference free to take any value, because with the checker's stricter default it ended with no answer after 40 minutes and a two-hour run was stopped unfinished. The x comes from reads of the output FIFOs (36 entries) and the readout toggle queues (12) past their last entry, so the check does not show that such a read never happens; the pointers' wrap and the bound assertions in simulation do. The routed lane is proved with the stricter default |
-| CI not measured whole on the soft tree | The two-core run of the soft tree (commit 7d8af7a, cores 0 and 1 beside a six-core CI run) took 137 s for lint and 2,179 s for `make test`, and the six-core run beside it took 143 s for formal and 329 s for `make mutants-ci`, so the whole two-core run is estimated at about 55 to 65 minutes, but no two-core or eight-core run reached its end on the final tree: the machine's disk filled during the last runs. The window release's two-core runs took 5,637 s and 5,780 s on a loaded machine |
 | Lane proof at `W = 2` bounded and outside CI | The lane proof by parts at `W = 2` passes 80 cycles for one round from reset with one hash set event (both commits and the selection after them) and 27 cycles with every input free, in `make formal-full` only (25 tasks passed, 2,424 s on three jobs). The tracker's count of checks with score +1 is proved without a bound on the tracker alone (`MAX_QUBITS` 8, `MAX_GENS` 4, `make formal`) |
 | Window streaming runs close to the round period | In `test_window_streaming` (layout build, `p = 0.1%` circuit-level noise, BP on) BP runs all 8 iterations in most rounds, so rounds under output stalls take about 630 cycles on average against the 533-cycle period and the probe rounds at the end of a shot start 130 to 230 cycles late. No round overruns, but BP's reserve cuts 46 to 57 rounds and the deadline stops a few, so the test compares the frame with the model's uncut decode only in shots with no cut; every beat is still compared with the model that follows the cuts. At `W = 1` the same noise gives the same BP load |
 | Window engine area | The -1 bits need sixteen more 1,024:1 gather multiplexers per engine, so the engine alone grew from 40,770 to 48,753 cells (+21% area) at full size (`make synth-units`) |
-| Full build misses the clock on the soft RTL (`make synth`) | The soft logic adds about 326,000 cells (2,975,156 against 2,649,066), and the whole-netlist timing of the full build now lists 2,185 endpoints with negative slack, worst -129.9 ps, on paths from the Z lane hash set's `lane_kept_reg` (fan-out 25, then nets of 23 to 124 loads) into the collector walk and the bucket rows, none of which the soft RTL touched. The X lane's identical paths pass. A second register for the stage pick, tried on a copy, moved the miss to 31 endpoints at -44.4 ps from `stage_first_reg` in the X lane. The BP pre-decoder with the class fetch meets the clock alone (+1 ps estimate, no failing endpoint). These are two attempts; the fix still to make is in the hash set's grant path (duplicated selects and stage registers placed by fan-out), and the window release's RTL met the clock with little margin (+2 ps estimate) before |
-| Soft closure not done | The soft RTL was not laid out (`make pnr`), checked for equivalence (`make eq`), simulated at gate level with soft frames (`make gate-sim`, `make gate-sim-four-state`), or given mutant rows on its lines, and `make synth-cells`, `make formal-full` and `make test-case4-full`, `make test-case3-full`, `make test-readout-196` and `make test-case1-check` were not rerun on it. The layout and gate-level figures in the release section are the window release's |
-| Soft cover points of the lane not in the coverage gate | Cover points for a soft framing error, a readout while SOFT = 1, a refused SOFT write and the class fetch (class 0 and class 15) are counted. A soft round decoded, a soft beat written while a soft round decodes, the copy from each buffer and a beat caught by the copy in flight are asserted in the class store checker but not yet written as cover points |
+| Full build misses the clock on the soft RTL (`make synth`) | Missed after two attempts, and listed here with its best figure. The soft logic adds about 320,000 cells, and the full build now sits so close to the period that each change moves the miss to another unit: the first soft run listed 2,185 endpoints at up to -129.9 ps from the Z lane hash set's `lane_kept_reg`; a copy of that flop for the stage pick (commit 89091b5, the best run) left 31 endpoints at up to -44.4 ps from the X lane hash set's `stage_first_reg` into the bucket rows; keeping the link registers apart for the layout (13840c8, the final RTL) leaves 68 endpoints at up to -72.6 ps from the ingest's `frame_readout_reg` into `z_part_reg`, none in the hash sets. The units alone meet the clock (BP with the class fetch +1 ps estimate, no failing endpoint), and the layout build, whose lanes are smaller, meets it routed. The fixes still to make are fan-out copies on the ingest's frame flags and the hash set's stage buckets |
 | Soft ordering proof bounded | The proof that every soft round's decode slot holds its own frame's classes holds for 30 cycles from reset (three frames and their takes at 32 checks per lane), in `make formal-full` only (283 s). k-induction failed its step at depth 12 and PDR did not close in 23 minutes. The harness replaces `bol_lane` by a stand-in that starts the class store's copy as the lane does |
 | Soft benefit thin at one target point and absent under circuit-level noise | At `W = 1`, `p = q = 0.3%` soft BP failed 83 shots against a limit of 91 (0.456 of hard), about one standard deviation inside the target; a second seed gave 0.472. Under circuit-level noise soft BP fails 0.95 to 1.03 times as many shots as hard BP, where the plan sets no target (`make model-soft`) |
 | HAS_SOFT without BP refused by elaboration only | A build with `HAS_SOFT = 1` and `HAS_BP = 0` fails elaboration through a missing module, which was seen with Verilator; CI does not run that failing configuration |
 | A buffered round starts 4 cycles after the lanes finish | The lanes' idle flags cross the border before the next start does, so a round waiting in the round buffer starts 4 cycles after both lanes are done, where it started in the same cycle before the borders (SPEC-RND-9). No target is affected: use case 2 streams at 533 cycles with no overrun, and use case 1 sends each round after the last status |
 | Unit layouts not taken on the current RTL | `make pnr-unit` was not run on the current RTL, and the figures of release 1.0 were taken out (see Layout, Unit by unit) |
-| Gate-level rounds of the 400-qubit code in two states only | The rounds tests of `make gate-sim` run on a compiled two-state model of the netlists, so an unknown value that reaches an output during a round cannot show there. The reset check and `make gate-sim-four-state`, the 13-qubit rounds, run in four states. Both passed on the current netlists. The four-state simulator ran the 13-qubit rounds at about 1.7 cycles per second, so the 400-qubit rounds (28,398 cycles with those at `W = 2`) would take about 4.6 hours in it and were not run |
+| Gate-level rounds of the 400-qubit code in two states only | The rounds tests of `make gate-sim` run on a compiled two-state model of the netlists, so an unknown value that reaches an output during a round cannot show there. The reset check and `make gate-sim-four-state`, the 13-qubit rounds, run in four states. Both passed on the current netlists. The four-state simulator ran the 13-qubit rounds at about 2.7 cycles per second, so the 400-qubit rounds (33,619 cycles with those at `W = 2` and the soft ones) would take about 3.4 hours in it and were not run |
 | Lane proof of SPEC-INV-2 and SPEC-INV-3 narrowed | The lane proof by parts holds the second commit and the rescore after it (80 cycles) only for one round from reset, with at most one fill or held-back lane of the hash set or one stretch of short output room, never both. With every input free it reaches 27 cycles, which hold the first selection but no commit. Either choice left free in every cycle made each step cost about twice the one before. The proof rests on the rules of the scoring engine and selector, which their own proofs show on the real units, is on one fixed code, and uses the hash-set stand-in, whose rules the unbounded hash set proof shows the real set keeps. |
 | Readout toggle queue proof rests on an assumption | The proof that the twelve-entry queue never overflows assumes that at most ten toggles reach it after the last cycle in which it showed room (six from the lane's handling of seeds and commits, four for the border's round trip), which is read from the lane and the border and is not proved on the lane. A bound assertion checks the queue in every test |
 | Output FIFO and toggle queue depths not powers of two | The output FIFOs hold 36 beats and the readout toggle queues 12, so their read pointers have unused values (up to 63 and 15). The pointers wrap at the last entry and reset to zero, so no read passes the end after reset, but the equivalence reference warns that such a read would give an unknown value, and a fault that corrupted a pointer would read past the array rather than wrap |
 | Full-size tests mostly outside CI | Use case 1 with BP, the BP iteration length, use case 4 on all 2,000 patterns, use case 3 on the 1,600-qubit code and the 196-operator readout run by `make test-bp-full`, `make test-case4-full`, `make test-case3-full` and `make test-readout-196`, so CI builds no full-size BP model. CI runs use case 3 with two shots on the 400-qubit code. |
 | Mutant M46 waived | The fault changes only the reset value of the readout walk row, which the idle state overwrites before any walk; it is equivalent by reasoning. An eqy proof was tried and did not finish, because induction does not settle the readout state machine once the row is left unmatched. A second eqy attempt at the readout bench's small build left the partitions that hold the state machine undecided, and its PDR engine reported counterexamples that were not traced |
 | `bol_top.v` and `bol_lane.v` past 600 lines | They stay whole (1,040 and 645 lines), because about 90 lines of each are logic and the rest are ports, declarations and instances; the top names every border signal of each lane's link and block |
-| Size | BP takes about 488,000 cells per lane and the readout decoder about 357,000 in all, mostly the 64-slot check decode of the walk into 1,024 checks per lane, so the full build is about 2.65 million cells against the plan's 0.9 million (see Cells by unit) |
+| Slew limits exceeded at the lane blocks' pins | The final report of the routed top lists 527 pins past their maximum slew, most at the lane blocks' inputs of the BP table bus (`ext_wr_data`) and the round parameters, the worst 1,080 ps against the lane view's 320 ps limit, and the lane lists 10 inside it (worst 155 ps over). Setup and hold are met with those slews, but the lane view's timing model is used past its range there. `make pnr-check` judges setup, hold, DRC and unrouted nets, not slew |
+| Size | BP takes about 610,000 cells per lane with soft reliabilities and the readout decoder about 353,000 in all, mostly the 64-slot check decode of the walk into 1,024 checks per lane, so the full build is about 2.98 million cells against the plan's 0.9 million (see Cells by unit) |
 | BP_PRIOR reset of 16 | It was chosen on the tuning seeds after a prior of 32 missed both BP targets there. A second seed set, apart from that choice, meets the use case 4 ratio at 16 as well, but no prior other than 16 and 32 was tried, so 16 is not shown to be the best value |
 | Schedules of codes that are not hypergraph products | The schedule compiler stops its search for them on a time limit, so their schedule length can depend on machine load |
 | Selector masks held in flops, not in a RAM | Up to four engine results write them in one cycle. This costs about 8 kbit of flops per lane at full size |
