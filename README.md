@@ -223,9 +223,11 @@ which are built with soft reliabilities.
 The soft release's final RTL is that of commit 13840c8, which keeps each
 lane link's registers towards its lane apart in synthesis (see Layout).
 These were run on it, or on 89091b5 where the row says so, each in a clean
-clone or a build folder of its own. The two commits differ only in those
-link registers, which no lane block, unit test or model holds, and in the
-hash set checker's hold of two checks until reset.
+clone or a build folder of its own. In the RTL the two commits differ only
+in those link registers, whose keep attribute only synthesis reads. Between
+them the testbench gained the soft cover points, the soft gate-level rounds
+and the streaming case's logged percentile, and the hash set checker holds
+two checks until reset.
 
 | Run | Result | Make target |
 |---|---|---|
