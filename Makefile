@@ -197,27 +197,31 @@ synth-units:
 
 # Layout of the whole layout build, then the check of its reports (outside
 # CI). One lane is laid out as a hard block, to its abstract and timing
-# models, and the top is laid out with two instances of it. A flow that
-# stops is reported by the check as a missing report.
+# models, and the top is laid out with two instances of it. Stop at the
+# first block whose synthesis or flow fails, so the top is never laid out
+# against an earlier lane block.
 PNR_BLOCKS := bol_lane_border bol_top
 
 pnr:
 	@$(MAKE) --no-print-directory tool-pnr-lane-name
 	@$(MAKE) --no-print-directory tool-pnr-synth tool-pnr-flow PNR_UNIT=bol_lane_border PNR_GOAL=generate_abstract \
-	  || echo "pnr: bol_lane_border stopped"
-	@$(MAKE) --no-print-directory tool-pnr-synth tool-pnr-flow PNR_UNIT=bol_top || echo "pnr: bol_top stopped"
+	  || { echo "pnr: bol_lane_border stopped"; exit 1; }
+	@$(MAKE) --no-print-directory tool-pnr-synth tool-pnr-flow PNR_UNIT=bol_top \
+	  || { echo "pnr: bol_top stopped"; exit 1; }
 	@$(MAKE) --no-print-directory pnr-check
 
 # PNR_UNIT on the command line narrows the unit runs, their check and their
 # equivalence to one unit
 UNIT_RUNS = $(if $(filter command line,$(origin PNR_UNIT)),$(PNR_UNIT),$(PNR_UNITS))
 
-# Layout of each unit in PNR_UNITS, then the check of their reports (outside CI)
+# Layout of each unit in PNR_UNITS, then the check of their reports (outside
+# CI). Every unit is tried, and a unit that stops fails the target.
 pnr-unit:
-	@for unit in $(UNIT_RUNS); do \
-	  $(MAKE) --no-print-directory tool-pnr-synth tool-pnr-flow PNR_UNIT=$$unit || echo "pnr: $$unit stopped"; \
-	done
-	@$(MAKE) --no-print-directory pnr-unit-check
+	@stopped=0; for unit in $(UNIT_RUNS); do \
+	  $(MAKE) --no-print-directory tool-pnr-synth tool-pnr-flow PNR_UNIT=$$unit \
+	    || { echo "pnr: $$unit stopped"; stopped=$$((stopped + 1)); }; \
+	done; \
+	$(MAKE) --no-print-directory pnr-unit-check && test $$stopped -eq 0
 
 # Layout figures of the whole block, or of the unit runs
 pnr-check:

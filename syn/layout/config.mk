@@ -130,9 +130,9 @@ endif
 # between, and at the fast corner the top's tree clocks them up to about
 # 45 ps before the lane's own input registers, so the round syndrome and
 # credit inputs missed hold at the top by up to 7.5 ps after routing. The
-# lane therefore takes its inputs' minimum delay as 50 ps before its
-# reference register's clock instead of 50 ps after, and repairs hold on
-# those paths inside the block.
+# lane therefore takes the minimum delay of every input, reset included,
+# as 50 ps before its reference register's clock instead of 50 ps after,
+# and repairs hold on those paths inside the block.
 ifeq ($(DESIGN_NAME),$(PNR_LANE_BLOCK))
 export PORT_MIN_INPUT_DELAY = -50
 endif

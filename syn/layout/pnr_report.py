@@ -13,15 +13,30 @@ class ReportError(Exception):
     pass
 
 
-def read(path):
+def read(path, netlist_time):
     if not path.is_file():
         raise ReportError(f"missing report {path}")
+    if path.stat().st_mtime < netlist_time:
+        raise ReportError(f"{path} is older than the netlist laid out")
     return path.read_text(encoding="utf-8", errors="replace")
 
 
-def corner_figures(path):
+def laid_out_netlist(folder, base):
+    # Confirm that the flow laid out the netlist synthesized last, and give
+    # its time, before which no report can belong to it.
+    synthesized = folder / "synth" / f"{folder.name}_net.v"
+    laid_out = folder / "results" / base / "1_2_yosys.v"
+    for path in (synthesized, laid_out):
+        if not path.is_file():
+            raise ReportError(f"missing netlist {path}")
+    if synthesized.read_bytes() != laid_out.read_bytes():
+        raise ReportError(f"{laid_out} is not the netlist synthesized last ({synthesized})")
+    return laid_out.stat().st_mtime
+
+
+def corner_figures(path, netlist_time):
     figures = {}
-    for line in read(path).splitlines():
+    for line in read(path, netlist_time).splitlines():
         slack = re.fullmatch(r"slack (\S+) (setup|hold) worst (\S+) total (\S+)", line.strip())
         count = re.fullmatch(r"(cells|area|unrouted) (\S+)", line.strip())
         if slack:
@@ -37,11 +52,11 @@ def corner_figures(path):
     return figures
 
 
-def drc_count(report_path, log_path):
+def drc_count(report_path, log_path, netlist_time):
     # Count the markers of the router's final report, and check them against
     # the count the router logged after its last pass.
-    markers = len(re.findall(r"^\s*violation type:", read(report_path), re.MULTILINE))
-    logged = re.findall(r"Number of violations = (\d+)\.", read(log_path))
+    markers = len(re.findall(r"^\s*violation type:", read(report_path, netlist_time), re.MULTILINE))
+    logged = re.findall(r"Number of violations = (\d+)\.", read(log_path, netlist_time))
     if not logged:
         raise ReportError(f"no violation count in {log_path}")
     if int(logged[-1]) != markers:
@@ -52,9 +67,10 @@ def drc_count(report_path, log_path):
 def check_unit(folder):
     unit = folder.name
     base = Path("asap7") / unit / "base"
-    figures = corner_figures(folder / "reports" / base / "6_corners.rpt")
+    netlist_time = laid_out_netlist(folder, base)
+    figures = corner_figures(folder / "reports" / base / "6_corners.rpt", netlist_time)
     drc = drc_count(folder / "reports" / base / "5_route_drc.rpt",
-                    folder / "logs" / base / "5_2_route.log")
+                    folder / "logs" / base / "5_2_route.log", netlist_time)
     misses = []
     print(f"{unit}: {int(figures['cells'])} cells, {figures['area']:.1f} um2, "
           f"{int(figures['unrouted'])} unrouted nets, {drc} DRC violations")

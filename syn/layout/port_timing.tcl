@@ -22,7 +22,7 @@ puts "port timing: port delays counted from the clock at $reference_pin"
 
 # Count the data port delays from that register
 # PORT_MIN_INPUT_DELAY, where the settings give one, replaces the 50 ps
-# minimum on the data inputs.
+# minimum on every input, reset included.
 set min_input_delay 50
 if { [info exists ::env(PORT_MIN_INPUT_DELAY)] && $::env(PORT_MIN_INPUT_DELAY) != "" } {
   set min_input_delay $::env(PORT_MIN_INPUT_DELAY)
@@ -39,10 +39,12 @@ foreach side {-max -min} value {500 50} {
 # Time the reset port
 # Placement has buffered the reset fan-out by now, so the clock tree and the
 # repairs that follow see a real reset tree rather than one net to every
-# flop.
+# flop. The reset takes the data inputs' minimum delay, because in the lane
+# block a border register drives it with no logic between, as it drives
+# the data inputs.
 set reset_ports [get_ports -quiet rst_n]
 if { [llength $reset_ports] > 0 } {
-  foreach side {-max -min} value {500 50} {
+  foreach side {-max -min} value [list 500 $min_input_delay] {
     set_input_delay $side $value -clock clk -reference_pin $reference_pin $reset_ports
   }
 }
