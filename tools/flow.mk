@@ -223,6 +223,10 @@ tool-pnr-synth:
 	  grep -q '^module $(PNR_DESIGN)\b' $(PNR_NETLIST) || { echo "pnr: $(PNR_UNIT) not renamed"; exit 1; }; \
 	  echo "pnr: $(PNR_UNIT) netlist renamed $(PNR_DESIGN)"; \
 	fi
+	@if [ -e $(PNR_RESULTS)/1_2_yosys.v ] && ! cmp -s $(PNR_NETLIST) $(PNR_RESULTS)/1_2_yosys.v; then \
+	  rm -rf $(PNR_DIR)/results $(PNR_DIR)/logs $(PNR_DIR)/reports $(PNR_DIR)/objects; \
+	  echo "pnr: layout of an earlier $(PNR_UNIT) netlist removed"; \
+	fi
 	@$(PYTHON) tools/synth_summary.py $(PNR_DIR)/synth/synth.log \
 	  || ! grep -q FLOW-042 $(PNR_DIR)/synth/synth.log
 
