@@ -121,9 +121,9 @@ and answered with OKAY. Byte strobes apply to every writable register.
 
 The port accepts the write address and write data in either order and
 answers with one write response per write. A read and a write can be in
-progress at the same time. When a read is accepted in the same cycle in
-which a write takes effect, the read returns the value from before the
-write.
+progress at the same time. A read accepted in the cycle in which BVALID is
+first asserted for a write, or later, returns the new value, and one
+accepted earlier returns the old value.
 
 ========  ===================  ======  ============  ===============================
 Address   Name                 Access  Reset         Fields
@@ -461,7 +461,7 @@ accepted in that cycle therefore latches the new table. The apply copies
 the shadow table as it stands in that cycle, so every shadow write answered
 before the CONTROL write is part of the copy, and a shadow write reaches no
 frame before the next apply. A read of LLR_TABLE0 to LLR_TABLE3 accepted in
-the cycle of the apply returns the old table, as for any register write.
+the cycle of the apply returns the new table, as for any register write.
 
 Both copies and LLR_APPLY work in every build, but a build without soft
 decodes every frame hard and uses neither.
