@@ -971,7 +971,9 @@ last selection found no candidate. The seed applies the same rule before
 each seeded qubit. When the
 correction port is not stalled, the Z status beat of a decoded round is
 therefore presented at most ``D`` cycles after the last syndrome beat, for
-any ``D >= G``.
+any ``D >= G``, if the round starts before ``D - G`` cycles have passed. A
+round that waits in its buffer past that point stops when it starts, and
+its status beats follow those of the round ahead of it.
 
 BP starts an iteration only if ``E + L + 11 <= D - R``, where ``E`` is the
 number of cycles since the round's last syndrome beat, ``L`` the lane's

@@ -582,8 +582,11 @@ collector work and no engine result in flight.
 syndrome beat. A lane starts a commit only while fewer than ``D - G`` cycles
 have passed, where ``D`` is DEADLINE and ``G`` the guard in FEATURES. A
 commit that has started completes, and a selection whose commit has not
-started is discarded. With an unstalled output, the round's last status beat
-is presented at most ``D`` cycles after its last syndrome beat.
+started is discarded. With an unstalled output, the last status beat of a
+round that starts before ``D - G`` cycles have passed is presented at most
+``D`` cycles after its last syndrome beat. A round that waits in its buffer
+past that point stops when it starts, and its status beats follow those of
+the round ahead of it.
 
 **SPEC-RND-6.** A round whose live syndrome is zero at its start is answered
 within 40 cycles of its last syndrome beat when the block is idle and the
