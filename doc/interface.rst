@@ -104,10 +104,10 @@ table burst or round, and clears CODE_VALID. The tables, the Pauli frame and
 the syndromes are not reset. They are cleared by the next code load, which
 software must perform before any round can be decoded.
 
-The lanes leave reset two cycles after ``rst_n`` rises and the shared units
-three cycles after. Every ready and valid output stays low until then, so
-from the fourth cycle after ``rst_n`` rises every port may accept a
-transfer. A transfer offered earlier is accepted once its ready rises, and
+Counting the first cycle in which ``rst_n`` is high as cycle 1, the lanes
+leave reset in cycle 3 and the shared units in cycle 4. Every ready and
+valid output stays low until then, so every port may accept a transfer from
+cycle 4. A transfer offered earlier is accepted once its ready rises, and
 handled normally. A reset of one cycle is enough.
 
 Registers

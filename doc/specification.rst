@@ -654,22 +654,23 @@ Reset
 
 **SPEC-RST-1.** The block has one clock domain, so reset always applies to
 all of it. No port accepts a transfer while reset is asserted or in the
-three cycles after it is released, and every valid output is low then.
+first three cycles in which ``rst_n`` is high, and every valid output is low
+then.
 
 **SPEC-RST-2.** Reset returns control state and registers to their reset
 values, drops every transfer and round in flight, and clears CODE_VALID.
 Tables, frame and syndromes keep whatever they held and are cleared by the
 next load.
 
-**SPEC-RST-3.** From the fourth cycle after reset is released, every port
+**SPEC-RST-3.** From the fourth cycle in which ``rst_n`` is high, every port
 may accept a transfer, which is then handled normally. A transfer offered
 earlier waits for its ready.
 
 **SPEC-RST-4.** Reset reaches each block through a register of that block.
-The lanes leave reset two cycles after ``rst_n`` rises and the shared units
-three cycles after, so every flag that crosses a lane border holds its reset
-value (a lane busy, no request, no room) when the shared units start. A
-reset of one cycle resets the whole block.
+The lanes leave reset in the third cycle in which ``rst_n`` is high and the
+shared units in the fourth, so every flag that crosses a lane border holds
+its reset value (a lane busy, no request, no room) when the shared units
+start. A reset of one cycle resets the whole block.
 
 Final readout
 -------------

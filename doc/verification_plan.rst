@@ -50,9 +50,9 @@ output FIFO as credits (SPEC-RND-9, SPEC-OUT-4, SPEC-RST-4). The top holds
 a ``bol_lane_link`` for each lane with the registers of the shared side. The
 shared units mask the lanes' flags for ``BOL_BORDER_SETTLE`` (4) cycles
 after a round start, a clear or a check, until the lanes' answer has come
-back. The lanes leave reset two cycles after ``rst_n`` rises and the shared
-units three cycles after it. The testbench's lane probes therefore reach
-each lane as ``u_x_lane.u_lane`` and ``u_z_lane.u_lane``.
+back. The lanes leave reset in the third cycle in which ``rst_n`` is high
+and the shared units in the fourth. The testbench's lane probes therefore
+reach each lane as ``u_x_lane.u_lane`` and ``u_z_lane.u_lane``.
 
 The tests of one module run in one simulation, one after another. A load of
 the 400-qubit code with its BP tables takes about 21,000 cycles, so a test
@@ -1363,9 +1363,10 @@ Reset (``test_reset``)
 
 Every input valid is held low during reset, as the AXI protocols ask of a
 master and the bound checkers require, so the reset tests check through the
-ready outputs that no port accepts a transfer in reset. The three cycles
-after reset, in which the ports stay closed as well (SPEC-RST-1), are
-checked by the reset tests of ``test_border`` (see Lane borders).
+ready outputs that no port accepts a transfer in reset. The first three
+cycles in which ``rst_n`` is high, in which the ports stay closed as well
+(SPEC-RST-1), are checked by the reset tests of ``test_border`` (see Lane
+borders).
 
 Lane borders (``test_border``)
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -1494,8 +1495,8 @@ The tests measured these figures:
    * - Figure
      - Measured
    * - Ready outputs after ``rst_n`` rises
-     - Every one rises after 4 cycles, and ``s_axi_wready`` after 5,
-       behind its address.
+     - Every one is first high in the fourth cycle in which ``rst_n`` is
+       high, and ``s_axi_wready`` in the fifth, behind its address.
    * - Cut point of a commit
      - Its start plus 25 cycles (``G - 1``)
    * - Zero syndrome on an idle block
@@ -3313,9 +3314,11 @@ properties are ``checker.property``.
        ``test_collector::test_reset_mid_epoch``,
        ``test_border::test_reset_ports_closed``,
        ``test_reset_mid_traffic_credits`` and ``test_reset_pulse_mid_round``
-       (every ready and valid output low in reset and in the 3 cycles after)
+       (every ready and valid output low in reset and in the first 3 cycles
+       with ``rst_n`` high)
      - The bound checkers check the ports only while ``rst_n`` is low. The
-       3 cycles after it are checked by the three ``test_border`` tests.
+       first 3 cycles with ``rst_n`` high are checked by the three
+       ``test_border`` tests.
    * - SPEC-RST-2
      - ``test_reset::test_reset_alone``, the four
        ``test_reset::test_reset_during_*`` tests,
@@ -3352,8 +3355,8 @@ properties are ``checker.property``.
        ``test_reset_pulse_mid_round`` (a reset of one cycle in mid-round),
        each followed by a reload with every lane's room restored
      - The order in which the blocks leave reset is seen only at the
-       ports, where every ready output rises 4 cycles after ``rst_n``
-       (``s_axi_wready`` 5).
+       ports, where every ready output is first high in the fourth cycle in
+       which ``rst_n`` is high (``s_axi_wready`` in the fifth).
    * - SPEC-CODE-6
      - loader ``test_loader::test_adjacency_order``
      - ADJ_ORDER is reported with its table and entry, and the entry is not
@@ -5060,12 +5063,13 @@ gives the flops a random start, so it decided nothing.
 M63 to M67 change the reset value of five registers of ``bol_lane_link.v``.
 They are the table check's violation flag from the lane (M63), and to the
 lane the table write strobe (M64), the check count (M65), the table check
-start (M66) and the generator count (M67). The lane leaves reset two cycles
-after ``rst_n`` rises and the link's registers three cycles after, so the
-lane sees the link's reset values in its first cycle out of reset, and the
-shared units see the link's reset value of M63 in theirs. No port shows
-these values in any test, because the lane is idle in that cycle and the
-loader takes the violation flag only with the check's done strobe.
+start (M66) and the generator count (M67). The lane leaves reset in the
+third cycle in which ``rst_n`` is high and the link's registers in the
+fourth, so the lane sees the link's reset values in its first cycle out of
+reset, and the shared units see the link's reset value of M63 in theirs.
+No port shows these values in any test, because the lane is idle in that
+cycle and the loader takes the violation flag only with the check's done
+strobe.
 
 The border's rule is that the receiving side only ever sees the sending
 side's value of the cycle before (R24), so ``bol_lane_link_chk`` now

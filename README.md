@@ -127,9 +127,9 @@ block can be laid out with each lane as a hard block:
   the lane sends it, so every round is 4 cycles longer, and the deadline
   counter and the guard count these cycles (SPEC-RND-9). The FIFOs hold 36
   beats, 4 more than before, for the credits on their way back. The blocks
-  leave reset in a fixed order, the lanes two cycles after `rst_n` rises and
-  the shared units three, so no port takes a transfer before the fourth
-  cycle after reset.
+  leave reset in a fixed order, the lanes in the third cycle in which
+  `rst_n` is high and the shared units in the fourth, so no port takes a
+  transfer before that fourth cycle.
 - The readout decoder applies the frame in the cycle after the take and
   waits for its walk's rows across the border, so the lanes start the decode
   `ceil(n/8) + 11` cycles after the take, and its toggle queue holds 12
