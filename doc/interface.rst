@@ -1039,6 +1039,10 @@ Case                                        Outcome
 AXI4-Lite write and table burst at once     Independent. A LOAD_COMMIT during
                                             a burst ends load mode, and the
                                             burst's later beats get SLVERR.
+                                            A beat accepted in or before the
+                                            cycle in which BVALID is first
+                                            asserted for the LOAD_COMMIT write
+                                            is part of the load.
 Register write against a round's snapshot   The round uses the values latched
                                             at its first beat.
 LOAD_REQUEST against rounds in flight       Rounds whose first beat was
