@@ -987,6 +987,10 @@ ZERO. When the block is idle and the correction port is not stalled, the Z
 status beat of such a round is presented within 40 cycles of the round's
 last syndrome beat.
 
+No round starts in the four cycles after a frame clear (FRAME_CLEAR, a
+load's clear or the clear at the end of a readout). A round that could
+start earlier waits, and its cycles used include the wait.
+
 Final readout
 -------------
 

@@ -475,7 +475,7 @@ newer layer (SPEC-WIN-6), whose classes are the round's own.
 **SPEC-SOFT-4.** In a round whose soft flag is clear, BP is exactly
 SPEC-BP-1 to SPEC-BP-8, with no limit. A soft round under a table of 127
 in every entry gives the same beats, and the same cycles used in its status
-beats, as the same round sent hard.
+beats, as the same round sent hard, when neither round waits for a clear.
 
 **SPEC-SOFT-5.** The classes that BP reads in a soft round are exactly the
 classes of that round's own frame, however soon after the frame's last beat
@@ -494,9 +494,9 @@ frame latches entries of two different applies. Reset sets every entry of
 both tables to 127, and a code load changes neither table nor SOFT.
 
 **SPEC-SOFT-7.** A soft round takes no cycle more than the same round sent
-hard. The write-back delay of SPEC-BP-3 stays 8 beats, an iteration still
-takes ``L + 11`` cycles (60 on the 1,600-qubit code), and no epoch is
-longer. The deadline and the cycles used count from the frame's last beat,
+hard, when neither round waits for a clear. The write-back delay of
+SPEC-BP-3 stays 8 beats, an iteration still takes ``L + 11`` cycles (60 on
+the 1,600-qubit code), and no epoch is longer. The deadline and the cycles used count from the frame's last beat,
 which in a soft frame is the last beat of its soft section.
 
 **SPEC-SOFT-8.** ``HAS_SOFT`` = 1 needs ``HAS_BP`` = 1. In a build with
@@ -741,9 +741,9 @@ The parity beats are sent only after both lanes have pushed their status
 beats, their toggle queues are empty and the last mask row has reached
 ``P``. The frame and frame syndrome of both lanes are cleared in the cycle
 after the last parity beat is handed to the output, ERRORS bit 7
-(READOUT_DONE) is set, and the next round can start in the cycle after
-that. With ``k = 0`` there is no parity beat, and the clear follows the
-lanes' status beats.
+(READOUT_DONE) is set, and the next round can start in the fifth cycle
+after the clear. With ``k = 0`` there is no parity beat, and the clear
+follows the lanes' status beats.
 
 Latency and the gap after a readout
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
