@@ -205,10 +205,10 @@ Architecture review
        SPEC-INV-1.
      - Moderate
      - The clear is ordered after every round whose first beat was accepted
-       before the write. It is applied between rounds, to the frame and the
-       frame syndrome of both lanes in one cycle, and FRAME_CLEAR_BUSY is
-       set until then (SPEC-RND-8, and section "Clearing the frame" of the
-       interface document).
+       before the write's first BVALID cycle. It is applied between rounds,
+       to the frame and the frame syndrome of both lanes in one cycle, and
+       FRAME_CLEAR_BUSY is set until then (SPEC-RND-8, and section
+       "Clearing the frame" of the interface document).
      - ``test_corners::test_frame_clear_in_flight`` requires both rounds in
        flight to match the model on the old frame, FRAME_CLEAR_BUSY to read
        high right after the command while they run and low at the end, and

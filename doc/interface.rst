@@ -1113,7 +1113,8 @@ FRAME_CLEAR sets FRAME_CLEAR_BUSY and holds off new frames like a load
 request. When no frame is partly received, both buffers are empty and both
 lanes are idle, the Pauli frame and the frame syndrome of both lanes are
 zeroed in one cycle, FRAME_CLEAR_BUSY falls and frames are accepted again.
-Rounds accepted before the command therefore see the old frame, and rounds
-after it the cleared frame. A final readout clears the frame in the same
-way when it ends (section "Final readout"). Every frame clear also applies
-the pending ``W`` (section "WINDOW").
+A round whose first beat is accepted before the cycle in which BVALID is
+first asserted for the FRAME_CLEAR write therefore sees the old frame, and
+one accepted in that cycle or later the cleared frame. A final readout
+clears the frame in the same way when it ends (section "Final readout").
+Every frame clear also applies the pending ``W`` (section "WINDOW").

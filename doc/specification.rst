@@ -598,6 +598,8 @@ the next except the frame.
 
 **SPEC-RND-8.** FRAME_CLEAR takes effect between rounds: after every round
 whose first beat was accepted before the command and before any later one.
+A frame whose first beat is accepted in the cycle in which BVALID is first
+asserted for the FRAME_CLEAR write, or later, comes after the clear.
 
 **SPEC-RND-9.** Each lane is a block of its own, and every signal between a
 lane and the shared units passes one register on each side of its border.
