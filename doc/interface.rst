@@ -1068,14 +1068,17 @@ readout                                     has sent its parity beats and
 Round against a readout ahead of it         The round waits in its buffer
                                             until the readout has cleared the
                                             frame. Its deadline keeps running.
-WINDOW write against a frame clear          The clear applies the value
-                                            pending before its cycle. A write
-                                            that takes effect in the cycle of
-                                            the clear stays pending until the
-                                            next clear. A WINDOW write
-                                            answered before FRAME_CLEAR is
-                                            written is always applied by that
-                                            clear.
+WINDOW write against a frame clear          A clear applies the value
+                                            pending in the cycle in which
+                                            FRAME_CLEAR_BUSY (for a load,
+                                            LOAD_PENDING) falls, so a write
+                                            whose BVALID is first asserted in
+                                            that cycle or earlier is applied,
+                                            and a later one stays pending
+                                            until the next clear. A WINDOW
+                                            write answered before FRAME_CLEAR
+                                            is written is always applied by
+                                            that clear.
 LLR_APPLY against a frame's first beat      A first beat accepted in the cycle
                                             in which BVALID is first asserted
                                             for the apply, or later, latches
