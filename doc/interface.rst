@@ -626,8 +626,9 @@ sub << 16 | entry << 3``. A word is written as it arrives and needs no
 assembly, so it is never "unwritten": an entry that was not written reads
 as zero, which is an empty placement slot, an idle schedule beat or a qubit
 in no logical operator. The load clear zeroes every sub-table. A word of
-the extended table between two words of another table's entry breaks that
-entry like any other word (WORD_ORDER).
+the extended table between two words of another table's entry is written
+and discards that entry, so the entry's next word is out of order and
+WORD_ORDER is recorded for that entry.
 
 ===  ===============  ==============================  ===============================
 Sub  Content          Entries                         SLVERR
