@@ -117,7 +117,8 @@ The AXI4-Lite port is 32 bits wide with byte addresses. Reads of addresses
 that are not in the table below, including addresses that are not 4-byte
 aligned, return zero with SLVERR. Writes to them are
 ignored and answered with SLVERR. Writes to read-only registers are ignored
-and answered with OKAY. Byte strobes apply to every writable register.
+and answered with OKAY. Byte strobes apply to every writable register. Bits
+outside a register's fields read as 0 and are ignored on write.
 
 The port accepts the write address and write data in either order and
 answers with one write response per write. A read and a write can be in
