@@ -104,10 +104,10 @@ table burst or round, and clears CODE_VALID. The tables, the Pauli frame and
 the syndromes are not reset. They are cleared by the next code load, which
 software must perform before any round can be decoded.
 
-The lanes leave reset two cycles after ``rst_n`` rises and the shared units
-three cycles after. Every ready and valid output stays low until then, so
-from the fourth cycle after ``rst_n`` rises every port may accept a
-transfer. A transfer offered earlier is accepted once its ready rises, and
+Counting the first cycle in which ``rst_n`` is high as cycle 1, the lanes
+leave reset in cycle 3 and the shared units in cycle 4. Every ready and
+valid output stays low until then, so every port may accept a transfer from
+cycle 4. A transfer offered earlier is accepted once its ready rises, and
 handled normally. A reset of one cycle is enough.
 
 Registers
@@ -117,13 +117,14 @@ The AXI4-Lite port is 32 bits wide with byte addresses. Reads of addresses
 that are not in the table below, including addresses that are not 4-byte
 aligned, return zero with SLVERR. Writes to them are
 ignored and answered with SLVERR. Writes to read-only registers are ignored
-and answered with OKAY. Byte strobes apply to every writable register.
+and answered with OKAY. Byte strobes apply to every writable register. Bits
+outside a register's fields read as 0 and are ignored on write.
 
 The port accepts the write address and write data in either order and
 answers with one write response per write. A read and a write can be in
-progress at the same time. When a read is accepted in the same cycle in
-which a write takes effect, the read returns the value from before the
-write.
+progress at the same time. A read accepted in the cycle in which BVALID is
+first asserted for a write, or later, returns the new value, and one
+accepted earlier returns the old value.
 
 ========  ===================  ======  ============  ===============================
 Address   Name                 Access  Reset         Fields
@@ -461,7 +462,7 @@ accepted in that cycle therefore latches the new table. The apply copies
 the shadow table as it stands in that cycle, so every shadow write answered
 before the CONTROL write is part of the copy, and a shadow write reaches no
 frame before the next apply. A read of LLR_TABLE0 to LLR_TABLE3 accepted in
-the cycle of the apply returns the old table, as for any register write.
+the cycle of the apply returns the new table, as for any register write.
 
 Both copies and LLR_APPLY work in every build, but a build without soft
 decodes every frame hard and uses neither.
@@ -626,8 +627,9 @@ sub << 16 | entry << 3``. A word is written as it arrives and needs no
 assembly, so it is never "unwritten": an entry that was not written reads
 as zero, which is an empty placement slot, an idle schedule beat or a qubit
 in no logical operator. The load clear zeroes every sub-table. A word of
-the extended table between two words of another table's entry breaks that
-entry like any other word (WORD_ORDER).
+the extended table between two words of another table's entry is written
+and discards that entry, so the entry's next word is out of order and
+WORD_ORDER is recorded for that entry.
 
 ===  ===============  ==============================  ===============================
 Sub  Content          Entries                         SLVERR
@@ -971,7 +973,9 @@ last selection found no candidate. The seed applies the same rule before
 each seeded qubit. When the
 correction port is not stalled, the Z status beat of a decoded round is
 therefore presented at most ``D`` cycles after the last syndrome beat, for
-any ``D >= G``.
+any ``D >= G``, if the round starts before ``D - G`` cycles have passed. A
+round that waits in its buffer past that point stops when it starts, and
+its status beats follow those of the round ahead of it.
 
 BP starts an iteration only if ``E + L + 11 <= D - R``, where ``E`` is the
 number of cycles since the round's last syndrome beat, ``L`` the lane's
@@ -984,6 +988,10 @@ A round whose live syndrome is zero at its start is answered with stop code
 ZERO. When the block is idle and the correction port is not stalled, the Z
 status beat of such a round is presented within 40 cycles of the round's
 last syndrome beat.
+
+No round starts in the four cycles after a frame clear (FRAME_CLEAR, a
+load's clear or the clear at the end of a readout). A round that could
+start earlier waits, and its cycles used include the wait.
 
 Final readout
 -------------
@@ -1037,6 +1045,10 @@ Case                                        Outcome
 AXI4-Lite write and table burst at once     Independent. A LOAD_COMMIT during
                                             a burst ends load mode, and the
                                             burst's later beats get SLVERR.
+                                            A beat accepted in or before the
+                                            cycle in which BVALID is first
+                                            asserted for the LOAD_COMMIT write
+                                            is part of the load.
 Register write against a round's snapshot   The round uses the values latched
                                             at its first beat.
 LOAD_REQUEST against rounds in flight       Rounds whose first beat was
@@ -1058,14 +1070,17 @@ readout                                     has sent its parity beats and
 Round against a readout ahead of it         The round waits in its buffer
                                             until the readout has cleared the
                                             frame. Its deadline keeps running.
-WINDOW write against a frame clear          The clear applies the value
-                                            pending before its cycle. A write
-                                            that takes effect in the cycle of
-                                            the clear stays pending until the
-                                            next clear. A WINDOW write
-                                            answered before FRAME_CLEAR is
-                                            written is always applied by that
-                                            clear.
+WINDOW write against a frame clear          A clear applies the value
+                                            pending in the cycle in which
+                                            FRAME_CLEAR_BUSY (for a load,
+                                            LOAD_PENDING) falls, so a write
+                                            whose BVALID is first asserted in
+                                            that cycle or earlier is applied,
+                                            and a later one stays pending
+                                            until the next clear. A WINDOW
+                                            write answered before FRAME_CLEAR
+                                            is written is always applied by
+                                            that clear.
 LLR_APPLY against a frame's first beat      A first beat accepted in the cycle
                                             in which BVALID is first asserted
                                             for the apply, or later, latches
@@ -1103,7 +1118,8 @@ FRAME_CLEAR sets FRAME_CLEAR_BUSY and holds off new frames like a load
 request. When no frame is partly received, both buffers are empty and both
 lanes are idle, the Pauli frame and the frame syndrome of both lanes are
 zeroed in one cycle, FRAME_CLEAR_BUSY falls and frames are accepted again.
-Rounds accepted before the command therefore see the old frame, and rounds
-after it the cleared frame. A final readout clears the frame in the same
-way when it ends (section "Final readout"). Every frame clear also applies
-the pending ``W`` (section "WINDOW").
+A round whose first beat is accepted before the cycle in which BVALID is
+first asserted for the FRAME_CLEAR write therefore sees the old frame, and
+one accepted in that cycle or later the cleared frame. A final readout
+clears the frame in the same way when it ends (section "Final readout").
+Every frame clear also applies the pending ``W`` (section "WINDOW").

@@ -475,7 +475,7 @@ newer layer (SPEC-WIN-6), whose classes are the round's own.
 **SPEC-SOFT-4.** In a round whose soft flag is clear, BP is exactly
 SPEC-BP-1 to SPEC-BP-8, with no limit. A soft round under a table of 127
 in every entry gives the same beats, and the same cycles used in its status
-beats, as the same round sent hard.
+beats, as the same round sent hard, when neither round waits for a clear.
 
 **SPEC-SOFT-5.** The classes that BP reads in a soft round are exactly the
 classes of that round's own frame, however soon after the frame's last beat
@@ -494,9 +494,9 @@ frame latches entries of two different applies. Reset sets every entry of
 both tables to 127, and a code load changes neither table nor SOFT.
 
 **SPEC-SOFT-7.** A soft round takes no cycle more than the same round sent
-hard. The write-back delay of SPEC-BP-3 stays 8 beats, an iteration still
-takes ``L + 11`` cycles (60 on the 1,600-qubit code), and no epoch is
-longer. The deadline and the cycles used count from the frame's last beat,
+hard, when neither round waits for a clear. The write-back delay of
+SPEC-BP-3 stays 8 beats, an iteration still takes ``L + 11`` cycles (60 on
+the 1,600-qubit code), and no epoch is longer. The deadline and the cycles used count from the frame's last beat,
 which in a soft frame is the last beat of its soft section.
 
 **SPEC-SOFT-8.** ``HAS_SOFT`` = 1 needs ``HAS_BP`` = 1. In a build with
@@ -582,8 +582,11 @@ collector work and no engine result in flight.
 syndrome beat. A lane starts a commit only while fewer than ``D - G`` cycles
 have passed, where ``D`` is DEADLINE and ``G`` the guard in FEATURES. A
 commit that has started completes, and a selection whose commit has not
-started is discarded. With an unstalled output, the round's last status beat
-is presented at most ``D`` cycles after its last syndrome beat.
+started is discarded. With an unstalled output, the last status beat of a
+round that starts before ``D - G`` cycles have passed is presented at most
+``D`` cycles after its last syndrome beat. A round that waits in its buffer
+past that point stops when it starts, and its status beats follow those of
+the round ahead of it.
 
 **SPEC-RND-6.** A round whose live syndrome is zero at its start is answered
 within 40 cycles of its last syndrome beat when the block is idle and the
@@ -595,6 +598,8 @@ the next except the frame.
 
 **SPEC-RND-8.** FRAME_CLEAR takes effect between rounds: after every round
 whose first beat was accepted before the command and before any later one.
+A frame whose first beat is accepted in the cycle in which BVALID is first
+asserted for the FRAME_CLEAR write, or later, comes after the clear.
 
 **SPEC-RND-9.** Each lane is a block of its own, and every signal between a
 lane and the shared units passes one register on each side of its border.
@@ -651,22 +656,23 @@ Reset
 
 **SPEC-RST-1.** The block has one clock domain, so reset always applies to
 all of it. No port accepts a transfer while reset is asserted or in the
-three cycles after it is released, and every valid output is low then.
+first three cycles in which ``rst_n`` is high, and every valid output is low
+then.
 
 **SPEC-RST-2.** Reset returns control state and registers to their reset
 values, drops every transfer and round in flight, and clears CODE_VALID.
 Tables, frame and syndromes keep whatever they held and are cleared by the
 next load.
 
-**SPEC-RST-3.** From the fourth cycle after reset is released, every port
+**SPEC-RST-3.** From the fourth cycle in which ``rst_n`` is high, every port
 may accept a transfer, which is then handled normally. A transfer offered
 earlier waits for its ready.
 
 **SPEC-RST-4.** Reset reaches each block through a register of that block.
-The lanes leave reset two cycles after ``rst_n`` rises and the shared units
-three cycles after, so every flag that crosses a lane border holds its reset
-value (a lane busy, no request, no room) when the shared units start. A
-reset of one cycle resets the whole block.
+The lanes leave reset in the third cycle in which ``rst_n`` is high and the
+shared units in the fourth, so every flag that crosses a lane border holds
+its reset value (a lane busy, no request, no room) when the shared units
+start. A reset of one cycle resets the whole block.
 
 Final readout
 -------------
@@ -737,9 +743,9 @@ The parity beats are sent only after both lanes have pushed their status
 beats, their toggle queues are empty and the last mask row has reached
 ``P``. The frame and frame syndrome of both lanes are cleared in the cycle
 after the last parity beat is handed to the output, ERRORS bit 7
-(READOUT_DONE) is set, and the next round can start in the cycle after
-that. With ``k = 0`` there is no parity beat, and the clear follows the
-lanes' status beats.
+(READOUT_DONE) is set, and the next round can start in the fifth cycle
+after the clear. With ``k = 0`` there is no parity beat, and the clear
+follows the lanes' status beats.
 
 Latency and the gap after a readout
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
