@@ -496,8 +496,9 @@ both tables to 127, and a code load changes neither table nor SOFT.
 **SPEC-SOFT-7.** A soft round takes no cycle more than the same round sent
 hard, when neither round waits for a clear. The write-back delay of
 SPEC-BP-3 stays 8 beats, an iteration still takes ``L + 11`` cycles (60 on
-the 1,600-qubit code), and no epoch is longer. The deadline and the cycles used count from the frame's last beat,
-which in a soft frame is the last beat of its soft section.
+the 1,600-qubit code), and no epoch is longer. The deadline and the cycles
+used count from the frame's last beat, which in a soft frame is the last
+beat of its soft section.
 
 **SPEC-SOFT-8.** ``HAS_SOFT`` = 1 needs ``HAS_BP`` = 1. In a build with
 ``HAS_SOFT`` = 0, FEATURES bit 3 is clear, a write of 1 to SOFT is answered
