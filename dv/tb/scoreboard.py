@@ -123,6 +123,9 @@ class RoundResult:
     parity: list = field(default_factory=lambda: [[], []])
     end_presented: int = None
     end_latency: int = None
+    uncut_equal: bool = None
+    uncut_difference: str = None
+    bp_caps: list = None
 
 
 class ScoreboardError(AssertionError):
@@ -353,7 +356,7 @@ class Scoreboard:
         self.model.apply(prediction, flips=tuple(flips), seeded=tuple(seeded))
         self.settle_window_writes(None, beats)
         if self.shadow is not None:
-            self.advance_shadow(frame)
+            self.advance_shadow(frame, result)
 
     def replay_reserve_cuts(self, result, prediction, idle_before):
         # Fewer BP iterations than the model runs is a reserve cut. Check
@@ -385,6 +388,7 @@ class Scoreboard:
             caps[lane] = reported
         if caps == [None, None]:
             return prediction
+        result.bp_caps = caps
         return self.model.predict(result.frame.beats, result.frame.tuser, result.frame.parameters, bp_caps=caps)
 
     def check_lane(self, result, prediction, lane):
@@ -553,15 +557,44 @@ class Scoreboard:
         self.model.apply(prediction, flips=(0, 0))
         self.settle_window_writes(None, beats)
         if self.shadow is not None:
-            self.advance_shadow(result.frame)
+            self.advance_shadow(result.frame, result)
 
-    def advance_shadow(self, frame):
+    def advance_shadow(self, frame, result):
         prediction = self.shadow.predict(frame.beats, frame.tuser, frame.parameters)
+        result.uncut_difference = self.uncut_difference(result, prediction)
+        result.uncut_equal = result.uncut_difference is None
         flips = []
         for lane in (0, 1):
             plan = prediction.lanes[lane].plan if prediction.kind == "decode" else None
             flips.append(len(plan.commits) if plan is not None else 0)
         self.shadow.apply(prediction, flips=tuple(flips))
+
+    def uncut_difference(self, result, prediction):
+        # The first field or beat of the round that differs from the
+        # shadow's decode, whose BP no reserve cuts and whose SSF no deadline
+        # cuts, or None
+        if result.errors:
+            return "scoreboard error"
+        if None in result.status:
+            return "status beat missing"
+        if result.kind != prediction.kind:
+            return f"{result.kind} round, uncut {prediction.kind}"
+        for lane in (0, 1):
+            name = LANE_NAMES[lane]
+            expected = prediction.lanes[lane]
+            fields = expected.status_fields()
+            status = result.status[lane]
+            seen = (status.round_number, status.flips, status.bp_iterations, status.seeded, status.stop)
+            wanted = (fields["round"] & 0xFFFF, fields["flips"], fields["bp_iterations"], fields["seeded"],
+                      fields["stop"])
+            if seen != wanted:
+                return (f"{name} {status.describe()}, uncut {stop_name(fields['stop'])} flips {fields['flips']}"
+                        f" seeded {fields['seeded']} bp {fields['bp_iterations']}")
+            if result.lane_beats[lane] != [int(value) for value in expected.correction_beats()]:
+                return f"{name} correction beats differ from the uncut decode's"
+            if prediction.readout and result.parity[lane] != [int(value) for value in prediction.parity_beats(lane)]:
+                return f"{name} parity beats differ from the uncut decode's"
+        return None
 
     # End of test
 

@@ -13,6 +13,7 @@ from driver import BP_BEATS_ADDRESS
 from env import Testbench, code_table_writes, table_load
 from model import bp, bp_schedule, codes, errors
 from scoreboard import STOP_BP_FAULT, STOP_CONVERGED, STOP_DEADLINE, STOP_FLIP_CAP, STOP_ZERO
+from test_usecases import deadline_stopped, nearest_rank, uncut_count, whole_rounds_problem
 
 # The unit bench's schedule helpers build the faulty schedules
 UNIT_BP_DIR = Path(__file__).resolve().parents[1] / "unit" / "bp"
@@ -303,12 +304,18 @@ async def test_case4_bp_matches_model(dut):
 @cocotb.test()
 async def test_case1_with_bp(dut):
     tb = await open_code(dut, "hgp32", max_qubits=2048)
+
+    # Shadow model of the uncut decode, which no reserve or deadline cuts
+    shadow = tb.new_model()
+    shadow.load_code(tb.code, tb.bp_tables)
+    shadow.round_number = tb.model.round_number
+    tb.scoreboard.shadow = shadow
     await tb.driver.set_parameters(deadline=CASE1_DEADLINE)
     rng = np.random.default_rng(1000 + tb.seed)
     problems = []
     x_error = np.zeros(tb.code.n, dtype=np.uint8)
     z_error = np.zeros(tb.code.n, dtype=np.uint8)
-    latencies = []
+    first = tb.scoreboard.rounds_checked
     for index in range(CASE1_ROUNDS):
         x_error ^= errors.iid_errors(tb.code.n, CASE1_ERROR_RATE, rng)
         z_error ^= errors.iid_errors(tb.code.n, CASE1_ERROR_RATE, rng)
@@ -316,20 +323,37 @@ async def test_case1_with_bp(dut):
         count = tb.scoreboard.rounds_checked + 1
         await tb.send_round(tb.model.syndrome_beats(*syndrome), label=f"case 1 round {index}")
         await tb.scoreboard.wait_rounds(count, ROUND_TIMEOUT)
-        latencies.append(tb.scoreboard.results[-1].latency)
         if (index + 1) % PROGRESS_EVERY == 0 or index + 1 == CASE1_ROUNDS:
+            latencies = [result.latency for result in tb.scoreboard.results[first:]]
             tb.log.info("case 1 with BP: %d of %d rounds, mean latency %.1f, max %d, deadline stops %s,"
                         " mismatches %d", index + 1, CASE1_ROUNDS, sum(latencies) / len(latencies),
                         max(latencies), tb.scoreboard.deadline_stops, tb.scoreboard.mismatches)
-    ordered = sorted(latencies)
+
+    # Figures
+    results = tb.scoreboard.results[first:]
+    latencies = [result.latency for result in results]
     within = sum(1 for value in latencies if value <= CASE1_TARGET_CYCLES)
-    tb.log.info("case 1 with BP: %d of %d rounds within %d cycles, 99th percentile %d, max %d", within,
-                len(latencies), CASE1_TARGET_CYCLES, ordered[int(0.99 * len(ordered)) - 1], ordered[-1])
-    if within < CASE1_TARGET_FRACTION * len(latencies):
+    late = [value for value in latencies if value > CASE1_DEADLINE]
+    stopped = deadline_stopped(results)
+    reserve_cut = [result for result in results if result.bp_caps]
+    equal = uncut_count(results)
+    tb.log.info("case 1 with BP: %d of %d rounds within %d cycles, 99th percentile %d, max %d, mean %.1f", within,
+                len(latencies), CASE1_TARGET_CYCLES, nearest_rank(latencies, CASE1_TARGET_FRACTION),
+                max(latencies), sum(latencies) / len(latencies))
+    tb.log.info("case 1 with BP: %d rounds stopped by the deadline (X %d Z %d), %d cut by BP's reserve, %d past %d",
+                len(stopped), tb.scoreboard.deadline_stops[0], tb.scoreboard.deadline_stops[1], len(reserve_cut),
+                len(late), CASE1_DEADLINE)
+    tb.log.info("case 1 with BP: %d of %d rounds equal to the model's uncut decode bit for bit", equal, len(results))
+
+    # Whole rounds and the deadline ahead of the latency target
+    whole = await whole_rounds_problem(tb, results)
+    if whole:
+        problems.append(whole)
+    if late:
+        problems.append(f"{len(late)} rounds past {CASE1_DEADLINE} cycles, worst {max(late)}")
+    if not problems and within < CASE1_TARGET_FRACTION * len(latencies):
         problems.append(f"case 1 latency target missed: {within} of {len(latencies)} rounds within"
                         f" {CASE1_TARGET_CYCLES} cycles")
-    if ordered[-1] > CASE1_DEADLINE:
-        problems.append(f"a round took {ordered[-1]} cycles, past the deadline of {CASE1_DEADLINE}")
     finish(tb, problems, "case 1 with BP")
 
 

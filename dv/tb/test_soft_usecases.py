@@ -12,7 +12,7 @@ from env import Testbench
 from model import codes, noise
 from scoreboard import STOP_ZERO
 from test_readout import StabilizerCheck, analyse_shot, describe, load_code, plan_load
-from test_usecases import check_counters, nearest_rank
+from test_usecases import check_counters, deadline_stopped, nearest_rank, uncut_count, whole_rounds_problem
 from test_window_usecases import (count_reserve_cuts, cut_rounds, first_rounds_zero, frame_clear, log_latencies,
                                   log_stop_counts, read_window, require_window_build, send_at, start_window)
 
@@ -85,13 +85,17 @@ async def test_soft_latency(dut):
     require_soft(tb)
     require_window_build(tb)
 
-    # Code with BP, study table, W = 2; every other register at reset
+    # Code with BP, a shadow of the uncut decode, study table, W = 2; every
+    # other register at reset
     code = codes.named_code("hgp32")
-    tb.attach_scoreboard()
+    shadow = tb.new_model()
+    tb.attach_scoreboard(shadow=shadow)
     tb.code = code
     await load_code(tb, code, None, with_bp=True)
+    shadow.load_code(code, plan_load(tb, code, None, True)[2])
+    shadow.write_window(WINDOW)
     table = await set_study_table(tb, LATENCY_DATA_RATE)
-    await start_window(tb, [tb.model])
+    await start_window(tb, [tb.model, shadow])
     rounds = LATENCY_SHOTS * LATENCY_SHOT_ROUNDS
     rng = np.random.default_rng(LATENCY_SEED + tb.seed)
     lanes = noise.soft_phenomenological_shots(code, LATENCY_SHOT_ROUNDS, LATENCY_DATA_RATE,
@@ -105,7 +109,7 @@ async def test_soft_latency(dut):
     first = scoreboard.rounds_checked
     for shot in range(LATENCY_SHOTS):
         if shot:
-            await frame_clear(tb, [tb.model])
+            await frame_clear(tb, [tb.model, shadow])
         for number, (beats, tuser) in enumerate(noise.soft_shot_frames(lanes, shot, readout=False)):
             await tb.send_round(beats, tuser, label=f"shot {shot} round {number}")
             await scoreboard.wait_rounds(scoreboard.rounds_checked + 1, ROUND_TIMEOUT)
@@ -120,21 +124,27 @@ async def test_soft_latency(dut):
     latencies = [result.latency for result in results]
     within = sum(1 for value in latencies if value <= LATENCY_TARGET_CYCLES)
     late = [value for value in latencies if value > LATENCY_DEADLINE]
-    equal = sum(1 for result in results if not result.errors)
+    stopped = deadline_stopped(results)
+    reserve_cut = [result for result in results if result.bp_caps]
+    equal = uncut_count(results)
     log_latencies(tb, latencies, "soft rounds")
-    tb.log.info("soft latency: %d of %d rounds within %d cycles (%.1f%%), p99 %d, deadline stops X %d Z %d, %d past"
-                " %d", within, len(latencies), LATENCY_TARGET_CYCLES, 100.0 * within / len(latencies),
-                nearest_rank(latencies, LATENCY_TARGET_FRACTION), scoreboard.deadline_stops[0],
-                scoreboard.deadline_stops[1], len(late), LATENCY_DEADLINE)
-    tb.log.info("soft latency: %d of %d rounds equal to the model bit for bit", equal, len(results))
+    tb.log.info("soft latency: %d of %d rounds within %d cycles (%.1f%%), p99 %d, %d rounds stopped by the deadline"
+                " (X %d Z %d), %d cut by BP's reserve, %d past %d", within, len(latencies), LATENCY_TARGET_CYCLES,
+                100.0 * within / len(latencies), nearest_rank(latencies, LATENCY_TARGET_FRACTION), len(stopped),
+                scoreboard.deadline_stops[0], scoreboard.deadline_stops[1], len(reserve_cut), len(late),
+                LATENCY_DEADLINE)
+    tb.log.info("soft latency: %d of %d rounds equal to the model's uncut decode bit for bit", equal, len(results))
     iterations = [[result.status[lane].bp_iterations for result in results] for lane in (0, 1)]
     tb.log.info("soft latency: BP iterations per round, mean X %.2f Z %.2f", *(sum(v) / len(v) for v in iterations))
     log_stop_counts(tb, "soft latency", results)
 
-    # Counters, scoreboard, deadline and the latency target
-    overruns, problems = await check_counters(tb, rounds, sum(scoreboard.deadline_stops))
+    # Counters, scoreboard, whole rounds, deadline and the latency target
+    overruns, problems = await check_counters(tb, rounds)
     if overruns:
         problems.append(f"OVERRUNS {overruns} with paced rounds")
+    whole = await whole_rounds_problem(tb, results)
+    if whole:
+        problems.append(whole)
     if late:
         problems.append(f"{len(late)} rounds past {LATENCY_DEADLINE} cycles, worst {max(late)}")
     problems += first_rounds_zero(results, range(0, rounds, LATENCY_SHOT_ROUNDS))
@@ -147,8 +157,8 @@ async def test_soft_latency(dut):
         raise AssertionError(f"soft latency target missed: {100.0 * within / len(latencies):.1f}% of rounds within"
                              f" {LATENCY_TARGET_CYCLES} cycles, p99 {nearest_rank(latencies, 0.99)},"
                              f" max {max(latencies)}")
-    tb.log.info("soft latency MET: 99%% of rounds within %d cycles, none past %d", LATENCY_TARGET_CYCLES,
-                LATENCY_DEADLINE)
+    tb.log.info("soft latency MET: 99%% of rounds within %d cycles, none stopped by the deadline of %d, all equal"
+                " to the model's uncut decode", LATENCY_TARGET_CYCLES, LATENCY_DEADLINE)
 
 
 # Soft streaming

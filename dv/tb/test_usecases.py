@@ -9,7 +9,7 @@ import numpy as np
 from env import Testbench
 from lane_probes import LanePulses, collector_figures, log_collector_figures
 from model import codes, errors
-from scoreboard import stop_name
+from scoreboard import STOP_DEADLINE, stop_name
 
 PROGRESS_EVERY = 25
 
@@ -109,6 +109,38 @@ async def check_counters(tb, rounds, deadline_stops=None):
     return overruns, problems
 
 
+def deadline_stopped(results):
+    return [result for result in results
+            if any(status is not None and status.stop == STOP_DEADLINE for status in result.status)]
+
+
+def uncut_count(results):
+    # Rounds equal to the shadow model's uncut decode
+    if any(result.uncut_equal is None for result in results):
+        raise AssertionError("rounds checked without the shadow model of the uncut decode")
+    return sum(1 for result in results if result.uncut_equal)
+
+
+async def whole_rounds_problem(tb, results):
+    # A round stopped by the deadline, a nonzero DEADLINE_STOPS or a round
+    # that is not the uncut decode gives one problem, so that one cut round
+    # and the rounds after it fail with a single message
+    counted = await tb.driver.read("DEADLINE_STOPS")
+    stopped = deadline_stopped(results)
+    unequal = [result for result in results if not result.uncut_equal]
+    if not stopped and not unequal and not counted:
+        return None
+    stopped_indices = {result.index for result in stopped}
+    first = stopped + [result for result in unequal if result.index not in stopped_indices]
+    described = ", ".join(
+        f"#{result.index} ({result.frame.label}) {result.uncut_difference}" for result in first[:3]
+    )
+    return (
+        f"{len(stopped)} rounds stopped by the deadline, DEADLINE_STOPS {counted}, {len(unequal)} of"
+        f" {len(results)} rounds not equal to the model's uncut decode, first {described}"
+    )
+
+
 async def run_paced_rounds(tb, state, count, rate, label, timeout_cycles=20000):
     # Send each round after the previous round's Z status beat
     scoreboard = tb.scoreboard
@@ -149,8 +181,9 @@ async def test_case1_latency(dut):
         "case 1: %s, n=%d mX=%d mZ=%d, seed %d, %s seed set with error seed %d",
         code.name, code.n, code.mx, code.mz, tb.seed, seed_set, error_seed,
     )
-    tb.attach_scoreboard()
-    await tb.load_code(code, models=[tb.model], brisk=True)
+    shadow = tb.new_model()
+    tb.attach_scoreboard(shadow=shadow)
+    await tb.load_code(code, models=[tb.model, shadow], brisk=True)
     await tb.driver.set_parameters(deadline=CASE1_DEADLINE)
 
     # Seeded rounds
@@ -164,7 +197,8 @@ async def test_case1_latency(dut):
     within = sum(1 for value in latencies if value <= CASE1_TARGET_CYCLES)
     percentile = nearest_rank(latencies, CASE1_TARGET_FRACTION)
     late = [value for value in latencies if value > CASE1_DEADLINE]
-    equal = sum(1 for result in results if not result.errors)
+    stopped = deadline_stopped(results)
+    equal = uncut_count(results)
     flips = [[result.status[lane].flips for result in results] for lane in (0, 1)]
     worst_flips = [max(x_flips, z_flips) for x_flips, z_flips in zip(*flips)]
     tb.log.info(
@@ -181,26 +215,32 @@ async def test_case1_latency(dut):
         max(worst_flips),
     )
     tb.log.info(
-        "case 1: %d of %d rounds within %d cycles (%.1f%%), deadline stops X %d Z %d, %d past %d",
+        "case 1: %d of %d rounds within %d cycles (%.1f%%), %d rounds stopped by the deadline (X %d Z %d),"
+        " %d past %d",
         within,
         len(latencies),
         CASE1_TARGET_CYCLES,
         100.0 * within / len(latencies),
+        len(stopped),
         tb.scoreboard.deadline_stops[0],
         tb.scoreboard.deadline_stops[1],
         len(late),
         CASE1_DEADLINE,
     )
-    tb.log.info("case 1: %d of %d rounds equal to the model bit for bit", equal, len(results))
+    tb.log.info("case 1: %d of %d rounds equal to the model's uncut decode bit for bit", equal, len(results))
 
     # Epoch lengths and sweeps after a commit, reported only
     log_collector_figures(tb.log, "case 1", collector_figures(pulses, results))
 
     # Counters, scoreboard and the deadline first, so that a latency miss alone
-    # gives the one failure message below
-    overruns, problems = await check_counters(tb, CASE1_ROUNDS, sum(tb.scoreboard.deadline_stops))
+    # gives the one failure message below. Every round must end whole, as the
+    # model decodes it with no deadline.
+    overruns, problems = await check_counters(tb, CASE1_ROUNDS)
     if overruns:
         problems.append(f"OVERRUNS {overruns} with paced rounds")
+    whole = await whole_rounds_problem(tb, results)
+    if whole:
+        problems.append(whole)
     if late:
         problems.append(f"{len(late)} rounds past {CASE1_DEADLINE} cycles, worst {max(late)}")
     tb.scoreboard.finish()

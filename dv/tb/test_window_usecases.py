@@ -14,7 +14,8 @@ from lane_probes import LanePulses, collector_figures, log_collector_figures
 from model import codes, noise
 from scoreboard import STOP_DEADLINE, STOP_ZERO, stop_name
 from test_readout import StabilizerCheck, analyse_shot, describe, load_code, plan_load
-from test_usecases import check_counters, check_lean_build, nearest_rank
+from test_usecases import (check_counters, check_lean_build, deadline_stopped, nearest_rank, uncut_count,
+                           whole_rounds_problem)
 
 # Builds for the runner
 TEST_BUILDS = {
@@ -134,12 +135,14 @@ async def test_window_latency(dut):
     require_window_build(tb)
     pulses = LanePulses(tb)
 
-    # Code, model and W = 2
+    # Code, model, a shadow of the uncut decode, and W = 2
     code = codes.named_code("hgp32")
-    tb.attach_scoreboard()
-    await tb.load_code(code, models=[tb.model], brisk=True)
+    shadow = tb.new_model()
+    tb.attach_scoreboard(shadow=shadow)
+    await tb.load_code(code, models=[tb.model, shadow], brisk=True)
     await tb.driver.set_parameters(deadline=LATENCY_DEADLINE)
-    await start_window(tb, [tb.model])
+    shadow.write_window(WINDOW)
+    await start_window(tb, [tb.model, shadow])
     rounds = LATENCY_SHOTS * LATENCY_SHOT_ROUNDS
     rng = np.random.default_rng(LATENCY_SEED + tb.seed)
     lanes = noise.phenomenological_shots(code, LATENCY_SHOT_ROUNDS, LATENCY_DATA_RATE, LATENCY_MEASUREMENT_RATE,
@@ -155,7 +158,7 @@ async def test_window_latency(dut):
     pulses.start()
     for shot in range(LATENCY_SHOTS):
         if shot:
-            await frame_clear(tb, [tb.model])
+            await frame_clear(tb, [tb.model, shadow])
         for number, (beats, tuser) in enumerate(noise.shot_frames(lanes, shot, readout=False)):
             await tb.send_round(beats, tuser, label=f"shot {shot} round {number}")
             await scoreboard.wait_rounds(scoreboard.rounds_checked + 1, ROUND_TIMEOUT)
@@ -172,7 +175,8 @@ async def test_window_latency(dut):
     later = [result.latency for index, result in enumerate(results) if index % LATENCY_SHOT_ROUNDS]
     within = sum(1 for value in latencies if value <= LATENCY_TARGET_CYCLES)
     late = [value for value in latencies if value > LATENCY_DEADLINE]
-    equal = sum(1 for result in results if not result.errors)
+    stopped = deadline_stopped(results)
+    equal = uncut_count(results)
     log_latencies(tb, latencies, "rounds")
     log_latencies(tb, later, "rounds after the first of a shot")
     flips = [[result.status[lane].flips for result in results] for lane in (0, 1)]
@@ -180,17 +184,22 @@ async def test_window_latency(dut):
     tb.log.info("window latency, flips per round: mean X %.2f Z %.2f, p99 of the larger %d, max %d",
                 sum(flips[0]) / len(results), sum(flips[1]) / len(results),
                 nearest_rank(worst_flips, LATENCY_TARGET_FRACTION), max(worst_flips))
-    tb.log.info("window latency: %d of %d rounds within %d cycles (%.1f%%), deadline stops X %d Z %d, %d past %d",
-                within, len(latencies), LATENCY_TARGET_CYCLES, 100.0 * within / len(latencies),
-                scoreboard.deadline_stops[0], scoreboard.deadline_stops[1], len(late), LATENCY_DEADLINE)
-    tb.log.info("window latency: %d of %d rounds equal to the model bit for bit", equal, len(results))
+    tb.log.info("window latency: %d of %d rounds within %d cycles (%.1f%%), %d rounds stopped by the deadline"
+                " (X %d Z %d), %d past %d", within, len(latencies), LATENCY_TARGET_CYCLES,
+                100.0 * within / len(latencies), len(stopped), scoreboard.deadline_stops[0],
+                scoreboard.deadline_stops[1], len(late), LATENCY_DEADLINE)
+    tb.log.info("window latency: %d of %d rounds equal to the model's uncut decode bit for bit", equal, len(results))
     log_stop_counts(tb, "window latency", results)
     log_collector_figures(tb.log, "window latency", collector_figures(pulses, results))
 
-    # Counters, scoreboard and the deadline ahead of the latency target
-    overruns, problems = await check_counters(tb, rounds, sum(scoreboard.deadline_stops))
+    # Counters, scoreboard and the deadline ahead of the latency target, every
+    # round whole
+    overruns, problems = await check_counters(tb, rounds)
     if overruns:
         problems.append(f"OVERRUNS {overruns} with paced rounds")
+    whole = await whole_rounds_problem(tb, results)
+    if whole:
+        problems.append(whole)
     if late:
         problems.append(f"{len(late)} rounds past {LATENCY_DEADLINE} cycles, worst {max(late)}")
     problems += first_rounds_zero(results, range(0, rounds, LATENCY_SHOT_ROUNDS))
