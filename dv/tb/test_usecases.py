@@ -128,6 +128,8 @@ async def whole_rounds_problem(tb, results):
     counted = await tb.driver.read("DEADLINE_STOPS")
     stopped = deadline_stopped(results)
     unequal = [result for result in results if not result.uncut_equal]
+    tb.log.info("whole rounds: %d stopped by the deadline, DEADLINE_STOPS %d, %d of %d not equal to the uncut decode",
+                len(stopped), counted, len(unequal), len(results))
     if not stopped and not unequal and not counted:
         return None
     stopped_indices = {result.index for result in stopped}
