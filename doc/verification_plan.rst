@@ -1710,8 +1710,10 @@ or with a blank round and a fresh error, which is committed at once at
      - The plan's window latency case: lean build, 1,600-qubit code,
        ``W = 2``, phenomenological noise ``p = q = 0.3%``, 300 rounds in
        shots of 10 with FRAME_CLEAR between shots, each round sent after
-       the last status. Bit for bit, 99% within 800 cycles, none past
-       1,000, with the epoch figures logged.
+       the last status, DEADLINE 1000. Every round must be whole and equal
+       to the model's uncut decode, as in ``test_case1_latency``, with the
+       shadow model cleared with the block at each FRAME_CLEAR, and 99% of
+       the rounds must end within 800 cycles. The epoch figures are logged.
    * - ``test_window_usecases::test_window_streaming``
      - bp
      - The plan's window streaming case: 400-qubit code, ``W = 2``,
@@ -1742,20 +1744,20 @@ Use cases (``test_usecases``)
    * - ``test_case1_latency``
      - full
      - 300 rounds at 0.5% on the 1,600-qubit code, each sent after the
-       previous Z status beat, with DEADLINE 1000. Every beat must match the
-       model and no round may pass 1,000 cycles. Then fewer than 99% of the
-       rounds within 800 cycles fails the test with the message
-       "case 1 latency target missed". The test also logs, per lane, a
-       histogram of the cycles from one commit start to the next, the
-       cycles from the first epoch start to the first commit start, and how
-       many epochs after a commit fell back to a sweep. These come from the
-       lane probes ``commit_start``, ``epoch_start`` and
-       ``collector_overflow`` of ``u_x_lane.u_lane`` and
-       ``u_z_lane.u_lane``. The figures are reported only, but a missing
-       probe fails the test. The rounds' errors come from seed 1000 plus
-       the run seed, and ``BOL_CASE1_SEED_SET=check`` (``make
-       test-case1-check``) draws them from seed 83117 instead, with the
-       same code and the same checks.
+       previous Z status beat, with DEADLINE 1000. Every round must be whole
+       and equal to the model's uncut decode (below), and no Z status beat may
+       come more than 1,000 cycles after the last syndrome beat. Then fewer
+       than 99% of the rounds within 800 cycles fails the test with the
+       message "case 1 latency target missed". The test also logs, per lane, a
+       histogram of the cycles from one commit start to the next, the cycles
+       from the first epoch start to the first commit start, and how many
+       epochs after a commit fell back to a sweep. These come from the lane
+       probes ``commit_start``, ``epoch_start`` and ``collector_overflow`` of
+       ``u_x_lane.u_lane`` and ``u_z_lane.u_lane``. The figures are reported
+       only, but a missing probe fails the test. The rounds' errors come from
+       seed 1000 plus the run seed, and ``BOL_CASE1_SEED_SET=check`` (``make
+       test-case1-check``) draws them from seed 83117 instead, with the same
+       code and the same checks.
    * - ``test_case2_streaming``
      - test
      - 200 rounds of the 400-qubit code at a 533-cycle period, with 0.1% data
@@ -1773,12 +1775,29 @@ default run seed 1) is the one that CI runs and that the earlier latency
 figures were measured on. The check set (seed 83117) was fixed before any run
 on it and took no part in a design choice, so it shows whether the target
 holds on rounds that nothing was tuned to. ``make test-case1-check`` runs it
-outside CI. Both sets gave the figures below at run seed 1 on the RTL before
-the lane borders, which add 4 cycles to the latency of every round
-(SPEC-RND-9). They are not figures of the present RTL. The tuning figures were
-measured with the command of the ``top_full`` suite narrowed to this test
-(``dv/tb/run.py --module test_usecases --testcase test_case1_latency``). A
-round counts as equal to the model when the scoreboard found no error in it.
+outside CI.
+
+The block starts no commit once ``D - G`` cycles have passed and presents its
+status by ``D`` (SPEC-RND-5), so at DEADLINE 1000 a slow round is cut rather
+than late, and the scoreboard accepts the cut as a legal prefix of the model's
+plan. The use case tests at DEADLINE 1000 (``test_case1_latency``,
+``test_case1_with_bp``, ``test_window_latency`` and ``test_soft_latency``)
+therefore also run a shadow model that decodes every round with no deadline
+and with BP uncut by the reserve, and whose frame takes every planned flip. A
+round counts as equal to the model only when every status field and correction
+beat equals the shadow's. Any of these fails the test with one problem that
+gives the rounds stopped by the deadline, DEADLINE_STOPS and the rounds not
+equal to the shadow's decode:
+
+- a DEADLINE stop code in either lane's status beat,
+- DEADLINE_STOPS above zero at the end of the run,
+- a round that differs from the shadow's decode, such as a round whose BP
+  the reserve cut, or a round after a cut one whose frame differs.
+
+Both sets gave the figures below at run seed 1 on the present RTL. The tuning
+figures were measured with the command of the ``top_full`` suite narrowed to
+this test (``dv/tb/run.py --module test_usecases --testcase
+test_case1_latency``).
 
 .. list-table::
    :header-rows: 1
@@ -1788,31 +1807,30 @@ round counts as equal to the model when the scoreboard found no error in it.
      - Tuning set (``make test``)
      - Check set (``make test-case1-check``)
    * - Rounds within 800 cycles (target 99%, 297 of 300)
-     - 297 of 300 (99.0%)
-     - 298 of 300 (99.3%)
-   * - Latency 99th percentile, maximum
-     - 771, 812 cycles
-     - 757, 858 cycles
-   * - Rounds past 1,000 cycles (target none)
-     - none
-     - none
-   * - Rounds equal to the model bit for bit
+     - 300 of 300 (100%)
+     - 299 of 300 (99.7%)
+   * - Latency 99th percentile, maximum, mean
+     - 743, 780, 537.3 cycles
+     - 727, 824, 529.1 cycles
+   * - Rounds stopped by the deadline, and DEADLINE_STOPS (target none)
+     - none, 0
+     - none, 0
+   * - Rounds equal to the model's uncut decode bit for bit
      - 300 of 300
      - 300 of 300
    * - Commit start to commit start, mean and maximum, X and Z lanes
-     - 32.0 and 44, 33.6 and 48 cycles
-     - 32.0 and 44, 33.8 and 49 cycles
+     - 30.0 and 42, 31.6 and 46 cycles
+     - 30.0 and 42, 31.8 and 47 cycles
    * - First epoch start to first commit start, mean and maximum, X and
        Z lanes
-     - 220.4 and 251, 232.5 and 258 cycles
-     - 222.6 and 256, 236.0 and 258 cycles
+     - 218.4 and 249, 230.5 and 256 cycles
+     - 220.6 and 254, 234.0 and 256 cycles
    * - Epochs after a commit that fell back to a sweep
      - none of 4,737
      - none of 4,550
 
-On that RTL both sets met every use case 1 target, with one round to spare
-on the check set and none on the tuning set. Either simulation took about
-410 s, after a 311 s build of the full-size model on two jobs.
+Both sets meet every use case 1 target. Each simulation took about 115 s on
+the full-size model, whose build took 163 s on two jobs.
 
 Use case 3 is run by ``test_readout`` below. Use case 4 and use case 1 with
 BP are run at the top level by ``test_bp``, and their model figures are given
@@ -2018,16 +2036,19 @@ idle block (or at most ``DEADLINE`` cycles after it
 when the round waited behind another). A DEADLINE stop inside the seed must
 report the model's first seeded qubits, in slot order, and no SSF flip.
 
-For the current figures, see the README's Measured results. The figures of
-this paragraph were measured on the RTL before the lane borders. At seed 1 the
-nine ``bp`` tests that came before ``test_flip_cap_after_seed`` (``make
-test``, suite ``top_bp``) and both ``full_bp`` tests (``make test-bp-full``)
-passed. With the 49-beat schedules, use case 1 with BP had all 300 rounds
-within 800 cycles (99th percentile 334 cycles, longest 456) and matched the
-model on every beat, and an iteration took 60 cycles in both lanes. Use case 4
-at 2,000 patterns (``make test-case4-full``) matched the model on every beat,
-with no deadline stop, in about 31 minutes, its build included, on one core of
-a loaded machine. The nine ``bp`` tests also passed at seed 2.
+For the current figures, see the README's Measured results. On the present
+RTL at seed 1, the three ``full_bp`` tests (``make test-bp-full``) passed in
+116 s after a 231 s build on two jobs. With the 49-beat schedules, use case 1
+with BP had all 300 rounds within 800 cycles (99th percentile 338, maximum
+460, mean 180.4), no round stopped by the deadline or cut by BP's reserve,
+and all 300 equal to the model's uncut decode, and an iteration took 60 cycles
+in both lanes in hard and soft rounds. The other figures of this paragraph
+were measured on the RTL before the lane borders. At seed 1 the nine ``bp``
+tests that came before ``test_flip_cap_after_seed`` (``make test``, suite
+``top_bp``) passed. Use case 4 at 2,000 patterns (``make test-case4-full``)
+matched the model on every beat, with no deadline stop, in about 31 minutes,
+its build included, on one core of a loaded machine. The nine ``bp`` tests
+also passed at seed 2.
 
 .. list-table::
    :header-rows: 1
@@ -2045,8 +2066,11 @@ a loaded machine. The nine ``bp`` tests also passed at seed 2.
    * - ``test_case1_with_bp``
      - full_bp
      - Use case 1 with BP at its reset settings: 300 rounds at 0.5% on the
-       1,600-qubit code, DEADLINE 1000, bit-exact, 99% within 800 cycles and
-       none past 1,000.
+       1,600-qubit code, DEADLINE 1000. Every round must be whole and equal
+       to the model's uncut decode, as in ``test_case1_latency``, so a round
+       that the deadline stops or whose BP the reserve cuts fails the test.
+       No Z status beat may come more than 1,000 cycles after the last
+       syndrome beat, and 99% of the rounds must end within 800 cycles.
    * - ``test_iteration_length_hgp32``
      - full_bp
      - The gap between pulses of ``u_x_lane.u_lane.bp_iteration_start`` and
@@ -2212,9 +2236,12 @@ return SOFT and the table to their reset values when they end.
      - full_bp
      - The soft latency target: 1,600-qubit code, ``W = 2``,
        phenomenological ``p = q = 0.1%`` with classes and the study table,
-       300 rounds in shots of 10 with FRAME_CLEAR between shots, bit for
-       bit, 99% within 800 cycles and none past 1,000 (``make
-       test-soft-latency``, outside CI).
+       300 rounds in shots of 10 with FRAME_CLEAR between shots, DEADLINE
+       1000. Every round must be whole and equal to the model's uncut
+       decode, as in ``test_case1_latency``, so a round that the deadline
+       stops or whose BP the reserve cuts fails the test, and 99% of the
+       rounds must end within 800 cycles (``make test-soft-latency``,
+       outside CI).
    * - ``test_soft_usecases::test_soft_streaming``
      - bp
      - The soft streaming target: 400-qubit code, ``W = 2``, circuit-level
@@ -3190,7 +3217,7 @@ properties are ``checker.property``.
        ``test_corners::test_round_during_output_stall``,
        ``test_corners::test_r1_after_deadline``, the scoreboard's latency
        check in every unstalled round, ``test_usecases::test_case1_latency``
-       (no round past 1,000 cycles),
+       (no round stopped by the deadline of 1,000 cycles),
        ``test_border::test_deadline_cut_points``,
        ``test_deadline_inside_sweep``, ``test_deadline_inside_seed_at_ports``
        and ``test_deadline_after_bp_small_reserve`` (both status beats by
