@@ -3,6 +3,7 @@
 module bol_table_loader_chk (
     clk,
     rst_n,
+    port_rst_n,
     s_axi_awid,
     s_axi_awaddr,
     s_axi_awlen,
@@ -36,6 +37,7 @@ module bol_table_loader_chk (
 
   input logic clk;
   input logic rst_n;
+  input logic port_rst_n;
   input logic [AXI_ID_W-1:0] s_axi_awid;
   input logic [BOL_TBL_ADDR_W-1:0] s_axi_awaddr;
   input logic [8-1:0] s_axi_awlen;
@@ -70,6 +72,11 @@ module bol_table_loader_chk (
     end
   end
   wire checking = rst_n && reset_seen;
+
+  // Judge the master only while its port is out of reset
+  // At the top the loader's reset follows the port's by a cycle, and the
+  // master drops its valids in the port's first reset cycle.
+  wire master_checking = checking && port_rst_n;
 
   wire aw_fire = s_axi_awvalid && s_axi_awready;
   wire w_fire = s_axi_wvalid && s_axi_wready;
@@ -114,21 +121,21 @@ module bol_table_loader_chk (
 
   // Master holds address and data
   aw_held :
-  assert property (@(posedge clk) disable iff (!checking)
+  assert property (@(posedge clk) disable iff (!master_checking)
       s_axi_awvalid && !s_axi_awready |=> s_axi_awvalid);
   aw_stable :
-  assert property (@(posedge clk) disable iff (!checking) s_axi_awvalid && !s_axi_awready |=> $stable(
+  assert property (@(posedge clk) disable iff (!master_checking) s_axi_awvalid && !s_axi_awready |=> $stable(
       {s_axi_awid, s_axi_awaddr, s_axi_awlen, s_axi_awsize, s_axi_awburst}
   ));
   w_held :
-  assert property (@(posedge clk) disable iff (!checking)
+  assert property (@(posedge clk) disable iff (!master_checking)
       s_axi_wvalid && !s_axi_wready |=> s_axi_wvalid);
   w_stable :
-  assert property (@(posedge clk) disable iff (!checking) s_axi_wvalid && !s_axi_wready |=> $stable(
+  assert property (@(posedge clk) disable iff (!master_checking) s_axi_wvalid && !s_axi_wready |=> $stable(
       {s_axi_wdata, s_axi_wstrb, s_axi_wlast}
   ));
   wlast_on_count :
-  assert property (@(posedge clk) disable iff (!checking)
+  assert property (@(posedge clk) disable iff (!master_checking)
       w_fire |-> (s_axi_wlast == (beat_count == burst_len)));
 
   // Slave holds the response
@@ -179,33 +186,3 @@ module bol_table_loader_chk (
   assert property (@(posedge clk) disable iff (!checking) commit_done |=> !commit_done);
 
 endmodule
-
-bind bol_table_loader bol_table_loader_chk #(
-    .AXI_ID_W(AXI_ID_W)
-) u_table_loader_chk (
-    .clk(clk),
-    .rst_n(rst_n),
-    .s_axi_awid(s_axi_awid),
-    .s_axi_awaddr(s_axi_awaddr),
-    .s_axi_awlen(s_axi_awlen),
-    .s_axi_awsize(s_axi_awsize),
-    .s_axi_awburst(s_axi_awburst),
-    .s_axi_awvalid(s_axi_awvalid),
-    .s_axi_awready(s_axi_awready),
-    .s_axi_wdata(s_axi_wdata),
-    .s_axi_wstrb(s_axi_wstrb),
-    .s_axi_wlast(s_axi_wlast),
-    .s_axi_wvalid(s_axi_wvalid),
-    .s_axi_wready(s_axi_wready),
-    .s_axi_bid(s_axi_bid),
-    .s_axi_bresp(s_axi_bresp),
-    .s_axi_bvalid(s_axi_bvalid),
-    .s_axi_bready(s_axi_bready),
-    .clear_start(clear_start),
-    .clear_busy(clear_busy),
-    .load_mode(load_mode),
-    .commit_done(commit_done),
-    .tbl_wr_valid(tbl_wr_valid),
-    .ext_wr_valid(ext_wr_valid),
-    .chk_start(chk_start)
-);

@@ -304,3 +304,37 @@ bind bol_top bol_top_chk #(
     .x_round_window(u_x_lane.u_lane.round_window),
     .z_round_window(u_z_lane.u_lane.round_window)
 );
+
+// Table loader checker
+// It is bound at the top to see the port's reset, which leads the loader's
+// registered top_rst_n by a cycle.
+bind bol_top bol_table_loader_chk #(
+    .AXI_ID_W(AXI_ID_W)
+) u_table_loader_chk (
+    .clk(clk),
+    .rst_n(top_rst_n),
+    .port_rst_n(rst_n),
+    .s_axi_awid(s_axi_awid),
+    .s_axi_awaddr(s_axi_awaddr),
+    .s_axi_awlen(s_axi_awlen),
+    .s_axi_awsize(s_axi_awsize),
+    .s_axi_awburst(s_axi_awburst),
+    .s_axi_awvalid(s_axi_awvalid),
+    .s_axi_awready(table_awready),
+    .s_axi_wdata(s_axi_wdata),
+    .s_axi_wstrb(s_axi_wstrb),
+    .s_axi_wlast(s_axi_wlast),
+    .s_axi_wvalid(s_axi_wvalid),
+    .s_axi_wready(table_wready),
+    .s_axi_bid(s_axi_bid),
+    .s_axi_bresp(s_axi_bresp),
+    .s_axi_bvalid(table_bvalid),
+    .s_axi_bready(s_axi_bready),
+    .clear_start(clear_start),
+    .clear_busy(clear_busy),
+    .load_mode(load_mode),
+    .commit_done(commit_done),
+    .tbl_wr_valid(tbl_wr_valid),
+    .ext_wr_valid(ext_wr_valid),
+    .chk_start(chk_start)
+);

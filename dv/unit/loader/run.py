@@ -57,6 +57,7 @@ def run(name, seed, testcase=None):
         RTL_DIR / "bol_ram_sp.v",
         *[RTL_DIR / name for name in (RTL_DIR / "bol_sim.f").read_text().split()],
         SVA_DIR / "bol_table_loader_chk.sv",
+        HERE / "loader_binds.sv",
         SVA_DIR / "bol_code_tables_chk.sv",
     ]
 
