@@ -176,8 +176,11 @@ module bol_bp_chk #(
   assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) !bank_shared)
   else $error("two ports select one bank in one beat");
 
+  // A reset empties the access pipeline, so the first cycle after it reads
+  // nothing, whatever the processors requested in the reset cycle
   a_read_matches_request :
-  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) read_valid == $past(bank_taken))
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
+                   read_valid == ($past(rst_n) ? $past(bank_taken) : '0))
   else $error("bank reads differ from the port requests");
 
   // Seed atomicity
