@@ -192,8 +192,11 @@ module bol_top_chk #(
   assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) x_round_start == z_round_start)
   else $error("%m: lanes started rounds in different cycles");
 
+  // The shared units run for a cycle after rst_n falls, and their reset
+  // drops a start made in that cycle, so the checks that follow a start
+  // into later cycles use top_rst_n.
   start_crosses_border :
-  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) lane_start |-> ##2 x_round_start)
+  assert property (@(posedge clk) disable iff (!top_rst_n || !reset_seen) lane_start |-> ##2 x_round_start)
   else $error("%m: a round start did not reach the lanes two cycles later");
 
   start_only_when_idle :
@@ -208,7 +211,7 @@ module bol_top_chk #(
 
   // A lane still idle after a start would take the next buffered round too
   lanes_leave_idle :
-  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) lane_start |=> !x_idle && !z_idle)
+  assert property (@(posedge clk) disable iff (!top_rst_n || !reset_seen) lane_start |=> !x_idle && !z_idle)
   else $error("%m: a lane was still idle in the cycle after a round start");
 
   // Carry one window to both lanes with each start
@@ -218,7 +221,7 @@ module bol_top_chk #(
   else $error("%m: the lanes started a round with different windows");
 
   window_crosses_border :
-  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
+  assert property (@(posedge clk) disable iff (!top_rst_n || !reset_seen)
       lane_start |-> ##2 x_round_window == $past(
       lane_window, 2
   ))
