@@ -2752,6 +2752,19 @@ yet been reset. The checks that apply during reset, such as
 ``no_valid_in_reset`` and ``axil_quiet_in_reset``, run from the first
 cycle.
 
+A check that compares with another cycle is disabled by the reset of the
+logic it judges, so that it takes no value from a cycle in reset, in which a
+flop may still hold its value from before. The table loader checker is
+bound at the top for this reason. It judges the master's rules
+(``aw_held``, ``aw_stable``, ``w_held``, ``w_stable`` and
+``wlast_on_count``) only while ``rst_n`` is high, and the loader's outputs
+under the loader's own reset, which follows ``rst_n`` by a cycle. The checks
+of ``bol_top_chk`` that follow a round start into later cycles
+(``start_crosses_border``, ``lanes_leave_idle`` and
+``window_crosses_border``) use the shared units' reset, and
+``bol_bp_chk.a_read_matches_request`` expects no bank read in the first
+cycle after the lane's reset.
+
 ``a_scored_once`` requires every generator next to a check that changed
 since the last selection to be scored exactly once before the next one,
 every generator once after the hash set fills, any other generator at most
