@@ -21,17 +21,6 @@ module bol_cor_output_chk (
     parity_left
 );
 
-  // Hold the checks off until reset has been seen
-  // The block's resets pass through registers, which hold arbitrary values
-  // before the first clock edges.
-  logic reset_seen;
-  initial reset_seen = 1'b0;
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      reset_seen <= 1'b1;
-    end
-  end
-
   parameter integer HAS_READOUT = 0;
 
   /* verilator lint_off UNUSEDPARAM */
@@ -56,6 +45,17 @@ module bol_cor_output_chk (
   input logic ro_lane;
   input logic ro_ready;
   input logic [3:0] parity_left;
+
+  // Hold the checks off until reset has been seen
+  // The block's resets pass through registers, which hold arbitrary values
+  // before the first clock edges.
+  logic reset_seen;
+  initial reset_seen = 1'b0;
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      reset_seen <= 1'b1;
+    end
+  end
 
   wire ro_fire = ro_valid && ro_ready;
   wire parity_phase = parity_left != 4'd0;
