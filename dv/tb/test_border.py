@@ -41,6 +41,7 @@ TEST_BUILDS = {
     "test_reset_ports_closed": "test",
     "test_reset_mid_traffic_credits": "test",
     "test_reset_pulse_mid_round": "test",
+    "test_reset_pulse_at_buffered_start": "test",
     "test_frame_clear_after_status": "test",
     "test_load_request_after_round": "test",
     "test_readout_after_clear_and_readout": "bp",
@@ -1125,6 +1126,90 @@ async def test_reset_pulse_mid_round(dut):
         tb.log.info("%s: done", label)
     await reload_after_reset(tb, rng, problems, "after the pulses", rooms)
     finish(tb, problems, "one-cycle reset in mid-round")
+
+
+async def rounds_behind(tb, heavy, light, label):
+    # Send a heavy round, two light rounds that wait in the buffers while it
+    # decodes, and a short frame that the full buffers hold off
+    first = await tb.send_round(frame_beats(tb, heavy), label=f"{label}: heavy round")
+    waiting = await tb.send_round(frame_beats(tb, light), label=f"{label}: buffered round")
+    await tb.send_round(frame_beats(tb, light), label=f"{label}: second buffered round")
+    task = cocotb.start_soon(tb.send_round(SHORT_FRAME, label=f"{label}: held frame"))
+    await Timer(1, "ps")
+    held = tb.scoreboard.pending[-1]
+    if held.label != f"{label}: held frame":
+        raise AssertionError(f"{label}: setup, the held frame is not the last one expected")
+    return first, waiting, held, task
+
+
+@cocotb.test()
+async def test_reset_pulse_at_buffered_start(dut):
+    tb = await open_bench(dut, "hgp8")
+    problems = []
+    rng = np.random.default_rng(5060 + tb.seed)
+    await tb.driver.set_parameters(deadline=NO_DEADLINE)
+    heavy = heavy_pattern(tb, rng, 6)
+    light, _ = pattern_with_flips(tb, rng, 2, 1)
+
+    # Run the rounds once without reset. The take of the buffered round
+    # frees a buffer, so the held frame's first beat is taken in the cycle
+    # after it.
+    pulses = LanePulses(tb)
+    pulses.start()
+    count = expected_count(tb)
+    first, waiting, held, task = await rounds_behind(tb, heavy, light, "reference")
+    await task
+    await tb.scoreboard.wait_rounds(count + 4, ROUND_TIMEOUT)
+    pulses.stop()
+    last = first.record.last_cycle
+    accepted = held.record.first_cycle - last
+    take = accepted - 2
+    heavy_end = tb.scoreboard.results[count].status_presented[1]
+    tb.log.info("reference: held frame taken %d cycles after the heavy round's last beat, so the buffered round"
+                " is taken in cycle %d, heavy Z status at %d", accepted, take, heavy_end - last)
+    if held.record.first_cycle - held.record.first_offer_cycle < ACCEPT_LIMIT:
+        raise AssertionError("setup: the full buffers did not hold the short frame off")
+    if waiting.record.last_cycle >= heavy_end:
+        raise AssertionError("setup: the buffered round arrived after the heavy round ended")
+
+    # Check the take against the lanes. They finish the heavy round 4 cycles
+    # before the take and see the buffered round BORDER_IN cycles after it,
+    # so no epoch may start in between.
+    for lane in (0, 1):
+        epochs = [cycle - last for cycle in pulses.between(lane, "epoch_start", last + take - 2, last + take + 64)]
+        tb.log.info("reference: %s lane epoch starts at %s", LANES[lane], epochs)
+        if not epochs or epochs[0] <= take + BORDER_IN:
+            problems.append(f"reference: {LANES[lane]} lane epoch starts at {epochs}, the round is taken in"
+                            f" cycle {take} and reaches the lane in cycle {take + BORDER_IN}")
+
+    # Pulse reset for one cycle from three cycles before the take to two
+    # after it. Only the last pulse comes after the held frame is taken.
+    checked = 0
+    for shift in range(-3, 3):
+        label = f"one-cycle reset {shift:+d} cycles from the take"
+        first, _, held, task = await rounds_behind(tb, heavy, light, label)
+        last = first.record.last_cycle
+        await tb.clock.wait_until(last + take + shift)
+        await Timer(1, "ps")
+        task.cancel()
+        seen = None if held.record.first_cycle is None else held.record.first_cycle - last
+        wanted = accepted if shift >= 2 else None
+        if seen != wanted:
+            problems.append(f"{label}: held frame taken at {seen}, expected {wanted}")
+        checked += tb.scoreboard.rounds_checked
+        await reset_and_offer(tb, 1, problems, label)
+
+        # Reload, since reset cleared CODE_VALID, and decode against a fresh model
+        tb.attach_scoreboard()
+        tb.model.round_number = 1
+        await tb.load_code(tb.code, models=[tb.model], brisk=True)
+        await tb.driver.set_parameters(deadline=NO_DEADLINE)
+        for index in range(2):
+            live, _ = pattern_with_flips(tb, rng, 4, 2)
+            await decode(tb, live, f"{label}: round {index} after the reload")
+        tb.log.info("%s: done", label)
+    tb.log.info("%d rounds checked before the last reload", checked)
+    finish(tb, problems, "one-cycle reset at a buffered start")
 
 
 # Order across the border
