@@ -1374,7 +1374,7 @@ Lane borders (``test_border``)
 These tests check at the ports what the lane borders change: where the
 deadline cuts a round, the output credits at a commit, a seed and a status
 beat, the resets, and commands that land right after a round. ``make test``
-runs them, the ten of the test-size build in the suite ``top`` and the four
+runs them, the eleven of the test-size build in the suite ``top`` and the four
 of the ``bp`` build in ``top_bp``. ``make test-border-full``
 (``BOL_BORDER_SWEEP=full``) runs them outside CI with the wider sweeps
 that the table names. ``G`` is the guard read from FEATURES (26).
@@ -1460,6 +1460,18 @@ that the table names. ``G`` is the guard read from FEATURES (26).
        open and stalled in turn. No stray beat may appear and the next frame
        must be answered correctly, then a reload must restore each lane's
        room.
+   * - ``test_reset_pulse_at_buffered_start``
+     - test
+     - A reset of one cycle at each of the 6 cycles from 3 before to 2
+       after the take of a round that waited in its buffer behind a heavy
+       round (SPEC-RST-2). The take is timed in a run without reset from
+       a frame that the full buffers hold off, whose first beat is taken in
+       the next cycle, and no lane may start an epoch of the round within
+       ``BOL_BORDER_IN`` (2) cycles of it. In the sweep that frame must be
+       taken at the same cycle before the last reset and not before the
+       others.
+       After each reset the checks of ``test_reset_ports_closed`` apply,
+       then a reload and two rounds against a fresh model.
    * - ``test_frame_clear_after_status``
      - test
      - FRAME_CLEAR written 0 to 5 cycles after a round's last beat, and from
@@ -1477,7 +1489,7 @@ that the table names. ``G`` is the guard read from FEATURES (26).
        readout. Every readout must equal the model, parities included, and
        a probe round follows.
 
-All 14 tests pass. They found two faults, one in the specification and one in
+All 15 tests pass. They found two faults, one in the specification and one in
 the design. The three credit tests failed at first because the specification
 said that a lane starts from 32 credits, while it starts from the 36 entries
 of its FIFO, and the specification was corrected (SPEC-OUT-4).
@@ -3370,8 +3382,9 @@ properties are ``checker.property``.
        ``test_commit::reset_mid_commit``, selector
        ``test_selector::reset_mid_stream``, scoring engine
        ``test_score_engine::reset_mid_stream``,
-       ``test_border::test_reset_mid_traffic_credits`` and
-       ``test_reset_pulse_mid_round``
+       ``test_border::test_reset_mid_traffic_credits``,
+       ``test_reset_pulse_mid_round`` and
+       ``test_reset_pulse_at_buffered_start``
      - That tables, frame and syndromes keep their values through a reset
        cannot be seen at the ports, because no round decodes before the next
        load clears them.
