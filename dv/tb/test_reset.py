@@ -5,9 +5,14 @@ import numpy as np
 from cocotb.triggers import Event, Timer
 
 from bfm import RESP_OKAY, RESP_SLVERR
-from driver import REGISTERS, RESET_VALUES, default_parameters, table_address
+from driver import REGISTERS, RESET_VALUES, default_parameters, split_table_address, table_address
 from env import Testbench, code_table_writes
 from model import codes
+from test_bp import decode as decode_bp
+from test_bp import error_pattern, lane_probe, load_bp_code, watch_pulses
+from test_bp import frame_beats as frame_beats_bp
+from test_bp import open_code as open_bp_code
+from test_bp import probe as probe_bp
 from test_corners import (
     LOAD_TIMEOUT,
     NO_DEADLINE,
@@ -43,6 +48,12 @@ INPUT_VALIDS = (
 )
 STOP_NO_CODE = 5
 IDLE_BIT = 1 << 6
+WORD_MASK = (1 << 64) - 1
+
+# Builds other than the test-size build
+TEST_BUILDS = {
+    "test_reset_while_bp_iterates": "bp",
+}
 
 # The random-start test needs every flop to start from a random value
 TEST_PLUSARGS = {
@@ -56,12 +67,15 @@ def idle_inputs(tb):
     tb.source.idle()
 
 
-async def hold_reset(tb, cycles, skip=0):
+async def hold_reset(tb, cycles, skip=0, table_data=None):
     # Hold reset with every input valid low, as AXI asks of a master in
-    # reset, and check that every ready and valid output stays low
+    # reset, and check that every ready and valid output stays low.
+    # table_data replaces the table port's WDATA in the first reset cycle.
     dut = tb.dut
     problems = []
     idle_inputs(tb)
+    if table_data is not None:
+        dut.s_axi_wdata.value = table_data & WORD_MASK
     dut.rst_n.value = 0
     for cycle in range(cycles):
         await tb.clock.edge
@@ -258,6 +272,149 @@ async def test_reset_during_frame(dut):
 @cocotb.test()
 async def test_reset_during_output(dut):
     await reset_during(dut, "correction")
+
+
+# Reset with a table beat held off
+
+HELD_RESET_CYCLES = (1, 5)
+HOLD_OFF_LIMIT = 200
+
+
+async def reset_with_beat_held(tb, code, cycles):
+    # Load every entry of the code but one generator entry, then start that
+    # entry's burst and a LOAD_COMMIT together. The commit's evaluation holds
+    # W off, and reset is asserted right after a cycle in which WVALID is
+    # high and s_axi_wready low, with WVALID dropped and WDATA changed.
+    dut = tb.dut
+    driver = tb.driver
+    port = tb.tables_port
+    await driver.request_load()
+    await driver.write_geometry(code.n, code.mx, code.mz)
+    writes = code_table_writes(code)
+    last = max(index for index, (address, _) in enumerate(writes) if split_table_address(address)[1] == 0)
+    address, words = writes.pop(last)
+    await driver.write_entries(writes)
+    saved = (port.address_delay_probability, port.data_gap_probability, tb.lite.delay_probability)
+    port.address_delay_probability = port.data_gap_probability = tb.lite.delay_probability = 0.0
+    burst = cocotb.start_soon(port.write_burst(address, words))
+    commit = cocotb.start_soon(driver.command("LOAD_COMMIT"))
+
+    # Find a held beat once the commit's address and data are taken
+    commit_taken = [False, False]
+    taken_beats = 0
+    held_cycle = None
+    for _ in range(HOLD_OFF_LIMIT):
+        await tb.clock.edge
+        wvalid = int(dut.s_axi_wvalid.value)
+        wready = int(dut.s_axi_wready.value)
+        if all(commit_taken) and wvalid and not wready and int(dut.rst_n.value):
+            held_cycle = tb.clock.cycle()
+            break
+        taken_beats += wvalid and wready
+        commit_taken[0] |= bool(int(dut.s_axil_awvalid.value) and int(dut.s_axil_awready.value))
+        commit_taken[1] |= bool(int(dut.s_axil_wvalid.value) and int(dut.s_axil_wready.value))
+    held_data = int(dut.s_axi_wdata.value)
+    burst.cancel()
+    commit.cancel()
+    port.address_delay_probability, port.data_gap_probability, tb.lite.delay_probability = saved
+    if held_cycle is None:
+        raise AssertionError(f"setup: no cycle with WVALID high and s_axi_wready low in {HOLD_OFF_LIMIT} cycles"
+                             f" after LOAD_COMMIT (commit taken {commit_taken}, {taken_beats} beats taken)")
+    tb.log.info("burst held off by the commit after %d of %d beats in cycle %d, reset for %d cycles from cycle %d",
+                taken_beats, len(words), held_cycle, cycles, held_cycle + 1)
+
+    # Reset, dropping WVALID in its first cycle
+    return await hold_reset(tb, cycles, table_data=~held_data)
+
+
+@cocotb.test()
+async def test_reset_with_table_beat_held(dut):
+    tb = await open_bench(dut, "hgp8")
+    problems = drop_scoreboard(tb)
+
+    # Cut a load of a larger code inside a generator entry, once per reset length
+    other = codes.named_code("hgp12")
+    for cycles in HELD_RESET_CYCLES:
+        label = f"after a {cycles}-cycle reset with a beat held"
+        problems += await reset_with_beat_held(tb, other, cycles)
+        problems += await check_reset_state(tb, label)
+        result = await tb.tables_port.write_burst(table_address(0, 0, 0), [0] * 11)
+        if result.response != RESP_SLVERR:
+            problems.append(f"{label}: table burst outside load mode answered {result.response}")
+
+    # A full load and rounds against a fresh model
+    await reload_and_decode(tb, "after the resets with a beat held")
+    finish(tb, problems, "reset with a table beat held")
+
+
+# Reset while BP iterates
+
+BP_LANES = ("u_x_lane", "u_z_lane")
+BP_ITERATIONS = 16
+BP_RESET_ITERATION = 3
+DENSE_RATE = 0.3
+ROUND_ERROR_RATE = 0.03
+ITERATION_WAIT = 4000
+
+
+@cocotb.test()
+async def test_reset_while_bp_iterates(dut):
+    tb = await open_bp_code(dut, "hgp16")
+    problems = []
+    rng = np.random.default_rng(60 + tb.seed)
+    beats = [tables.beats for tables in tb.bp_tables]
+    starts = [[], []]
+    watchers = [cocotb.start_soon(watch_pulses(tb, lane_probe(dut, name, "bp_iteration_start"), starts[lane]))
+                for lane, name in enumerate(BP_LANES)]
+    await tb.driver.set_parameters(deadline=NO_DEADLINE, bp_iterations=BP_ITERATIONS)
+
+    # Send a dense syndrome, which BP does not converge on
+    problems += drop_scoreboard(tb)
+    live = [(rng.random(tb.code.mz) < DENSE_RATE).astype(np.uint8),
+            (rng.random(tb.code.mx) < DENSE_RATE).astype(np.uint8)]
+    for lane in starts:
+        lane.clear()
+    output_before = len(tb.sink.beats)
+    await tb.source.send_frame(frame_beats_bp(tb, live))
+
+    # Wait for a cycle inside the reads of both lanes' third iteration
+    offsets = None
+    for _ in range(ITERATION_WAIT):
+        await tb.clock.edge
+        if min(len(lane) for lane in starts) < BP_RESET_ITERATION:
+            continue
+        offsets = [tb.clock.cycle() - lane[-1] for lane in starts]
+        if all(length // 4 <= offset < length - 1 for offset, length in zip(offsets, beats)):
+            break
+        offsets = None
+    counts = [len(lane) for lane in starts]
+    if offsets is None:
+        raise AssertionError(f"setup: BP not inside an iteration's reads on both lanes within {ITERATION_WAIT}"
+                             f" cycles (iterations started {counts}, L = {beats})")
+    if len(tb.sink.beats) != output_before or max(counts) >= BP_ITERATIONS:
+        raise AssertionError(f"setup: the round left BP before the reset ({counts} iterations,"
+                             f" {len(tb.sink.beats) - output_before} beats out)")
+    tb.log.info("reset in cycle %d: iterations %s started, %s cycles into them (L = %s)",
+                tb.clock.cycle() + 1, counts, offsets, beats)
+
+    # One cycle of reset, then the load that decoding needs again
+    problems += await hold_reset(tb, 1)
+    problems += await check_reset_state(tb, "after reset in BP")
+    problems += await quiet_output(tb, 100, "after reset in BP")
+    tb.attach_scoreboard()
+    await load_bp_code(tb, tb.code, tb.bp_tables)
+    await tb.driver.set_parameters(deadline=NO_DEADLINE, bp_iterations=BP_ITERATIONS)
+
+    # One round against the model, then a probe of the frame
+    for lane in starts:
+        lane.clear()
+    result = await decode_bp(tb, error_pattern(tb.code, rng, ROUND_ERROR_RATE), "round after reset in BP")
+    tb.log.info("round after reset in BP: %s, iterations started %s", describe(result),
+                [len(lane) for lane in starts])
+    await probe_bp(tb, "round after reset in BP", problems)
+    for watcher in watchers:
+        watcher.cancel()
+    finish(tb, problems, "reset while BP iterates")
 
 
 @cocotb.test()
