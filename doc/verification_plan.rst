@@ -202,8 +202,9 @@ are built once.
      - ``dv/tb/run.py --suite ci --only-build bp --exclude-module test_readout``
      - The top-level tests other than the readout tests that their modules
        put on the ``bp`` build: the BP wiring smoke, eleven of the thirteen
-       ``test_bp`` tests (use case 4 at 100 patterns among them) and four
-       of the ``test_border`` tests
+       ``test_bp`` tests (use case 4 at 100 patterns among them), four
+       of the ``test_border`` tests and
+       ``test_reset::test_reset_while_bp_iterates``
    * - top_readout
      - ``dv/tb/run.py --module test_readout --only-build bp``
      - The ``test_readout`` tests that their module puts on the ``bp`` build
@@ -1352,6 +1353,24 @@ Reset (``test_reset``)
      - test
      - The same after a reset with correction beats waiting on a stalled
        output.
+   * - ``test_reset_with_table_beat_held``
+     - test
+     - A load of the 225-qubit code is cut by a LOAD_COMMIT written beside
+       the burst of its last generator entry, so the commit's evaluation
+       holds W off. Reset of 1 and then 5 cycles follows a cycle with
+       WVALID high and ``s_axi_wready`` low, and the master drops WVALID
+       and changes WDATA in the first reset cycle. The test fails if the
+       beat is never held off. After each reset every ready and valid
+       output must be low in reset, the registers must hold their reset
+       values and a burst outside load mode must get SLVERR. A full load
+       of the 100-qubit code and rounds against a fresh model follow.
+   * - ``test_reset_while_bp_iterates``
+     - bp
+     - The 400-qubit code with its BP tables, BP_ITERATIONS 16 and a dense
+       round. A one-cycle reset lands inside the reads of both lanes' third
+       iteration, which the iteration-start probes of the lanes locate.
+       Reset values and no stray beat, then the load that decoding needs
+       again, a round against the model and a probe of the frame.
    * - ``test_first_cycle_after_reset``
      - test
      - A transfer offered on every port in the cycle ``rst_n`` rises is
@@ -1363,9 +1382,11 @@ Reset (``test_reset``)
 
 Every input valid is held low during reset, as the AXI protocols ask of a
 master and the bound checkers require, so the reset tests check through the
-ready outputs that no port accepts a transfer in reset. The three cycles
-after reset, in which the ports stay closed as well (SPEC-RST-1), are
-checked by the reset tests of ``test_border`` (see Lane borders).
+ready outputs that no port accepts a transfer in reset. Each valid falls in
+the first reset cycle, also right after a beat that the port held off. The
+three cycles after reset, in which the ports stay closed as well
+(SPEC-RST-1), are checked by the reset tests of ``test_border`` (see Lane
+borders).
 
 Lane borders (``test_border``)
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -3319,6 +3340,8 @@ properties are ``checker.property``.
    * - SPEC-RST-2
      - ``test_reset::test_reset_alone``, the four
        ``test_reset::test_reset_during_*`` tests,
+       ``test_reset_with_table_beat_held`` (a held table burst dropped),
+       ``test_reset_while_bp_iterates`` (a round dropped in BP),
        ``test_readout::test_reset_in_mid_readout``, readout unit
        ``test_reset_mid_walk``,
        ``test_reset::test_random_initial_state``,
