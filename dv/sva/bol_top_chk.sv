@@ -192,8 +192,11 @@ module bol_top_chk #(
   assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) x_round_start == z_round_start)
   else $error("%m: lanes started rounds in different cycles");
 
+  // The shared units run for a cycle after rst_n falls, and their reset
+  // drops a start made in that cycle, so the checks that follow a start
+  // into later cycles use top_rst_n.
   start_crosses_border :
-  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) lane_start |-> ##2 x_round_start)
+  assert property (@(posedge clk) disable iff (!top_rst_n || !reset_seen) lane_start |-> ##2 x_round_start)
   else $error("%m: a round start did not reach the lanes two cycles later");
 
   start_only_when_idle :
@@ -208,7 +211,7 @@ module bol_top_chk #(
 
   // A lane still idle after a start would take the next buffered round too
   lanes_leave_idle :
-  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) lane_start |=> !x_idle && !z_idle)
+  assert property (@(posedge clk) disable iff (!top_rst_n || !reset_seen) lane_start |=> !x_idle && !z_idle)
   else $error("%m: a lane was still idle in the cycle after a round start");
 
   // Carry one window to both lanes with each start
@@ -218,7 +221,7 @@ module bol_top_chk #(
   else $error("%m: the lanes started a round with different windows");
 
   window_crosses_border :
-  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
+  assert property (@(posedge clk) disable iff (!top_rst_n || !reset_seen)
       lane_start |-> ##2 x_round_window == $past(
       lane_window, 2
   ))
@@ -303,4 +306,38 @@ bind bol_top bol_top_chk #(
     .window_reg(window_reg),
     .x_round_window(u_x_lane.u_lane.round_window),
     .z_round_window(u_z_lane.u_lane.round_window)
+);
+
+// Table loader checker
+// It is bound at the top to see the port's reset, which leads the loader's
+// registered top_rst_n by a cycle.
+bind bol_top bol_table_loader_chk #(
+    .AXI_ID_W(AXI_ID_W)
+) u_table_loader_chk (
+    .clk(clk),
+    .rst_n(top_rst_n),
+    .port_rst_n(rst_n),
+    .s_axi_awid(s_axi_awid),
+    .s_axi_awaddr(s_axi_awaddr),
+    .s_axi_awlen(s_axi_awlen),
+    .s_axi_awsize(s_axi_awsize),
+    .s_axi_awburst(s_axi_awburst),
+    .s_axi_awvalid(s_axi_awvalid),
+    .s_axi_awready(table_awready),
+    .s_axi_wdata(s_axi_wdata),
+    .s_axi_wstrb(s_axi_wstrb),
+    .s_axi_wlast(s_axi_wlast),
+    .s_axi_wvalid(s_axi_wvalid),
+    .s_axi_wready(table_wready),
+    .s_axi_bid(s_axi_bid),
+    .s_axi_bresp(s_axi_bresp),
+    .s_axi_bvalid(table_bvalid),
+    .s_axi_bready(s_axi_bready),
+    .clear_start(clear_start),
+    .clear_busy(clear_busy),
+    .load_mode(load_mode),
+    .commit_done(commit_done),
+    .tbl_wr_valid(tbl_wr_valid),
+    .ext_wr_valid(ext_wr_valid),
+    .chk_start(chk_start)
 );
