@@ -188,7 +188,7 @@ measurement reliabilities in the specification). Its RTL, model and tests
 are complete, and it is closed on its final RTL: the layout build with soft
 reliabilities routes and meets setup and hold at both corners, both routed
 blocks are equivalent to their RTL, and the netlists decode soft frames at
-gate level (see Runs on the soft release). The full build still misses the
+gate level (see Runs on the current tree). The full build still misses the
 clock in the whole-netlist timing of synthesis, by 72.6 ps on 68 endpoints
 (see Known issues).
 
@@ -218,6 +218,32 @@ clock in the whole-netlist timing of synthesis, by 72.6 ps on 68 endpoints
 Every earlier test runs with SOFT = 0 on the `bp` and `full_bp` models,
 which are built with soft reliabilities.
 
+### Runs on the current tree
+
+The current tree has the soft release's RTL. Since that release the bound
+checkers no longer judge a legal reset in mid-traffic, the use case latency
+tests fail on any round cut short, `make pnr` stops on a failed block and
+refuses stale reports, and the lane's reset input is timed like its data
+inputs. These were run on it, each in a clean clone or a work tree of its
+own, and replace the soft release's rows of the same runs.
+
+| Run | Result | Make target |
+|---|---|---|
+| Layout of the layout build, lane block and top (commit abce1e8) | one command, four threads, 1,631 s: both blocks routed with no DRC violation or unrouted net and no negative slack, with the soft release's cells and slacks: lane 777,159 cells, setup +203.4 ps and hold +80.2 ps at WC, +810.0 and +11.5 ps at BC; top 572,988 cells, +215.9 and +27.0 ps at WC, +501.1 and +5.0 ps at BC (see Layout) | `make pnr` |
+| Routed lane and top against their RTL | lane equivalent under the stricter default (10,723 compare points, 293 s), top (lanes as black boxes) equivalent with an x of the reference as don't care (2,303 points, 125 s) | `make eq` |
+| Gate-level reset and rounds on the netlists of that layout run | reset from unknown state passed (25 s); hgp16 and surface3 each 14 rounds equal to the model, hard and soft at `W = 1` and 2 and a readout (hgp16 33,619 cycles in 147 s) | `make tool-gate-sim`, the steps of `make gate-sim` after its synthesis |
+| `make pnr` with a synthesis that fails, over the reports of the layout run above (scratch clones, synthesis given an unknown option) | before the flow change (commit 23e0774): "pnr: bol_lane_border stopped", "pnr: bol_top stopped", then both blocks' earlier figures, "pnr check: 2 of 2 modules pass" and exit status 0. On commit abce1e8: the target stops after the lane's failed synthesis with exit status 2, and `make pnr-check` then fails on the lane's missing netlist | `make pnr`, `make pnr-check` |
+| Layout check of the top with a synthesized netlist changed by one line, and then with a corner report dated before the netlist | fails on each: "is not the netlist synthesized last", then "is older than the netlist laid out" | `make pnr-check PNR_UNIT=bol_top` |
+| Use case 1 at DEADLINE 300, 10 rounds on the `full` model (a scratch copy of the test, not committed) | the restored check fails: "10 rounds stopped by the deadline, DEADLINE_STOPS 20, 10 of 10 rounds not equal to the model's uncut decode". The earlier test passed the same run with "10 of 10 rounds equal to the model bit for bit" | `test_case1_latency` on a scratch copy |
+| Use case 1, tuning seed set, `full` model | 300 of 300 within 800 cycles, 99th percentile 743, maximum 780, mean 537.3, no round stopped by the deadline (DEADLINE_STOPS 0), 300 of 300 equal to the model's uncut decode; commit to commit mean 30.0 (X) and 31.6 (Z), 111 s | `make test` (`test_case1_latency`) |
+| Use case 1, check seed set | 299 of 300 within 800 cycles, 99th percentile 727, maximum 824, mean 529.1, no deadline stop, 300 of 300 equal to the uncut decode; commit to commit mean 30.0 (X) and 31.8 (Z), 117 s | `make test-case1-check` |
+| Use case 1 with BP and the BP iteration, full build | 300 of 300 within 800 (99th percentile 338, maximum 460, mean 180.4), no deadline stop or reserve cut, 300 of 300 equal to the uncut decode; 60-cycle iteration in both lanes, hard and soft | `make test-bp-full` |
+| Soft latency, full BP build | 300 of 300 within 800 cycles, 99th percentile 520, maximum 551, mean 256.7, no deadline stop or reserve cut, 300 of 300 equal to the uncut decode | `make test-soft-latency` |
+| Window latency, `full` model without BP (1,600-qubit code, `W = 2`, `p = q = 0.3%`, 300 rounds in shots of 10) | 300 of 300 within 800 cycles (99th percentile 561, maximum 606, mean 264.5), no deadline stop, 300 of 300 equal to the uncut decode; commit to commit mean 30.0 (X) and 31.7 (Z) | `make test` (`test_window_latency`) |
+| Reset for one and for five cycles right after the table port held a beat off (WVALID high, `s_axi_wready` low while a commit is evaluated), the master dropping its valids and changing WDATA in the first reset cycle | before the checker change (commit 23e0774) the table loader checker stopped the run in that first reset cycle (`w_held` and `w_stable`); now passes, with a full load and 6 rounds equal to the model after each reset (6 s) | `make test` (`test_reset_with_table_beat_held`) |
+| Reset for one cycle while BP iterates (400-qubit code, BP_ITERATIONS 16, both lanes 11 cycles into their third iteration) | before the checker change the BP checker stopped the run three cycles after the reset fell (`a_read_matches_request`); now passes, with a reload and rounds equal to the model (24 s) | `make test` (`test_reset_while_bp_iterates`) |
+| Reset for one cycle at each of six cycles around the start of a buffered round | before the checker change the top checker stopped the run at the reset one cycle before the start (`start_crosses_border`); now passes, with a reload and two rounds equal to the model after each reset (9 s) | `make test` (`test_reset_pulse_at_buffered_start`) |
+
 ### Runs on the soft release
 
 The soft release's final RTL is that of commit 13840c8, which keeps each
@@ -236,18 +262,11 @@ two checks until reset.
 | Mutant table on the soft lines | 12 new rows (M68 to M79) drawn by `scripts/draw_mutants.py` on the ingest's soft path, the link's soft port, the class store, the BP class fetch and limit and the soft host registers: 10 killed by their named tests, M75 by a new BP test of the inputs taken at the start, M76 proved equivalent (2,025 s); M39 proved again after the hash set's change (1,007 s) | `make mutants-ci`, `make mutants-prove` |
 | Full build at the slow corner | 2,978,526 cells, 423,237 registers, 557,833.9 um2, estimate +1 ps, but 68 endpoints with negative slack in the whole-netlist timing, worst -72.6 ps, from the ingest's `frame_readout_reg` into `z_part_reg` (see Known issues). On 89091b5 two runs gave the same netlist: 2,976,072 cells, estimate +4 ps, 31 endpoints at up to -44.4 ps in the X lane's hash set | `make synth` |
 | Cells by unit (89091b5) | 2,950,280 cells with the module borders kept, the soft logic about 320,000 of them (see Cells by unit) | `make synth-cells` |
-| Use case 1, check seed set (89091b5) | 299 of 300 within 800 cycles, 99th percentile 727, maximum 824, none past 1,000, 300 of 300 equal; commit to commit mean 30.0 (X) and 31.8 (Z) | `make test-case1-check` |
-| Use case 1 with BP and the BP iteration, full build (89091b5) | 300 of 300 within 800 (99th percentile 338, maximum 460); 60-cycle iteration in both lanes, hard and soft | `make test-bp-full` |
 | Use case 4, all 2,000 patterns (89091b5) | 2,000 of 2,000 equal to the model, 3,443 lanes converged in BP early, 767 s of simulation | `make test-case4-full` |
 | Use case 3, 50 shots on the 1,600-qubit code (89091b5) | no logical failure and no nonzero residual syndrome in either lane, the parities of all 50 readouts equal to the model, readout latency mean 394.3 and maximum 441 cycles | `make test-case3-full` |
 | Readout of 196 operators (89091b5) | 4 parity beats per lane in each of two readouts (one realistic, one of random data), 5 rounds and 2 readouts equal to the model | `make test-readout-196` |
-| Soft latency, full BP build (89091b5) | 300 of 300 within 800 cycles, 99th percentile 520, 300 of 300 equal | `make test-soft-latency` |
-| Window latency, `full` model without BP (89091b5, 1,600-qubit code, `W = 2`, `p = q = 0.3%`, 300 rounds in shots of 10) | 300 of 300 within 800 cycles (99th percentile 561, maximum 606, mean 264.5), none past 1,000, 300 of 300 equal; commit to commit mean 30.0 (X) and 31.7 (Z) | `make test` (`test_window_latency`) |
 | Window streaming at 20 shots (89091b5 with the percentile logged) | 200 rounds at 533 cycles, no overrun, frames and parities equal to the model; round latency under output stalls mean 477.7, 99th percentile 800, maximum 879 cycles, 198 of 200 within 800 (no latency target applies under stalls); readout latency mean 481.5, maximum 641 | `make test-window-streaming-full` |
 | Every formal task (89091b5) | 27 tasks passed with every cover reached inside its depth, 1,891 s two at a time. The three hash set and collector tasks passed again with the checker of 13840c8 (31 s) | `make formal-full` |
-| Layout of the layout build, lane block and top | both blocks routed with no DRC violation or unrouted net and no negative slack: lane (89091b5) 777,159 cells, setup +203.4 ps and hold +80.2 ps at WC, +810.0 and +11.5 ps at BC; top 572,988 cells, +215.9 and +27.0 ps at WC, +501.1 and +5.0 ps at BC (see Layout) | `make pnr` |
-| Routed lane and top against their RTL | lane equivalent under the stricter default in 498 s, top (lanes as black boxes) equivalent with an x of the reference as don't care in 135 s | `make eq` |
-| Gate-level reset and rounds of the synthesized layout build | on the netlists of `make pnr` (lane of 89091b5, top of 13840c8), run by the steps after its synthesis: reset from unknown state passed; hgp16 and surface3 each 14 rounds equal to the model, the 9 hard rounds of before (3 at `W = 1`, 6 at `W = 2`) and then, with SOFT = 1 and a table from class 0 at 0 to class 15 at 127, a soft pattern twice at `W = 2`, a readout and two soft rounds at `W = 1` (hgp16 33,619 cycles in 149 s, surface3 4,245 cycles in 21 s) | `make gate-sim` (its steps) |
 | Gate-level rounds in four states | 14 rounds of surface3, hard and soft at `W = 1` and 2 and a readout with SOFT = 1, equal to the model, 4,244 cycles in 1,549 s of simulation, 1,566 s in all | `make gate-sim-four-state` |
 
 `make pnr-unit`, `make test-border-full`, `make model-figures` and
@@ -331,10 +350,10 @@ test module names the model of each of its tests.
 | Figure | Target | Measured | Make target |
 |---|---|---|---|
 | Use case 1, lean build (1,600-qubit code, 0.5%, 300 rounds, tuning seed set): rounds within 800 cycles | 99% | 300 of 300 (100%), 99th percentile 743 cycles, mean 537.3 (4 cycles more than before the lane borders) | `make test` (`test_case1_latency`) |
-| Use case 1, lean build, check seed set (error seed 83117, which took no part in any design choice) | 99% within 800, none past 1,000, bit for bit | 299 of 300 (99.7%) within 800, 99th percentile 727, maximum 824, mean 529.1, none past 1,000, 300 of 300 equal | `make test-case1-check` |
-| Use case 1, lean build: rounds past 1,000 cycles, output equal to the model | none, bit for bit | none past 1,000 (maximum 780), 300 of 300 equal | `make test` |
+| Use case 1, lean build, check seed set (error seed 83117, which took no part in any design choice) | 99% within 800, none past 1,000, bit for bit | 299 of 300 (99.7%) within 800, 99th percentile 727, maximum 824, mean 529.1; at DEADLINE 1,000 no round stopped by the deadline (DEADLINE_STOPS 0), so none past 1,000; 300 of 300 equal to the model's uncut decode | `make test-case1-check` |
+| Use case 1, lean build: rounds past 1,000 cycles, output equal to the model | none, bit for bit | at DEADLINE 1,000 no round stopped by the deadline (DEADLINE_STOPS 0, maximum 780 cycles), 300 of 300 equal to the model's uncut decode | `make test` (`test_case1_latency`) |
 | Use case 1, lean build: epoch after a commit, commit start to commit start | about 30 cycles | tuning set: mean 30.0 (X) and 31.6 (Z), maximum 46, none of 4,737 epochs after a commit fell back to a sweep, first epoch mean 218.4 (X) and 230.5 (Z), maximum 256; check set: mean 30.0 (X) and 31.8 (Z), maximum 47, none of 4,550 fell back, first epoch mean 220.6 (X) and 234.0 (Z), maximum 256; every figure the same as before the lane borders | `make test` and `make test-case1-check` (`test_case1_latency` log) |
-| Use case 1 with BP, full build: rounds within 800 cycles, past 1,000, output | 99%, none, bit for bit | 300 of 300 within 800 (99th percentile 338, maximum 460), none past 1,000, 300 of 300 equal | `make test-bp-full` (`test_case1_with_bp`) |
+| Use case 1 with BP, full build: rounds within 800 cycles, past 1,000, output | 99%, none, bit for bit | 300 of 300 within 800 (99th percentile 338, maximum 460, mean 180.4); at DEADLINE 1,000 no round stopped by the deadline or cut by BP's reserve (DEADLINE_STOPS 0); 300 of 300 equal to the model's uncut decode | `make test-bp-full` (`test_case1_with_bp`) |
 | BP iteration, 1,600-qubit code, both lanes | 60 cycles | 60 cycles in both lanes (49 beats, 8 of drain, 3 of overhead), three rounds | `make test-bp-full` (`test_iteration_length_hgp32`) |
 | Use case 2 (400-qubit code, 533-cycle period, output stalls) | no overrun, frame equal | 200 rounds at 533 cycles, no overrun, frame equal to the model | `make test` (`test_case2_streaming`) |
 | Use case 3, full BP build (1,600-qubit code, 0.5%, shots of four rounds, readouts of a random stabilizer plus the error) | parities equal to the model on every run, residuals checked with galois | 50 shots: no logical failure and no nonzero residual syndrome in either lane, the parities of all 50 readouts equal to the model's, 250 rounds and 50 readouts with no mismatch, 394.3 cycles on average and 441 at most from the readout's last beat to its last parity beat (9 more than before the lane borders), on the final RTL | `make test-case3-full` |
@@ -368,7 +387,7 @@ test module names the model of each of its tests.
 | Soft benefit in the model (400-qubit code, shots of 10 rounds and a readout, study table, BP on, seed 2026): shots failed, soft against hard | at most 0.5 times at `W = 1` (`p = q = 0.3%` and `p = 0.1%, q = 0.3%`), at most 0.85 times at `W = 2` (`p = q = 0.3%`) | met: `W = 1`, `p = q = 0.3%`, 83 against 182 of 2,000 (0.456); `W = 1`, `p = 0.1%, q = 0.3%`, 18 against 102 of 2,756 (0.176); `W = 2`, `p = q = 0.3%`, 101 against 149 of 2,000 (0.678). Reported: `W = 2`, `p = 0.1%, q = 0.3%`, 19 against 48 (0.396); `p = q = 0.2%`, 35 against 102 at `W = 1` (0.343) and 38 against 58 at `W = 2` (0.655); circuit-level `p` = 0.02%, 0.05% and 0.1%, 2,000 shots each, ratios 0.992, 0.979 and 0.988 at `W = 1` and 1.031, 0.946 and 0.963 at `W = 2` (391 s on two processes). The `W = 1` point at `p = q = 0.3%` has little margin: a second seed (2027) gave 0.472 | `make model-soft` |
 | Soft costs no cycle (`bp` model): the same rounds hard and soft under the reset table and under an applied table of all 127 | same beats and cycles used | equal beats and equal cycles used (2,378 cycles at `W = 1`, 1,339 at `W = 2`) | `make test` (`test_soft_costs_no_cycle`) |
 | BP iteration of the 1,600-qubit code in soft rounds, both lanes | 60 cycles | 60 cycles in both lanes, hard and soft | `make test-bp-full` (`test_iteration_length_hgp32_soft`) |
-| Soft latency: full BP build, 1,600-qubit code, `W = 2`, phenomenological `p = q = 0.1%` with classes and the study table, 300 rounds in shots of 10 with FRAME_CLEAR between | 99% within 800 cycles, none past 1,000, bit for bit | 300 of 300 within 800 (99th percentile 520, maximum 551, mean 256.7), none past 1,000, 300 of 300 equal to the model | `make test-soft-latency` |
+| Soft latency: full BP build, 1,600-qubit code, `W = 2`, phenomenological `p = q = 0.1%` with classes and the study table, 300 rounds in shots of 10 with FRAME_CLEAR between | 99% within 800 cycles, none past 1,000, bit for bit | 300 of 300 within 800 (99th percentile 520, maximum 551, mean 256.7); at DEADLINE 1,000 no round stopped by the deadline or cut by BP's reserve (DEADLINE_STOPS 0); 300 of 300 equal to the model's uncut decode | `make test-soft-latency` |
 | Soft streaming: layout build, 400-qubit code, `W = 2`, circuit-level `p = 0.05%` with classes and the study table, 200 rounds at the 533-cycle period with random output stalls, 20 shots ending in a readout | no overrun, every beat equal, frame equal after every round, parities equal, residuals checked with galois | no overrun, every beat and the frame after all 260 answered frames equal to the model, parities equal on all 20 readouts (2 X and 8 Z logical failures, as the model predicts) | `make test` (`test_soft_streaming`) |
 | Soft class ordering (the ingest, both lanes' link and border registers and class stores at 32 checks per lane, free stream and takes): at every soft round's copy the decode slot equals that round's frame classes, and no beat of the frame is left behind the copy | proved, depth stated | bounded to 30 cycles from reset (three frames of the longest layout and their takes), 283 s; k-induction failed its step at depth 12 and PDR did not close in 23 minutes, so no unbounded result | `make formal-full` (`bol_soft_order`) |
 | CI time, `.ci/run` in a clean clone with an empty HOME | 90 minutes on two cores, about 30 on eight | met on commit 80ca983 with a cold compiler cache on the otherwise idle machine: 3,187 s (53 minutes) on two cores and 1,503 s (25 minutes) on eight (see Runs on the soft release) | `.ci/run` |
@@ -432,7 +451,7 @@ port. The top's run times the ports between the lanes and the shared units
 on the real clock tree, so the lane's own port delays are a budget there,
 and the top's figures below say how far they held. Every port of the lane
 block has a register right behind it, so the lane takes the minimum delay
-of its inputs as 50 ps before its reference flop's clock
+of every input, reset included, as 50 ps before its reference flop's clock
 (`PORT_MIN_INPUT_DELAY` in `syn/layout/config.mk`) and repairs their hold
 inside the block, where the top's border registers, clocked up to about
 45 ps before the lane's at the fast corner, would otherwise miss it.
@@ -458,21 +477,33 @@ the channel, because the lane's own pin placement chooses its edges anew
 for each netlist.
 `syn/layout/pnr_report.py` reads the flow's reports and fails a layout on
 any negative setup or hold slack at either corner, an unrouted net, a
-router DRC violation, or a missing or unparsed report.
+router DRC violation, a missing or unparsed report, a laid-out netlist
+that is not the one synthesized last, or a report older than that netlist.
+`make pnr` stops at the first block whose synthesis or flow fails, so the
+top is never laid out against an earlier lane block, and synthesis removes
+a block's earlier layout when the new netlist differs from it.
 
 ### Lane block and top
 
-The figures below were taken on the soft release. The lane block comes from
-`make pnr` on commit 89091b5 (four threads, 1,907 s for both blocks). Its
-top missed setup at WC by 50.9 ps (122.0 ps of total negative slack), on paths from the X link's `tbl_wr_data_reg` to the Z
-lane's `ext_wr_data` pins: synthesis had joined the two links' equal
-registers (the table write bus, the round parameters, the round start and
-others), so one flop drove both lanes from one side of the die. The links
-now keep every register towards their lane (commit 13840c8), which changes
-no file of the lane block, and the top was synthesized and laid out again
-against the same lane block by the steps of `make pnr`
-(`make tool-pnr-synth tool-pnr-flow PNR_UNIT=bol_top`, six threads, 855 s).
-`make pnr-check` printed the rows, and `make eq` the last column.
+The figures below come from one run of `make pnr` on commit abce1e8 (four
+threads, 1,631 s for both blocks), whose RTL is the soft release's and
+whose settings time the lane's reset input with the minimum delay of its
+data inputs. `make pnr-check` printed the rows, and `make eq` the last
+column. Both blocks came out with the same cells and slacks as the soft
+release's layouts, which had timed the lane's reset with a minimum delay of
++50 ps, so the reset needed no more hold repair. Read by hand from the final
+databases with the router's timing (outside `make pnr-check`), the lane's
+`rst_n` meets hold into its `lane_rst_n_reg` by 38.6 ps at BC and 154.6 ps
+at WC against the -50 ps minimum, and in the top the links'
+`lane_rst_n_reg` meet hold at both lanes' `rst_n` pins by 237.6 ps at BC and
+536.9 ps at WC.
+
+The links keep every register towards their lane. In a soft release layout
+without that, synthesis joined the two links' equal registers (the table
+write bus, the round parameters, the round start and others), so one flop
+drove both lanes from one side of the die, and the top missed setup at WC
+by 50.9 ps on paths from the X link's `tbl_wr_data_reg` to the Z lane's
+`ext_wr_data` pins.
 
 | Block | Cells | Area (um2) | Setup WNS/TNS, WC | Hold WNS/TNS, WC | Setup WNS/TNS, BC | Hold WNS/TNS, BC | DRC, unrouted nets | Equivalence |
 |---|---|---|---|---|---|---|---|---|
@@ -482,9 +513,9 @@ against the same lane block by the steps of `make pnr`
 The lane synthesizes to 541,647 cells (104,916.5 um2, 90,769 registers,
 estimate +71 ps) and the top to 385,748 cells (55,860.6 um2, 91,852
 registers, estimate +2 ps), against 385,972 cells and 90,957 registers
-before the link registers were kept. The lane's layout steps took 14
-minutes on four threads, with a peak of 9.0 GB in a step, and the top's 13
-minutes on six, with a peak of 7.5 GB. The lane's repairs put in 127,394
+before the link registers were kept. The lane's layout steps took 13
+minutes on four threads, with a peak of 9.0 GB in a step, and the top's 11
+minutes on four, with a peak of 7.6 GB. The lane's repairs put in 127,394
 hold buffers after clock tree synthesis and 42,909 after global routing,
 the top's 89,968 and 63,040. The flow's final report lists pins past the
 maximum slew of their cell or view, which `make pnr-check` does not judge:
@@ -531,6 +562,8 @@ Known issues), and `tools/README.rst` gives the checker's settings.
 
 | Check | Result | Compare points | Time | Peak memory | Make target |
 |---|---|---|---|---|---|
+| Routed lane of commit abce1e8, two threads | equivalent | 10,723: 1,635 outputs and 9,088 pins of the 154 RAM macros | 293 s, beside the top's layout | 10.9 GB | `make eq PNR_UNIT=bol_lane_border` |
+| Routed top of commit abce1e8, three threads | equivalent | 2,303: 121 outputs and 2,182 input pins of the two lane boxes | 125 s | 9.7 GB | `make eq PNR_UNIT=bol_top` |
 | Routed lane, soft release, two threads | equivalent | 10,723: 1,635 outputs and 9,088 pins of the 154 RAM macros | 498 s, beside the top's layout | 11.0 GB | `make eq PNR_UNIT=bol_lane_border` |
 | Routed top, soft release, three threads | equivalent | 2,303: 121 outputs and 2,182 input pins of the two lane boxes | 135 s | 9.6 GB | `make eq PNR_UNIT=bol_top` |
 | Routed lane, window release, two threads | equivalent | 10,723 | 832 s, beside the top's layout | 10.9 GB | `make eq PNR_UNIT=bol_lane_border` |
@@ -703,4 +736,5 @@ each must fail with, so that `make test` counts them apart from new failures.
 | Size | BP takes about 610,000 cells per lane with soft reliabilities and the readout decoder about 353,000 in all, mostly the 64-slot check decode of the walk into 1,024 checks per lane, so the full build is about 2.98 million cells against the plan's 0.9 million (see Cells by unit) |
 | BP_PRIOR reset of 16 | It was chosen on the tuning seeds after a prior of 32 missed both BP targets there. A second seed set, apart from that choice, meets the use case 4 ratio at 16 as well, but no prior other than 16 and 32 was tried, so 16 is not shown to be the best value |
 | Schedules of codes that are not hypergraph products | The schedule compiler stops its search for them on a time limit, so their schedule length can depend on machine load |
+| A round just after a readout can start late on its deadline | SPEC-RO-7 says that a round whose last beat arrives `READOUT_LIMIT + R + 1` or more cycles after a readout's last beat starts with its whole deadline. The readout's frame clear follows its last parity beat, and no round starts in the four cycles after a clear (Interface, Timing), so a round that arrives just at that bound can wait about five cycles, which its deadline counts. This was found by reading the two documents together and was not measured |
 | Selector masks held in flops, not in a RAM | Up to four engine results write them in one cycle. This costs about 8 kbit of flops per lane at full size |
