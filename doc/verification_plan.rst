@@ -794,6 +794,12 @@ suites were ``top_bp`` (812 s), ``collector`` (314 s), the ``full`` and
 ``test`` model build (158 s each). On eight cores ``make test`` waits on
 ``top_bp`` (774 s), which runs its 44 tests on one model in one process.
 
+On commit e975c8d, which adds three reset tests and the use case tests'
+second model of the uncut decode, the same two-core run passed in 3,278 s:
+``make lint`` 117 s, ``make test`` 1,988 s (743 tests, ``top_bp`` 828 s),
+``make elab`` 10 s, ``make coverage`` 2 s, ``make formal`` 240 s and
+``make mutants-ci`` 919 s. No eight-core run was made of that commit.
+
 Top-level suites after the load cuts
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 

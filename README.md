@@ -243,6 +243,7 @@ own, and replace the soft release's rows of the same runs.
 | Reset for one and for five cycles right after the table port held a beat off (WVALID high, `s_axi_wready` low while a commit is evaluated), the master dropping its valids and changing WDATA in the first reset cycle | before the checker change (commit 23e0774) the table loader checker stopped the run in that first reset cycle (`w_held` and `w_stable`); now passes, with a full load and 6 rounds equal to the model after each reset (6 s) | `make test` (`test_reset_with_table_beat_held`) |
 | Reset for one cycle while BP iterates (400-qubit code, BP_ITERATIONS 16, both lanes 11 cycles into their third iteration) | before the checker change the BP checker stopped the run three cycles after the reset fell (`a_read_matches_request`); now passes, with a reload and rounds equal to the model (24 s) | `make test` (`test_reset_while_bp_iterates`) |
 | Reset for one cycle at each of six cycles around the start of a buffered round | before the checker change the top checker stopped the run at the reset one cycle before the start (`start_crosses_border`); now passes, with a reload and two rounds equal to the model after each reset (9 s) | `make test` (`test_reset_pulse_at_buffered_start`) |
+| CI's six targets on commit e975c8d, clean clone, empty HOME, cold compiler cache, two cores (`taskset -c 0,1`) of the otherwise idle machine | passed in 3,278 s (55 minutes): lint 117 s, `make test` 1,988 s (743 passed, `top_bp` 828 s), elab 10 s, coverage 2 s (2,288 of 2,331 lines, 1,118 of 1,128 branches, 59 of 59 cover points), formal 240 s (14 tasks), `make mutants-ci` 919 s (75 rows: 68 killed, 6 proved equivalent, M46 waived). The commits after it change only documents. No eight-core run was made | `.ci/run` |
 
 ### Runs on the soft release
 
@@ -379,7 +380,7 @@ test module names the model of each of its tests.
 | Collector alone (1,024 generators, four engines), slow corner | no negative slack | +18 ps (estimate), 73,717 cells, no endpoint with negative slack in the whole-netlist timing (worst +46.6 ps, against +20.2 ps before the hash-set lookup was split) | `make synth-units` |
 | BP pre-decoder alone (2,048 qubits), slow corner | no negative slack | with the soft class fetch: +1 ps (estimate), 608,817 cells, no endpoint with negative slack in the whole-netlist timing (worst +25.3 ps); the same unit without soft reliabilities gave +11 ps, 491,650 cells (worst +55.8 ps) | `make synth-units` (BP line) |
 | Readout decoder alone (2,048 qubits, 256 operators), slow corner | no negative slack | +60 ps (estimate), 357,245 cells, no endpoint with negative slack in the whole-netlist timing (35 endpoints at up to -64.8 ps before the toggle queue planned its drain at the push) | `make synth-units` |
-| Mutant table (75 one-line faults, deliberate test bugs on copies of the RTL) | every row killed, or proved equivalent, at most two waived | on commit 80ca983: 68 killed, 6 proved equivalent (M21, M24, M39, M48, M52 and M76, by `make mutants-prove`), 1 waived (M46), none survived or undecided; 938 s on two cores and 377 s on eight in the CI runs above. Rows M68 to M79 lie on the soft lines | `make mutants-ci` |
+| Mutant table (75 one-line faults, deliberate test bugs on copies of the RTL) | every row killed, or proved equivalent, at most two waived | on commit e975c8d: 68 killed, 6 proved equivalent (M21, M24, M39, M48, M52 and M76, by `make mutants-prove`), 1 waived (M46), none survived or undecided, 919 s on two cores in the CI run of Runs on the current tree (on the soft release's 80ca983 the same, 938 s on two cores and 377 s on eight). Rows M68 to M79 lie on the soft lines | `make mutants-ci` |
 | Synthesized layout build (the lane block's netlist, 541,647 cells, for both lanes and the top's, 385,748, as `make pnr` synthesizes them), reset from unknown state in the simulator with the kit's cell models, four states | every control output known after reset | no control output unknown at the end of 16 reset cycles or in any of the 8 cycles after it, 23 s | `make gate-sim` (`test_reset_from_x`) |
 | Synthesized layout build, decoded rounds with BP of the 400-qubit code hgp16, three at `W = 1` and three patterns at `W = 2` in two rounds each (the second pattern with BP off), then with SOFT = 1 a soft pattern twice at `W = 2`, a readout and two soft rounds at `W = 1`, every soft frame holding class 0 and class 15 in each lane, compiled two-state model of the netlists with the kit's cell models, every flop drawn at random before reset | bit for bit with the model | 14 rounds checked (one a readout), 0 mismatches, 33,619 cycles (5,203 of them soft) in 149 s of simulation after a model build of 52 s with a peak of 10.3 GB | `make gate-sim` (`test_gate_rounds`, hgp16) |
 | Synthesized layout build, the same rounds of the 13-qubit code surface3, compiled two-state model | bit for bit with the model | 14 rounds checked (one a readout), 0 mismatches, 4,245 cycles (1,049 of them soft) in 21 s of simulation | `make gate-sim` (`test_gate_rounds`, surface3) |
@@ -390,8 +391,8 @@ test module names the model of each of its tests.
 | Soft latency: full BP build, 1,600-qubit code, `W = 2`, phenomenological `p = q = 0.1%` with classes and the study table, 300 rounds in shots of 10 with FRAME_CLEAR between | 99% within 800 cycles, none past 1,000, bit for bit | 300 of 300 within 800 (99th percentile 520, maximum 551, mean 256.7); at DEADLINE 1,000 no round stopped by the deadline or cut by BP's reserve (DEADLINE_STOPS 0); 300 of 300 equal to the model's uncut decode | `make test-soft-latency` |
 | Soft streaming: layout build, 400-qubit code, `W = 2`, circuit-level `p = 0.05%` with classes and the study table, 200 rounds at the 533-cycle period with random output stalls, 20 shots ending in a readout | no overrun, every beat equal, frame equal after every round, parities equal, residuals checked with galois | no overrun, every beat and the frame after all 260 answered frames equal to the model, parities equal on all 20 readouts (2 X and 8 Z logical failures, as the model predicts) | `make test` (`test_soft_streaming`) |
 | Soft class ordering (the ingest, both lanes' link and border registers and class stores at 32 checks per lane, free stream and takes): at every soft round's copy the decode slot equals that round's frame classes, and no beat of the frame is left behind the copy | proved, depth stated | bounded to 30 cycles from reset (three frames of the longest layout and their takes), 283 s; k-induction failed its step at depth 12 and PDR did not close in 23 minutes, so no unbounded result | `make formal-full` (`bol_soft_order`) |
-| CI time, `.ci/run` in a clean clone with an empty HOME | 90 minutes on two cores, about 30 on eight | met on commit 80ca983 with a cold compiler cache on the otherwise idle machine: 3,187 s (53 minutes) on two cores and 1,503 s (25 minutes) on eight (see Runs on the soft release) | `.ci/run` |
-| Line and branch coverage of the shipped RTL over the CI tests, unit benches and top level | 90% of lines and of branches, every cover point hit | on commit 80ca983 (the two-core CI run): 2,288 of 2,331 lines (98.2%), 1,118 of 1,128 branches (99.1%), 59 of 59 cover points, the soft ones among them (a soft round decoded, a soft beat while a soft round decodes, the copy from each buffer, a beat caught by the copy in flight, class 0 and class 15 fetched, a soft framing error, a readout while SOFT = 1, SOFT refused) | `make coverage` |
+| CI time, `.ci/run` in a clean clone with an empty HOME | 90 minutes on two cores, about 30 on eight | met on two cores: commit e975c8d with a cold compiler cache on the otherwise idle machine, 3,278 s (55 minutes) (see Runs on the current tree). Eight cores were last measured on the soft release's 80ca983: 1,503 s (25 minutes), against 3,187 s on two cores then | `.ci/run` |
+| Line and branch coverage of the shipped RTL over the CI tests, unit benches and top level | 90% of lines and of branches, every cover point hit | on commit e975c8d (the two-core CI run): 2,288 of 2,331 lines (98.2%), 1,118 of 1,128 branches (99.1%), 59 of 59 cover points, the soft ones among them (a soft round decoded, a soft beat while a soft round decodes, the copy from each buffer, a beat caught by the copy in flight, class 0 and class 15 fetched, a soft framing error, a readout while SOFT = 1, SOFT refused) | `make coverage` |
 | Formal proofs in CI (`make formal`, 14 tasks) | proved, depth stated, every cover reached | SPEC-INV-1 on the tracker with its count of checks of score +1, the readout toggle queue and the hash set (no generator twice, no bucket past four, forwarded rows) proved without a bound; collector exactly once bounded to 13 cycles at two generators, with its first dispatching epoch (step 10) and first sweep fallback (step 12) inside the bound; output order bounded to 12 cycles; a commit toggles exactly its subset's frame bits and covered checks, with the tracker, proved without a bound; the selector names the best entry since the last clear, bounded to 8 cycles; every cover reached within its proof's depth; the lane's invariants by parts (below); all 14 tasks passed in CI's run on the final RTL (478 s on two loaded cores, commit b33e159) | `make formal` |
 | Scoring engine's best subset, rank and gain for any weight-4 adjacency entry (16 checks) | proved, depth stated | proved without a bound (k-induction, depth 8), 679 s; the selector on two generators bounded to 10 cycles, 184 s; the four-generator collector proof passes its 13 cycles (388 s); all in one run of every task on the final RTL, 2,804 s on two cores | `make formal-full` |
 | Lane invariants and progress by parts (one six-qubit CSS code with weight-4 generators, one engine; the scoring engine, selector and hash set replaced by stand-ins that keep the rules of their own proofs) | proved, depth stated | no assertion fails to 80 cycles in one round from reset with one fill or held-back lane of the hash set (102 s) or with one stretch of short output room (578 s), and to 27 cycles with every input free (51 s), the lane's registered `idle` flag equal to its clean state among the assertions; the covers reach a deadline stop (step 6), a sweep fallback (12), the first selection (22), the first commit (31), the second commit (56) and the selection after it (70) in 348 s; with the real engine and selector a guided round reaches the commits at steps 32 and 56 and the selection after the second at 70 (244 s) | `make formal` (`parts_prove`, `parts_free_prove`), `make formal-full` |
