@@ -306,12 +306,13 @@ the pipelined epoch, BP with a loaded placement and the readout decoder.
      - The walk reads eight qubits per cycle from eight banks of the
        qubit-to-check and logical-mask tables and starts the lanes
        ``ceil(n/8) + P_WALK`` cycles after the take (SPEC-RO-2). A round
-       whose last beat comes ``READOUT_LIMIT + R + 1`` cycles after the
+       whose last beat comes ``READOUT_LIMIT + R + 6`` cycles after the
        readout's starts with its whole deadline (SPEC-RO-7).
      - ``test_readout::test_rounds_after_readout_gap`` sends twelve rounds at
        the 533-cycle period after a dense and after a realistic readout,
-       the first at that gap, and requires no round held off, no deadline
-       stop and no overrun. The readout unit tests require the walk length
+       the first ``READOUT_LIMIT + R + 1`` cycles after it, five cycles
+       short of that gap, and requires no round held off, no deadline stop
+       and no overrun. The readout unit tests require the walk length
        in every readout, and ``test_readout_matches_model`` requires it not
        to depend on the data.
 

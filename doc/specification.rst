@@ -770,11 +770,13 @@ set READOUT_LIMIT to at least the walk, the wait in the buffer and ``G``
 together.
 
 Rounds sent during a readout wait in the round buffers, and their deadlines
-run while they wait. A round whose last beat arrives at least
-``READOUT_LIMIT + R + 1`` cycles after the readout's last beat starts with
-its whole deadline. With the reset value of READOUT_LIMIT (8,000) that gap
-is 8,017 cycles, about 15 µs. To shorten it, lower READOUT_LIMIT to the walk
-plus the decode time that your code needs.
+run while they wait. The clear follows the last parity beat by one cycle,
+and a round can start in the fifth cycle after the clear, so a round whose
+last beat arrives at least ``READOUT_LIMIT + R + 6`` cycles after the
+readout's last beat starts with its whole deadline. With the reset value of
+READOUT_LIMIT (8,000) that gap is 8,022 cycles, about 15 µs. To shorten
+it, lower READOUT_LIMIT to the walk plus the decode time that your code
+needs.
 
 A readout that reaches its limit
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -818,5 +820,5 @@ before the clear.
 **SPEC-RO-7.** With an unstalled output, and with the decode started before
 ``READOUT_LIMIT - G`` cycles have passed, the last parity beat is handed to
 the output within ``READOUT_LIMIT + R`` cycles of the readout's last beat,
-and a round whose last beat arrives ``READOUT_LIMIT + R + 1`` or more cycles
+and a round whose last beat arrives ``READOUT_LIMIT + R + 6`` or more cycles
 after it starts with its whole deadline.

@@ -1942,14 +1942,15 @@ in the suite ``top_readout_full``, and the lean-build test on ``full``.
      - bp
      - After a dense and after a realistic readout with READOUT_LIMIT 1200
        and DEADLINE 1000, twelve rounds at the 533-cycle period, the first
-       ending ``READOUT_LIMIT + R + 1`` cycles after the readout. No round may
-       be held off, stop at the deadline or pass 1,000 cycles, and OVERRUNS
-       and DEADLINE_STOPS must not rise (design review R18).
+       ending ``READOUT_LIMIT + R + 1`` cycles after the readout, five cycles
+       short of the gap of SPEC-RO-7. No round may be held off, stop at the
+       deadline or pass 1,000 cycles, and OVERRUNS and DEADLINE_STOPS must
+       not rise (design review R18).
    * - ``test_rounds_after_readout_gap_at_reset_limit``
      - bp
      - The same at the reset value of READOUT_LIMIT (8,000), which the test
        reads back before the first round, so the first round after each
-       readout ends 8,017 cycles after it.
+       readout ends 8,017 cycles after it, five short of the gap of SPEC-RO-7.
    * - ``test_readout_limit_reached``
      - bp
      - READOUT_LIMIT from 1 and half the walk to 900 cycles past it, each

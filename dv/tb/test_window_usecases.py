@@ -51,9 +51,10 @@ STREAM_SOURCE_GAPS = 0.1
 STREAM_SEED = 7000
 PROBE_ROUNDS = 2
 
-# The gap after a readout is READOUT_LIMIT + R + 1 cycles (SPEC-RO-7). The
-# limit is lowered from its reset value, as the readout gap test does, so
-# that twenty readouts cost 1,217 idle cycles each instead of 8,017.
+# A shot's first round ends READOUT_LIMIT + R + 1 cycles after the readout,
+# five short of the gap of SPEC-RO-7. The limit is lowered from its reset
+# value, as the readout gap test does, so that twenty readouts cost 1,217
+# idle cycles each instead of 8,017.
 STREAM_READOUT_LIMIT = 1200
 
 

@@ -223,8 +223,9 @@ which are built with soft reliabilities.
 The current tree has the soft release's RTL. Since that release the bound
 checkers no longer judge a legal reset in mid-traffic, the use case latency
 tests fail on any round cut short, `make pnr` stops on a failed block and
-refuses stale reports, and the lane's reset input is timed like its data
-inputs. These were run on it, each in a clean clone or a work tree of its
+refuses stale reports, the lane's reset input is timed like its data
+inputs, and the gap after a readout is stated from the readout's bounds.
+These were run on it, each in a clean clone or a work tree of its
 own, and replace the soft release's rows of the same runs.
 
 | Run | Result | Make target |
@@ -243,6 +244,7 @@ own, and replace the soft release's rows of the same runs.
 | Reset for one and for five cycles right after the table port held a beat off (WVALID high, `s_axi_wready` low while a commit is evaluated), the master dropping its valids and changing WDATA in the first reset cycle | before the checker change (commit 23e0774) the table loader checker stopped the run in that first reset cycle (`w_held` and `w_stable`); now passes, with a full load and 6 rounds equal to the model after each reset (6 s) | `make test` (`test_reset_with_table_beat_held`) |
 | Reset for one cycle while BP iterates (400-qubit code, BP_ITERATIONS 16, both lanes 11 cycles into their third iteration) | before the checker change the BP checker stopped the run three cycles after the reset fell (`a_read_matches_request`); now passes, with a reload and rounds equal to the model (24 s) | `make test` (`test_reset_while_bp_iterates`) |
 | Reset for one cycle at each of six cycles around the start of a buffered round | before the checker change the top checker stopped the run at the reset one cycle before the start (`start_crosses_border`); now passes, with a reload and two rounds equal to the model after each reset (9 s) | `make test` (`test_reset_pulse_at_buffered_start`) |
+| Zero rounds just after a readout that both lanes ended with READOUT_LIMIT (layout build, 400-qubit code, READOUT_LIMIT 91, just past the walk of 61 cycles and G of 26, unstalled output, one zero round after each of 13 dense readouts; a scratch test, not committed) | the last parity beat was handed over 14 cycles before READOUT_LIMIT, counted from the readout's last beat. Rounds whose last beat came `READOUT_LIMIT + 13` to `+ 25` cycles after it each reported 5 cycles used and answered in 12, as a zero round on the idle block did. The documents had promised the whole deadline from `READOUT_LIMIT + R + 1` and listed a possible wait of five cycles there as a known issue. SPEC-RO-7 now gives `READOUT_LIMIT + R + 6` (8,022 cycles at the reset value), which follows from the stated tail, the clear in the next cycle and the four cycles after a clear with no start, and that known issue is gone. The full build was not run | `dv/tb/run.py --build bp` with the scratch test |
 | CI's six targets on commit e975c8d, clean clone, empty HOME, cold compiler cache, two cores (`taskset -c 0,1`) of the otherwise idle machine | passed in 3,278 s (55 minutes): lint 117 s, `make test` 1,988 s (743 passed, `top_bp` 828 s), elab 10 s, coverage 2 s (2,288 of 2,331 lines, 1,118 of 1,128 branches, 59 of 59 cover points), formal 240 s (14 tasks), `make mutants-ci` 919 s (75 rows: 68 killed, 6 proved equivalent, M46 waived). The commits after it change only documents. No eight-core run was made | `.ci/run` |
 
 ### Runs on the soft release
@@ -361,8 +363,8 @@ test module names the model of each of its tests.
 | Use case 3, bp build (400-qubit code, 0.5%, shots of four rounds, readouts of a random stabilizer plus the error) | parities equal to the model on every run, residuals checked with galois | two shots: no logical failure in either lane, the parities of both readouts equal to the model's, 205 cycles on average and 206 at most from the readout's last beat to its last parity beat | `make test` (`test_case3_logical_outcomes`) |
 | Readout of the 1,666-qubit product of a (3,5)-regular code, 196 operators per lane | every parity beat returned | 4 parity beats per lane in each of two readouts (one realistic, one of random data), 5 rounds and 2 readouts equal to the model, on the final RTL | `make test-readout-196` |
 | Readout walk, last readout beat taken to the decode start at the lanes | `n/8` cycles | `ceil(n/8) + 11` whatever the data (211 cycles on the 1,600-qubit code): one cycle to apply the frame, 4 for the rows' trip across the lane border and back, 2 for the start's trip into the lanes | `make test` (`test_readout` tests, scoreboard) |
-| Rounds at the 533-cycle period after a readout and the stated gap (layout build, READOUT_LIMIT 1,200) | no overrun, no deadline stop | no overrun and no deadline stop, output equal to the model | `make test` (`test_rounds_after_readout_gap`) |
-| Rounds at the 533-cycle period after a readout and the stated gap of 8,017 cycles (layout build, READOUT_LIMIT at its reset value of 8,000) | no overrun, no deadline stop | no overrun and no deadline stop in 24 rounds after two readouts, output equal to the model | `make test` (`test_rounds_after_readout_gap_at_reset_limit`) |
+| Rounds at the 533-cycle period after a readout, the first `READOUT_LIMIT + R + 1` cycles after it, five short of the stated gap (layout build, READOUT_LIMIT 1,200) | no overrun, no deadline stop | no overrun and no deadline stop, output equal to the model | `make test` (`test_rounds_after_readout_gap`) |
+| Rounds at the 533-cycle period after a readout, the first 8,017 cycles after it, five short of the stated gap (layout build, READOUT_LIMIT at its reset value of 8,000) | no overrun, no deadline stop | no overrun and no deadline stop in 24 rounds after two readouts, output equal to the model | `make test` (`test_rounds_after_readout_gap_at_reset_limit`) |
 | Use case 4, RTL against the bit-accurate model (400-qubit code, 2%) | bit for bit | 2,000 of 2,000 patterns equal, no deadline stop, 3,443 lanes converged in BP before the iteration limit, on the final RTL (957 s of simulation); 100 patterns equal in CI | `make test-case4-full`, `make test` (`test_case4_bp_matches_model`) |
 | Use case 4, bit-accurate BP+SSF failures against floating-point BP+SSF | at most 1.1 times | tuning seeds (400): X lane 237 against 221 (1.07), Z lane 231 against 219 (1.05); check seeds (4001), which took no part in choosing BP_PRIOR: X lane 253 against 243 (1.04), Z lane 204 against 198 (1.03) | `make model-figures` |
 | Use case 5, smaller code after a larger one (lean build) | no stale entry or frame bit | 50 rounds of the 400-qubit code after the 1,600-qubit code equal to a fresh model, zero round answered in 12 cycles | `make test` (`test_case5_reload`) |
@@ -737,5 +739,4 @@ each must fail with, so that `make test` counts them apart from new failures.
 | Size | BP takes about 610,000 cells per lane with soft reliabilities and the readout decoder about 353,000 in all, mostly the 64-slot check decode of the walk into 1,024 checks per lane, so the full build is about 2.98 million cells against the plan's 0.9 million (see Cells by unit) |
 | BP_PRIOR reset of 16 | It was chosen on the tuning seeds after a prior of 32 missed both BP targets there. A second seed set, apart from that choice, meets the use case 4 ratio at 16 as well, but no prior other than 16 and 32 was tried, so 16 is not shown to be the best value |
 | Schedules of codes that are not hypergraph products | The schedule compiler stops its search for them on a time limit, so their schedule length can depend on machine load |
-| A round just after a readout can start late on its deadline | SPEC-RO-7 says that a round whose last beat arrives `READOUT_LIMIT + R + 1` or more cycles after a readout's last beat starts with its whole deadline. The readout's frame clear follows its last parity beat, and no round starts in the four cycles after a clear (Interface, Timing), so a round that arrives just at that bound can wait about five cycles, which its deadline counts. This was found by reading the two documents together and was not measured |
 | Selector masks held in flops, not in a RAM | Up to four engine results write them in one cycle. This costs about 8 kbit of flops per lane at full size |
