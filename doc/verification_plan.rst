@@ -798,7 +798,11 @@ On commit e975c8d, which adds three reset tests and the use case tests'
 second model of the uncut decode, the same two-core run passed in 3,278 s:
 ``make lint`` 117 s, ``make test`` 1,988 s (743 tests, ``top_bp`` 828 s),
 ``make elab`` 10 s, ``make coverage`` 2 s, ``make formal`` 240 s and
-``make mutants-ci`` 919 s. No eight-core run was made of that commit.
+``make mutants-ci`` 919 s. Commit 41a248f, with the same RTL and test
+code, passed the same run in 3,888 s: ``make lint`` 114 s, ``make test``
+2,256 s (``top_bp`` 945 s), ``make elab`` 12 s, ``make coverage`` 1 s,
+``make formal`` 278 s and ``make mutants-ci`` 1,225 s. No eight-core run
+was made of either commit.
 
 Top-level suites after the load cuts
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
