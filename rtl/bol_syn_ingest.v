@@ -102,14 +102,8 @@ module bol_syn_ingest (
   localparam [BOL_CYCLES_W-1:0] ELAPSED_ONE = 1;
 
   // Frame geometry, one cycle behind the inputs
-  reg [PART_BEATS_W-1:0] x_beats_reg;
-  reg [PART_BEATS_W-1:0] z_beats_reg;
-  reg [PART_BEATS_W-1:0] data_beats_reg;
   reg [BEAT_W-1:0] syndrome_last_beat_reg;
   reg [BEAT_W-1:0] readout_last_beat_reg;
-  reg [PART_BEATS_W-1:0] x_last_word_reg;
-  reg [PART_BEATS_W-1:0] z_last_word_reg;
-  reg [PART_BEATS_W-1:0] data_last_word_reg;
   reg x_some_reg;
   reg z_some_reg;
   reg data_some_reg;
@@ -119,6 +113,13 @@ module bol_syn_ingest (
   reg [WORD_W-1:0] x_tail_mask_reg;
   reg [WORD_W-1:0] z_tail_mask_reg;
   reg [WORD_W-1:0] data_tail_mask_reg;
+
+  // Position of the beat at beat_count_reg inside a frame
+  reg frame_in_x_reg;
+  reg frame_in_z_reg;
+  reg [PART_BEATS_W-1:0] z_word_reg;
+  reg [WORD_W-1:0] x_frame_mask_reg;
+  reg [WORD_W-1:0] z_frame_mask_reg;
 
   // Frame reception
   reg in_frame_reg;
@@ -156,11 +157,12 @@ module bol_syn_ingest (
   wire [PART_BEATS_W-1:0] x_beats_now;
   wire [PART_BEATS_W-1:0] z_beats_now;
   wire [PART_BEATS_W-1:0] data_beats_now;
+  wire [WORD_W-1:0] x_tail_mask_now;
+  wire [WORD_W-1:0] z_tail_mask_now;
+  wire [WORD_W-1:0] data_tail_mask_now;
   wire readout_layout;
-  wire [PART_BEATS_W-1:0] frame_x_last_word;
-  wire [PART_BEATS_W-1:0] frame_z_last_word;
-  wire x_last_hit;
-  wire z_last_hit;
+  wire x_first_last;
+  wire z_first_last;
   wire [WORD_W-1:0] x_part_tail_mask;
   wire [WORD_W-1:0] z_part_tail_mask;
   wire [BEAT_W-1:0] frame_last_beat;
@@ -171,15 +173,22 @@ module bol_syn_ingest (
   wire take_fire;
   wire blocked_by_full;
   wire [BEAT_W-1:0] beat_index;
-  wire frame_layout;
-  wire [PART_BEATS_W-1:0] frame_x_beats;
-  wire [PART_BEATS_W-1:0] frame_z_beats;
+  wire [BEAT_W-1:0] count_ahead;
+  wire syndrome_in_x;
+  wire syndrome_in_z;
+  wire [BEAT_W-1:0] syndrome_z_word;
+  wire [WORD_W-1:0] syndrome_x_mask;
+  wire [WORD_W-1:0] syndrome_z_mask;
+  wire readout_in_x;
+  wire readout_in_z;
+  wire [BEAT_W-1:0] readout_z_word;
+  wire [WORD_W-1:0] readout_x_mask;
+  wire [WORD_W-1:0] readout_z_mask;
   wire frame_in_x;
   wire frame_in_z;
   wire first_in_x;
   wire first_in_z;
   wire in_x_part;
-  wire [BEAT_W-1:0] z_word_wide;
   wire in_z_part;
   wire [PART_BEATS_W-1:0] x_word;
   wire [PART_BEATS_W-1:0] z_word;
@@ -230,25 +239,22 @@ module bol_syn_ingest (
   assign x_beats_now = part_beats({1'b0, x_checks});
   assign z_beats_now = part_beats({1'b0, z_checks});
   assign data_beats_now = part_beats(num_qubits);
+  assign x_tail_mask_now = tail_mask(x_checks[WORD_INDEX_W-1:0]);
+  assign z_tail_mask_now = tail_mask(z_checks[WORD_INDEX_W-1:0]);
+  assign data_tail_mask_now = tail_mask(num_qubits[WORD_INDEX_W-1:0]);
 
   always @(posedge clk) begin
-    x_beats_reg <= x_beats_now;
-    z_beats_reg <= z_beats_now;
-    data_beats_reg <= data_beats_now;
     syndrome_last_beat_reg <= {1'b0, x_beats_now} + {1'b0, z_beats_now} - BEAT_ONE;
     readout_last_beat_reg <= {data_beats_now, 1'b0} - BEAT_ONE;
-    x_last_word_reg <= x_beats_now - PART_ONE;
-    z_last_word_reg <= z_beats_now - PART_ONE;
-    data_last_word_reg <= data_beats_now - PART_ONE;
     x_some_reg <= x_beats_now != {PART_BEATS_W{1'b0}};
     z_some_reg <= z_beats_now != {PART_BEATS_W{1'b0}};
     data_some_reg <= data_beats_now != {PART_BEATS_W{1'b0}};
     x_one_reg <= x_beats_now == PART_ONE;
     z_one_reg <= z_beats_now == PART_ONE;
     data_one_reg <= data_beats_now == PART_ONE;
-    x_tail_mask_reg <= tail_mask(x_checks[WORD_INDEX_W-1:0]);
-    z_tail_mask_reg <= tail_mask(z_checks[WORD_INDEX_W-1:0]);
-    data_tail_mask_reg <= tail_mask(num_qubits[WORD_INDEX_W-1:0]);
+    x_tail_mask_reg <= x_tail_mask_now;
+    z_tail_mask_reg <= z_tail_mask_now;
+    data_tail_mask_reg <= data_tail_mask_now;
   end
 
   // Pick the layout of the frame
@@ -276,43 +282,70 @@ module bol_syn_ingest (
 
   // Place the beat in its part
   // Only a first beat takes its layout from the input, and a first beat is
-  // always word 0 of its part. The part arithmetic of later beats therefore
-  // runs on the registered layout, which keeps the adder off the path from
-  // s_axis_syn_tuser to the buffer enables.
+  // always word 0 of its part. Later beats take their part, word and pad
+  // mask from registers that follow the beat count, so the part arithmetic
+  // stays off the paths into the buffer enables.
   assign beat_index = in_frame_reg ? beat_count_reg : {BEAT_W{1'b0}};
-  assign frame_layout = (HAS_READOUT != 0) & frame_readout_reg;
-  assign frame_x_beats = frame_layout ? data_beats_reg : x_beats_reg;
-  assign frame_z_beats = frame_layout ? data_beats_reg : z_beats_reg;
-  assign frame_in_x = beat_count_reg < {1'b0, frame_x_beats};
-  assign z_word_wide = beat_count_reg - {1'b0, frame_x_beats};
-  assign frame_in_z = ~frame_in_x & (z_word_wide < {1'b0, frame_z_beats});
+  assign frame_in_x = frame_in_x_reg;
+  assign frame_in_z = frame_in_z_reg;
   assign first_in_x = readout_layout ? data_some_reg : x_some_reg;
   assign first_in_z = ~first_in_x & (readout_layout ? data_some_reg : z_some_reg);
   assign in_x_part = in_frame_reg ? frame_in_x : first_in_x;
   assign in_z_part = in_frame_reg ? frame_in_z : first_in_z;
   assign x_word = beat_index[PART_BEATS_W-1:0];
-  assign z_word = in_frame_reg ? z_word_wide[PART_BEATS_W-1:0] : {PART_BEATS_W{1'b0}};
+  assign z_word = in_frame_reg ? z_word_reg : {PART_BEATS_W{1'b0}};
+
+  // Work out the position of the next beat
+  // Both layouts are worked out from registers, and the accepted beat's own
+  // layout picks one, so only that pick lies on the paths from the stream
+  // inputs. The registers then hold the part, word and pad mask of the beat
+  // at beat_count_reg until the next beat. They are read only inside a
+  // frame, whose first beat loads them, so they need no reset.
+  assign count_ahead = (beat_index == BEAT_LIMIT) ? BEAT_LIMIT : beat_index + BEAT_ONE;
+
+  assign syndrome_in_x = count_ahead < {1'b0, x_beats_now};
+  assign syndrome_z_word = count_ahead - {1'b0, x_beats_now};
+  assign syndrome_in_z = ~syndrome_in_x & (syndrome_z_word < {1'b0, z_beats_now});
+  assign syndrome_x_mask = (count_ahead[PART_BEATS_W-1:0] == x_beats_now - PART_ONE) ?
+      x_tail_mask_now : {WORD_W{1'b1}};
+  assign syndrome_z_mask = (syndrome_z_word[PART_BEATS_W-1:0] == z_beats_now - PART_ONE) ?
+      z_tail_mask_now : {WORD_W{1'b1}};
+
+  assign readout_in_x = count_ahead < {1'b0, data_beats_now};
+  assign readout_z_word = count_ahead - {1'b0, data_beats_now};
+  assign readout_in_z = ~readout_in_x & (readout_z_word < {1'b0, data_beats_now});
+  assign readout_x_mask = (count_ahead[PART_BEATS_W-1:0] == data_beats_now - PART_ONE) ?
+      data_tail_mask_now : {WORD_W{1'b1}};
+  assign readout_z_mask = (readout_z_word[PART_BEATS_W-1:0] == data_beats_now - PART_ONE) ?
+      data_tail_mask_now : {WORD_W{1'b1}};
+
+  always @(posedge clk) begin
+    if (beat_fire) begin
+      frame_in_x_reg <= readout_layout ? readout_in_x : syndrome_in_x;
+      frame_in_z_reg <= readout_layout ? readout_in_z : syndrome_in_z;
+      z_word_reg <= readout_layout ? readout_z_word[PART_BEATS_W-1:0] :
+          syndrome_z_word[PART_BEATS_W-1:0];
+      x_frame_mask_reg <= readout_layout ? readout_x_mask : syndrome_x_mask;
+      z_frame_mask_reg <= readout_layout ? readout_z_mask : syndrome_z_mask;
+    end
+  end
 
   // Mask the pad bits
   // A first beat is the last word of its part if the part has one beat
-  assign frame_x_last_word = frame_layout ? data_last_word_reg : x_last_word_reg;
-  assign frame_z_last_word = frame_layout ? data_last_word_reg : z_last_word_reg;
-  assign x_last_hit = in_frame_reg ? x_word == frame_x_last_word :
-      (readout_layout ? data_one_reg : x_one_reg);
-  assign z_last_hit = in_frame_reg ? z_word == frame_z_last_word :
-      (readout_layout ? data_one_reg : z_one_reg);
-  assign x_beat_data = s_axis_syn_tdata & (x_last_hit ? x_part_tail_mask : {WORD_W{1'b1}});
-  assign z_beat_data = s_axis_syn_tdata & (z_last_hit ? z_part_tail_mask : {WORD_W{1'b1}});
+  assign x_first_last = readout_layout ? data_one_reg : x_one_reg;
+  assign z_first_last = readout_layout ? data_one_reg : z_one_reg;
+  assign x_beat_data = in_frame_reg ? x_frame_data :
+      s_axis_syn_tdata & (x_first_last ? x_part_tail_mask : {WORD_W{1'b1}});
+  assign z_beat_data = in_frame_reg ? z_frame_data :
+      s_axis_syn_tdata & (z_first_last ? z_part_tail_mask : {WORD_W{1'b1}});
 
-  // The same data inside a frame, from the registered layout alone
+  // The same data inside a frame, from the registered masks alone
   // A first beat is always word 0 of its part, so the words after it are
   // written only inside a frame and take these. That keeps
   // s_axis_syn_tuser, from which a first beat takes its layout, off their
   // data inputs, and leaves it on word 0's alone.
-  assign x_frame_data = s_axis_syn_tdata & ((x_word == frame_x_last_word) ?
-      (frame_layout ? data_tail_mask_reg : x_tail_mask_reg) : {WORD_W{1'b1}});
-  assign z_frame_data = s_axis_syn_tdata & ((z_word == frame_z_last_word) ?
-      (frame_layout ? data_tail_mask_reg : z_tail_mask_reg) : {WORD_W{1'b1}});
+  assign x_frame_data = s_axis_syn_tdata & x_frame_mask_reg;
+  assign z_frame_data = s_axis_syn_tdata & z_frame_mask_reg;
 
   // Classify the frame
   assign frame_no_code = in_frame_reg ? frame_no_code_reg : ~code_valid;
@@ -343,7 +376,7 @@ module bol_syn_ingest (
 
     if (beat_fire) begin
       in_frame_next   = ~s_axis_syn_tlast;
-      beat_count_next = (beat_index == BEAT_LIMIT) ? BEAT_LIMIT : beat_index + BEAT_ONE;
+      beat_count_next = count_ahead;
     end
     if (first_fire) begin
       overrun_seen_next = 1'b0;
