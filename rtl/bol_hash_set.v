@@ -116,6 +116,13 @@ module bol_hash_set (
   // off the flop that selects the lookup and the write way, which missed
   // the clock in the full build.
   reg [PROBES-1:0] lane_pick_reg;
+  // Copies of the stage buckets for the pair compares alone
+  // The buckets also feed every forward compare, and with that fan-out the
+  // pair compares at the head of the grant path missed the clock in the
+  // full build. The keep stops synthesis from joining a copy and its
+  // original.
+  (* keep *) reg [PROBES*BUCKET_W-1:0] pair_first_reg;
+  (* keep *) reg [PROBES*BUCKET_W-1:0] pair_second_reg;
   reg [PROBES*WAYS-1:0] taken_first_valid_reg;
   reg [PROBES*WAYS-1:0] taken_second_valid_reg;
   reg [PROBES*ROW_W-1:0] taken_first_gens_reg;
@@ -227,10 +234,10 @@ module bol_hash_set (
     for (p = 1; p < PROBES; p = p + 1) begin
       for (q = 0; q < p; q = q + 1) begin
         pair = p * (p - 1) / 2 + q;
-        first = stage_first_reg[p*BUCKET_W+:BUCKET_W];
-        second = stage_second_reg[p*BUCKET_W+:BUCKET_W];
-        other_first = stage_first_reg[q*BUCKET_W+:BUCKET_W];
-        other_second = stage_second_reg[q*BUCKET_W+:BUCKET_W];
+        first = pair_first_reg[p*BUCKET_W+:BUCKET_W];
+        second = pair_second_reg[p*BUCKET_W+:BUCKET_W];
+        other_first = pair_first_reg[q*BUCKET_W+:BUCKET_W];
+        other_second = pair_second_reg[q*BUCKET_W+:BUCKET_W];
         stage_pair_same[4*pair+0] = first == other_first;
         stage_pair_same[4*pair+1] = first == other_second;
         stage_pair_same[4*pair+2] = second == other_first;
@@ -414,6 +421,8 @@ module bol_hash_set (
         stage_gen_reg[p*BOL_GEN_W+:BOL_GEN_W]  <= probe_gen[p*BOL_GEN_W+:BOL_GEN_W];
         stage_first_reg[p*BUCKET_W+:BUCKET_W]  <= probe_first[p*BUCKET_W+:BUCKET_W];
         stage_second_reg[p*BUCKET_W+:BUCKET_W] <= probe_second[p*BUCKET_W+:BUCKET_W];
+        pair_first_reg[p*BUCKET_W+:BUCKET_W]   <= probe_first[p*BUCKET_W+:BUCKET_W];
+        pair_second_reg[p*BUCKET_W+:BUCKET_W]  <= probe_second[p*BUCKET_W+:BUCKET_W];
       end
     end
   end
