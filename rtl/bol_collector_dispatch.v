@@ -85,6 +85,20 @@ module bol_collector_dispatch (
   reg queue_two_reg;
   reg head_left_reg;
   reg second_left_reg;
+  // Copies of the four flags for the bypass alone
+  // The originals steer every refill multiplexer, and with that fan-out the
+  // bypass and the slot writes behind it missed the clock in the full
+  // build. The keep stops synthesis from joining a copy and its original.
+  (* keep *) reg bypass_queue_one_reg;
+  (* keep *) reg bypass_queue_two_reg;
+  (* keep *) reg bypass_head_left_reg;
+  (* keep *) reg bypass_second_left_reg;
+  // Copies of the same flags for the bank selects alone, which start the
+  // bank compares of the next window
+  (* keep *) reg bank_queue_one_reg;
+  (* keep *) reg bank_queue_two_reg;
+  (* keep *) reg bank_head_left_reg;
+  (* keep *) reg bank_second_left_reg;
   reg [WINDOW-1:0] window_valid_reg;
   reg [WINDOW*BOL_GEN_W-1:0] window_gen_reg;
   reg [WINDOW*BOL_ADJ_BANK_W-1:0] window_bank_reg;
@@ -97,9 +111,10 @@ module bol_collector_dispatch (
   // goes to the window or to the queue is decided from flops, because its
   // lanes settle late in the grant cycle and only feed the data and the
   // pointer updates.
-  wire bypass_head = !head_left_reg && !second_left_reg && !queue_one_reg;
-  wire bypass_second = (head_left_reg != second_left_reg) && !queue_one_reg ||
-      !head_left_reg && !second_left_reg && queue_one_reg && !queue_two_reg;
+  wire bypass_head = !bypass_head_left_reg && !bypass_second_left_reg && !bypass_queue_one_reg;
+  wire bypass_second = (bypass_head_left_reg != bypass_second_left_reg) && !bypass_queue_one_reg ||
+      !bypass_head_left_reg && !bypass_second_left_reg && bypass_queue_one_reg &&
+      !bypass_queue_two_reg;
   wire bypass = bypass_head || bypass_second;
   wire push_accept = |push_lanes && !bypass;
   wire slot_write = queue_room_reg && !bypass;
@@ -185,40 +200,54 @@ module bol_collector_dispatch (
     if (head_left_reg) begin
       head_next_valid = window_kept[PROBES-1:0];
       head_next_gen   = window_gen_reg[PROBES*BOL_GEN_W-1:0];
-      head_next_bank  = window_bank_reg[PROBES*BOL_ADJ_BANK_W-1:0];
     end else if (second_left_reg) begin
       head_next_valid = window_kept[WINDOW-1:PROBES];
       head_next_gen   = window_gen_reg[WINDOW*BOL_GEN_W-1:PROBES*BOL_GEN_W];
-      head_next_bank  = window_bank_reg[WINDOW*BOL_ADJ_BANK_W-1:PROBES*BOL_ADJ_BANK_W];
     end else if (queue_one_reg) begin
       head_next_valid = queue_first_lanes;
       head_next_gen   = queue_first_gen;
-      head_next_bank  = queue_first_bank;
     end else begin
       head_next_valid = push_lanes;
       head_next_gen   = push_gen;
-      head_next_bank  = push_bank;
     end
     if (head_left_reg && second_left_reg) begin
       second_next_valid = window_kept[WINDOW-1:PROBES];
       second_next_gen   = window_gen_reg[WINDOW*BOL_GEN_W-1:PROBES*BOL_GEN_W];
-      second_next_bank  = window_bank_reg[WINDOW*BOL_ADJ_BANK_W-1:PROBES*BOL_ADJ_BANK_W];
       queue_pops        = 2'd0;
     end else if (queue_two_reg && !head_left_reg && !second_left_reg) begin
       second_next_valid = queue_second_lanes;
       second_next_gen   = queue_second_gen;
-      second_next_bank  = queue_second_bank;
       queue_pops        = 2'd2;
     end else if (queue_one_reg && (head_left_reg || second_left_reg)) begin
       second_next_valid = queue_first_lanes;
       second_next_gen   = queue_first_gen;
-      second_next_bank  = queue_first_bank;
       queue_pops        = 2'd1;
     end else begin
       second_next_valid = push_lanes & {PROBES{bypass_second}};
       second_next_gen   = push_gen;
-      second_next_bank  = push_bank;
       queue_pops        = {1'b0, queue_one_reg};
+    end
+  end
+
+  // Pick the banks of the next window, as above
+  always @(*) begin : p_window_next_bank
+    if (bank_head_left_reg) begin
+      head_next_bank = window_bank_reg[PROBES*BOL_ADJ_BANK_W-1:0];
+    end else if (bank_second_left_reg) begin
+      head_next_bank = window_bank_reg[WINDOW*BOL_ADJ_BANK_W-1:PROBES*BOL_ADJ_BANK_W];
+    end else if (bank_queue_one_reg) begin
+      head_next_bank = queue_first_bank;
+    end else begin
+      head_next_bank = push_bank;
+    end
+    if (bank_head_left_reg && bank_second_left_reg) begin
+      second_next_bank = window_bank_reg[WINDOW*BOL_ADJ_BANK_W-1:PROBES*BOL_ADJ_BANK_W];
+    end else if (bank_queue_two_reg && !bank_head_left_reg && !bank_second_left_reg) begin
+      second_next_bank = queue_second_bank;
+    end else if (bank_queue_one_reg && (bank_head_left_reg || bank_second_left_reg)) begin
+      second_next_bank = queue_first_bank;
+    end else begin
+      second_next_bank = push_bank;
     end
   end
 
@@ -243,10 +272,18 @@ module bol_collector_dispatch (
       window_valid_reg <= {WINDOW{1'b0}};
       head_left_reg <= 1'b0;
       second_left_reg <= 1'b0;
+      bypass_head_left_reg <= 1'b0;
+      bypass_second_left_reg <= 1'b0;
+      bank_head_left_reg <= 1'b0;
+      bank_second_left_reg <= 1'b0;
     end else begin
       window_valid_reg <= {second_next_valid, head_next_valid};
       head_left_reg <= |head_next_valid;
       second_left_reg <= |second_next_valid;
+      bypass_head_left_reg <= |head_next_valid;
+      bypass_second_left_reg <= |second_next_valid;
+      bank_head_left_reg <= |head_next_valid;
+      bank_second_left_reg <= |second_next_valid;
     end
   end
 
@@ -351,6 +388,10 @@ module bol_collector_dispatch (
       queue_room_reg <= 1'b1;
       queue_one_reg <= 1'b0;
       queue_two_reg <= 1'b0;
+      bypass_queue_one_reg <= 1'b0;
+      bypass_queue_two_reg <= 1'b0;
+      bank_queue_one_reg <= 1'b0;
+      bank_queue_two_reg <= 1'b0;
     end else begin
       if (push_accept) begin
         tail_reg <= tail_reg + 1'b1;
@@ -360,6 +401,12 @@ module bol_collector_dispatch (
       queue_room_reg <= push_accept ? count_popped != QUEUE_FULL - COUNT_ONE : count_popped != QUEUE_FULL;
       queue_one_reg <= push_accept || count_popped != {QUEUE_COUNT_W{1'b0}};
       queue_two_reg <= push_accept ? count_popped != {QUEUE_COUNT_W{1'b0}} : count_popped > COUNT_ONE;
+      bypass_queue_one_reg <= push_accept || count_popped != {QUEUE_COUNT_W{1'b0}};
+      bypass_queue_two_reg <= push_accept ? count_popped != {QUEUE_COUNT_W{1'b0}} :
+          count_popped > COUNT_ONE;
+      bank_queue_one_reg <= push_accept || count_popped != {QUEUE_COUNT_W{1'b0}};
+      bank_queue_two_reg <= push_accept ? count_popped != {QUEUE_COUNT_W{1'b0}} :
+          count_popped > COUNT_ONE;
     end
   end
 
