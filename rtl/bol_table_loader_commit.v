@@ -222,37 +222,53 @@ module bol_table_loader_commit (
     z_qubit_scan[0+:MAX_QUBITS] = qubit_written_reg[MAX_QUBITS+:MAX_QUBITS];
   end
 
-  // Entries of a chunk below a geometry limit
-  function [SCAN_W-1:0] below_limit;
-    input [BOL_NQ_W-1:0] limit;
-    input [CHUNK_W-1:0] chunk;
-    reg [LIMIT_HI_W-1:0] chunk_wide;
-    integer bit_index;
-    begin
-      chunk_wide = {{(LIMIT_HI_W - CHUNK_W) {1'b0}}, chunk};
-      for (bit_index = 0; bit_index < SCAN_W; bit_index = bit_index + 1) begin
-        below_limit[bit_index] = (chunk_wide < limit[BOL_NQ_W-1:SCAN_LOG2]) ||
-            ((chunk_wide == limit[BOL_NQ_W-1:SCAN_LOG2]) && (bit_index < limit[SCAN_LOG2-1:0]));
-      end
-    end
-  endfunction
-
   // Find unwritten entries in chunk
+  // Every chunk is reduced to one flag ahead of the scan, and only the chunk
+  // that a geometry limit cuts is masked, so the scan's chunk select picks
+  // one flag per table rather than a whole chunk of written bits.
   wire [BOL_NQ_W-1:0] x_gens_wide = {1'b0, x_gens};
   wire [BOL_NQ_W-1:0] z_gens_wide = {1'b0, z_gens};
-  wire [SCAN_W-1:0] chunk_unwritten = (~x_gen_scan[SCAN_W*scan_chunk_reg+:SCAN_W] & below_limit(
-      x_gens_wide, scan_chunk_reg
-  )) | (~z_gen_scan[SCAN_W*scan_chunk_reg+:SCAN_W] & below_limit(
-      z_gens_wide, scan_chunk_reg
-  )) | (~x_check_scan[SCAN_W*scan_chunk_reg+:SCAN_W] & below_limit(
-      z_gens_wide, scan_chunk_reg
-  )) | (~z_check_scan[SCAN_W*scan_chunk_reg+:SCAN_W] & below_limit(
-      x_gens_wide, scan_chunk_reg
-  )) | (~x_qubit_scan[SCAN_W*scan_chunk_reg+:SCAN_W] & below_limit(
-      num_qubits, scan_chunk_reg
-  )) | (~z_qubit_scan[SCAN_W*scan_chunk_reg+:SCAN_W] & below_limit(
-      num_qubits, scan_chunk_reg
-  ));
+  wire [6*SCAN_BITS-1:0] scan_tables = {
+    z_qubit_scan, x_qubit_scan, z_check_scan, x_check_scan, z_gen_scan, x_gen_scan
+  };
+  wire [6*BOL_NQ_W-1:0] scan_limits = {
+    num_qubits, num_qubits, x_gens_wide, z_gens_wide, z_gens_wide, x_gens_wide
+  };
+  wire [LIMIT_HI_W-1:0] scan_chunk_wide = {{(LIMIT_HI_W - CHUNK_W) {1'b0}}, scan_chunk_reg};
+  wire [5:0] table_unwritten;
+
+  genvar table_index;
+  genvar chunk_index;
+  generate
+    for (table_index = 0; table_index < 6; table_index = table_index + 1) begin : g_scan_table
+      wire [SCAN_BITS-1:0] written = scan_tables[table_index*SCAN_BITS+:SCAN_BITS];
+      wire [BOL_NQ_W-1:0] limit = scan_limits[table_index*BOL_NQ_W+:BOL_NQ_W];
+      wire [LIMIT_HI_W-1:0] limit_chunk = limit[BOL_NQ_W-1:SCAN_LOG2];
+      wire [SCAN_W-1:0] cut_written = written[SCAN_W*limit_chunk[CHUNK_W-1:0]+:SCAN_W];
+      reg [SCAN_W-1:0] cut_below;
+      wire [SCAN_CHUNKS-1:0] chunk_open;
+      wire cut_open;
+
+      // Flag each chunk with an unwritten entry
+      for (
+          chunk_index = 0; chunk_index < SCAN_CHUNKS; chunk_index = chunk_index + 1
+      ) begin : g_chunk
+        assign chunk_open[chunk_index] = ~&written[chunk_index*SCAN_W+:SCAN_W];
+      end
+
+      // Mask the chunk that the limit cuts
+      always @* begin : p_cut_below
+        integer bit_index;
+        for (bit_index = 0; bit_index < SCAN_W; bit_index = bit_index + 1) begin
+          cut_below[bit_index] = bit_index < limit[SCAN_LOG2-1:0];
+        end
+      end
+      assign cut_open = |(~cut_written & cut_below);
+
+      assign table_unwritten[table_index] = (scan_chunk_wide < limit_chunk) &
+          chunk_open[scan_chunk_reg] | (scan_chunk_wide == limit_chunk) & cut_open;
+    end
+  endgenerate
 
   // Evaluate commit
   // The drain waits until the last write has reached the RAMs, because the
@@ -285,7 +301,7 @@ module bol_table_loader_commit (
           end
         end
         COMMIT_SCAN: begin
-          unwritten_reg  <= unwritten_reg || (|chunk_unwritten);
+          unwritten_reg  <= unwritten_reg || (|table_unwritten);
           scan_chunk_reg <= scan_chunk_reg + 1'b1;
           if (scan_chunk_reg == CHUNK_LAST) begin
             commit_state_reg <= (HAS_BP != 0) ? COMMIT_CHECK : COMMIT_REPORT;
