@@ -76,7 +76,7 @@ module bol_code_tables (
   localparam integer ADJ_ADDR_W = (ADJ_DEPTH > 1) ? $clog2(ADJ_DEPTH) : 1;
   localparam integer CLEAR_ROWS = (MAX_QUBITS > MAX_GENS) ? MAX_QUBITS : MAX_GENS;
   localparam integer CLEAR_W = (CLEAR_ROWS > 1) ? $clog2(CLEAR_ROWS) : 1;
-  localparam integer BANK_SEL_W = NUM_ENGINES * BOL_ADJ_BANK_W;
+  localparam integer BANK_SEL_W = NUM_ENGINES * BOL_ADJ_BANKS;
   localparam integer CLEAR_LAST_ROW = CLEAR_ROWS - 1;
   localparam [CLEAR_W-1:0] CLEAR_LAST = CLEAR_LAST_ROW[CLEAR_W-1:0];
   localparam [CLEAR_W:0] GEN_ROWS = MAX_GENS[CLEAR_W:0];
@@ -352,15 +352,19 @@ module bol_code_tables (
 
   assign q2c_rd_data = walk_rd_data[BOL_Q2C_W*q2c_bank_reg+:BOL_Q2C_W];
 
-  // Remember bank per adjacency port
+  // Remember bank per adjacency port, one-hot
+  // The bank select steers every bit of the port's read data into the
+  // engines' gathers, so it is held decoded to keep the decode off that
+  // path.
+  localparam [BOL_ADJ_BANKS-1:0] BANK_ZERO = 1;
   integer port;
   always @(posedge clk) begin
     if (!rst_n) begin
-      port_bank_reg <= {BANK_SEL_W{1'b0}};
+      port_bank_reg <= {NUM_ENGINES{BANK_ZERO}};
     end else begin
       for (port = 0; port < NUM_ENGINES; port = port + 1) begin
         if (adj_rd_en[port]) begin
-          port_bank_reg[BOL_ADJ_BANK_W*port+:BOL_ADJ_BANK_W] <=
+          port_bank_reg[BOL_ADJ_BANKS*port+:BOL_ADJ_BANKS] <= BANK_ZERO <<
               adj_bank(adj_rd_index[BOL_GEN_W*port+:BOL_GEN_W]);
         end
       end
@@ -449,8 +453,19 @@ module bol_code_tables (
     // through another port, so callers take adjacency data in the cycle after
     // the read.
     for (engine = 0; engine < NUM_ENGINES; engine = engine + 1) begin : g_adj_out
-      wire [BOL_ADJ_BANK_W-1:0] read_bank = port_bank_reg[BOL_ADJ_BANK_W*engine+:BOL_ADJ_BANK_W];
-      assign adj_rd_data[BOL_ADJ_W*engine+:BOL_ADJ_W] = bank_rdata[BOL_ADJ_W*read_bank+:BOL_ADJ_W];
+      wire [BOL_ADJ_BANKS-1:0] read_bank = port_bank_reg[BOL_ADJ_BANKS*engine+:BOL_ADJ_BANKS];
+      reg [BOL_ADJ_W-1:0] read_data;
+
+      always @(*) begin : p_read_data
+        integer source;
+        read_data = {BOL_ADJ_W{1'b0}};
+        for (source = 0; source < BOL_ADJ_BANKS; source = source + 1) begin
+          read_data = read_data | ({BOL_ADJ_W{read_bank[source]}} &
+              bank_rdata[BOL_ADJ_W*source+:BOL_ADJ_W]);
+        end
+      end
+
+      assign adj_rd_data[BOL_ADJ_W*engine+:BOL_ADJ_W] = read_data;
     end
   endgenerate
 
