@@ -195,11 +195,14 @@ synth-units:
 	  UNIT_LIST=$(FULL_LIST) || status=1; \
 	exit $$status
 
-# Layout of the whole layout build, then the check of its reports (outside
-# CI). One lane is laid out as a hard block, to its abstract and timing
-# models, and the top is laid out with two instances of it. Stop at the
-# first block whose synthesis or flow fails, so the top is never laid out
-# against an earlier lane block.
+# Layout of the whole layout build and its sign-off checks (outside CI).
+# One lane is laid out as a hard block, to its abstract and timing models,
+# and the top is laid out with two instances of it. Stop at the first block
+# whose synthesis or flow fails, so the top is never laid out against an
+# earlier lane block. Then check the layouts' reports, the equivalence of
+# both routed netlists and their RTL, and the synthesized netlists' reset
+# from unknown state and decoded rounds. Every check runs, and any that
+# fails fails the target.
 PNR_BLOCKS := bol_lane_border bol_top
 
 pnr:
@@ -208,7 +211,12 @@ pnr:
 	  || { echo "pnr: bol_lane_border stopped"; exit 1; }
 	@$(MAKE) --no-print-directory tool-pnr-synth tool-pnr-flow PNR_UNIT=bol_top \
 	  || { echo "pnr: bol_top stopped"; exit 1; }
-	@$(MAKE) --no-print-directory pnr-check
+	@failed=0; \
+	  $(MAKE) --no-print-directory pnr-check || failed=$$((failed + 1)); \
+	  $(MAKE) --no-print-directory eq || failed=$$((failed + 1)); \
+	  $(MAKE) --no-print-directory tool-gate-sim || failed=$$((failed + 1)); \
+	  echo "pnr: $$failed of 3 checks failed (layout reports, equivalence, gate level)"; \
+	  test $$failed -eq 0
 
 # PNR_UNIT on the command line narrows the unit runs, their check and their
 # equivalence to one unit
