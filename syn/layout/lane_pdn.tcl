@@ -20,9 +20,13 @@ add_pdn_connect -grid {block} -layers {M2 M5}
 add_pdn_connect -grid {block} -layers {M4 M5}
 
 # Reach the RAM macros' M4 rails from the M5 stripes
+# With a 2 um halo around each macro, the grid put a short M5 strap into the
+# channel between two macro columns, in two pieces that met end to end
+# 0.048 um apart across, and that jog was the one DRC violation of the lane
+# block's layout. A 1 um halo gave the same floorplan one straight strap.
 define_pdn_grid -name {ram} -voltage_domains {CORE} -macro -default \
-  -orient {R0 R180 MX MY} -halo {2.0 2.0 2.0 2.0}
+  -orient {R0 R180 MX MY} -halo {1.0 1.0 1.0 1.0}
 add_pdn_connect -grid {ram} -layers {M4 M5}
 define_pdn_grid -name {ram_turned} -voltage_domains {CORE} -macro -default \
-  -orient {R90 R270 MXR90 MYR90} -halo {2.0 2.0 2.0 2.0}
+  -orient {R90 R270 MXR90 MYR90} -halo {1.0 1.0 1.0 1.0}
 add_pdn_connect -grid {ram_turned} -layers {M4 M5}
