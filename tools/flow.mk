@@ -54,7 +54,7 @@ tool-elab:
 # SYNTH_KEEP=1 keeps the module borders, with logic optimised across them,
 # for the per-module cell counts; 0 builds flat, which is the timed build.
 # SYNTH_THREADS defaults to the machine's cores but no more than four, so a
-# run leaves cores to other jobs. A full-size run peaks at about 6.6 GB.
+# run leaves cores to other jobs. A full-size run peaks at about 6.9 GB.
 SYNTH_THREADS ?= $(shell echo $$(( $(NPROC) < 4 ? $(NPROC) : 4 )))
 SYNTH_KEEP ?= 0
 SYNTH_PATHS ?= 100000
