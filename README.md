@@ -188,9 +188,9 @@ measurement reliabilities in the specification). Its RTL, model and tests
 are complete, and it is closed on its final RTL: the layout build with soft
 reliabilities routes and meets setup and hold at both corners, both routed
 blocks are equivalent to their RTL, and the netlists decode soft frames at
-gate level (see Runs on the current tree). The full build still misses the
-clock in the whole-netlist timing of synthesis, by 72.6 ps on 68 endpoints
-(see Known issues).
+gate level (see Runs on the current tree). The full build meets the clock
+in the whole-netlist timing of synthesis since five timing changes to the
+ingest, the collector and the code tables (see Runs on the current tree).
 
 - SOFT (0x7C) is a per-round parameter latched at a frame's first accepted
   beat. The LLR table is written as a shadow (0x80 to 0x8C) and copied
@@ -220,19 +220,30 @@ which are built with soft reliabilities.
 
 ### Runs on the current tree
 
-The current tree has the soft release's RTL. Since that release the bound
-checkers no longer judge a legal reset in mid-traffic, the use case latency
-tests fail on any round cut short, `make pnr` stops on a failed block and
-refuses stale reports, the lane's reset input is timed like its data
-inputs, and the gap after a readout is stated from the readout's bounds.
-These were run on it, each in a clean clone or a work tree of its
-own, and replace the soft release's rows of the same runs.
+The current RTL differs from the soft release's in five changes for the
+full build's timing, none of which moves a cycle at the ports: the ingest
+keeps the part, word and pad mask of the next beat in registers, the hash
+set's pair compares and the dispatch's bypass and bank selects read kept
+copies of their flops, the table loader's commit scan reduces each chunk
+to one flag ahead of the scan, and the code tables hold each adjacency
+port's bank select one-hot. Since the soft release the bound checkers also
+no longer judge a legal reset in mid-traffic, the use case latency tests
+fail on any round cut short, `make pnr` stops on a failed block, refuses
+stale reports and runs the equivalence and gate-level checks, the lane's
+reset input is timed like its data inputs, the lane's RAM macro grids have
+a 1 um halo, and the gap after a readout is stated from the readout's
+bounds. These were run, each in a clean clone or a work tree of its own,
+and replace the soft release's rows of the same runs. A row that names an
+earlier commit was taken on the soft release's RTL and was not run again
+after the timing changes.
 
 | Run | Result | Make target |
 |---|---|---|
-| Layout of the layout build, lane block and top (commit abce1e8) | one command, four threads, 1,631 s: both blocks routed with no DRC violation or unrouted net and no negative slack, with the soft release's cells and slacks: lane 777,159 cells, setup +203.4 ps and hold +80.2 ps at WC, +810.0 and +11.5 ps at BC; top 572,988 cells, +215.9 and +27.0 ps at WC, +501.1 and +5.0 ps at BC (see Layout) | `make pnr` |
-| Routed lane and top against their RTL | lane equivalent under the stricter default (10,723 compare points, 293 s), top (lanes as black boxes) equivalent with an x of the reference as don't care (2,303 points, 125 s) | `make eq` |
-| Gate-level reset and rounds on the netlists of that layout run | reset from unknown state passed (25 s); hgp16 and surface3 each 14 rounds equal to the model, hard and soft at `W = 1` and 2 and a readout (hgp16 33,619 cycles in 147 s) | `make tool-gate-sim`, the steps of `make gate-sim` after its synthesis |
+| Full build at the slow corner, commit 7e9cb16, twice (work tree, and a clean clone of that commit) | passed both times with the same netlist: 2,987,185 cells, 423,609 registers, 558,409.2 um2, estimate +8 ps, no endpoint with negative slack in the whole-netlist timing (worst +34.8 ps), 658 s of CPU, peak 6.9 GB. The same target on the soft release's RTL (540a85c) listed 68 endpoints at up to -72.6 ps from the ingest's `frame_readout_reg` into `z_part_reg`, as before; the runs between are in `tools/synth_runs.rst` | `make synth` |
+| Units alone, commit 7e9cb16 | all six pass, none with a negative endpoint: engine +119 ps, selector +100, tracker +9, collector +5 (74,472 cells), BP +1, readout +104 (see Measured results) | `make synth-units` |
+| Layout of the layout build with its checks, clean clone of commit d47b7f5, three threads, beside other jobs | passed, "pnr: 0 of 3 checks failed": both blocks routed with no DRC violation or unrouted net and no negative slack (lane 771,035 cells, setup +219.2 ps and hold +81.2 ps at WC, +977.6 and +12.6 ps at BC; top 568,744 cells, +207.5 and +47.4 ps at WC, +637.3 and +4.2 ps at BC), both routed netlists equivalent to their RTL, reset from unknown state and 14 rounds of each of hgp16 and surface3 equal to the model on the synthesized netlists. Layout steps 35 minutes for the lane and 21 for the top. The same target on commit 73738c7, the same RTL with the macro grids' 2 um halo, left one DRC violation in the lane, and its top stopped in its final report when the disk ran full (see Layout) | `make pnr` |
+| Routed lane and top against their RTL, in that run | lane equivalent under the stricter default (10,723 compare points, 401 s), top (lanes as black boxes) equivalent with an x of the reference as don't care (2,303 points, 219 s) | `make pnr` (`make eq`) |
+| Gate-level reset and rounds on the netlists of that run | reset from unknown state passed (42 s); hgp16 and surface3 each 14 rounds equal to the model, hard and soft at `W = 1` and 2 and a readout (hgp16 33,619 cycles in 217 s). `make gate-sim-four-state` was not run on these netlists | `make pnr` (the gate-level steps of `make gate-sim`) |
 | `make pnr` with a synthesis that fails, over the reports of the layout run above (scratch clones, synthesis given an unknown option) | before the flow change (commit 23e0774): "pnr: bol_lane_border stopped", "pnr: bol_top stopped", then both blocks' earlier figures, "pnr check: 2 of 2 modules pass" and exit status 0. On commit abce1e8: the target stops after the lane's failed synthesis with exit status 2, and `make pnr-check` then fails on the lane's missing netlist | `make pnr`, `make pnr-check` |
 | Layout check of the top with a synthesized netlist changed by one line, and then with a corner report dated before the netlist | fails on each: "is not the netlist synthesized last", then "is older than the netlist laid out" | `make pnr-check PNR_UNIT=bol_top` |
 | Use case 1 at DEADLINE 300, 10 rounds on the `full` model (a scratch copy of the test, not committed) | the restored check fails: "10 rounds stopped by the deadline, DEADLINE_STOPS 20, 10 of 10 rounds not equal to the model's uncut decode". The earlier test passed the same run with "10 of 10 rounds equal to the model bit for bit" | `test_case1_latency` on a scratch copy |
@@ -263,7 +274,7 @@ two checks until reset.
 | CI's six targets, clean clone, empty HOME, cold compiler cache, two cores (`taskset -c 0,1`) of the otherwise idle machine | passed in 3,187 s (53 minutes): lint 99 s, `make test` 1,903 s (740 passed, 3,728 s of CPU in its suites), elab 11 s, coverage 2 s, formal 232 s, `make mutants-ci` 938 s (75 rows: 68 killed, 6 proved equivalent, M46 waived; 1,692 s of CPU) | `.ci/run` |
 | CI's six targets, clean clone, empty HOME, cold compiler cache, all eight cores of the idle machine | passed in 1,503 s (25 minutes): lint 56 s, `make test` 936 s (740 passed, 3,734 s of CPU in its suites, `top_bp` alone 774 s), elab 7 s, coverage 2 s, formal 123 s, `make mutants-ci` 377 s (the same 75 rows; 1,543 s of CPU) | `.ci/run` |
 | Mutant table on the soft lines | 12 new rows (M68 to M79) drawn by `scripts/draw_mutants.py` on the ingest's soft path, the link's soft port, the class store, the BP class fetch and limit and the soft host registers: 10 killed by their named tests, M75 by a new BP test of the inputs taken at the start, M76 proved equivalent (2,025 s); M39 proved again after the hash set's change (1,007 s) | `make mutants-ci`, `make mutants-prove` |
-| Full build at the slow corner | 2,978,526 cells, 423,237 registers, 557,833.9 um2, estimate +1 ps, but 68 endpoints with negative slack in the whole-netlist timing, worst -72.6 ps, from the ingest's `frame_readout_reg` into `z_part_reg` (see Known issues). On 89091b5 two runs gave the same netlist: 2,976,072 cells, estimate +4 ps, 31 endpoints at up to -44.4 ps in the X lane's hash set | `make synth` |
+| Full build at the slow corner | 2,978,526 cells, 423,237 registers, 557,833.9 um2, estimate +1 ps, but 68 endpoints with negative slack in the whole-netlist timing, worst -72.6 ps, from the ingest's `frame_readout_reg` into `z_part_reg`, since closed (see Runs on the current tree). On 89091b5 two runs gave the same netlist: 2,976,072 cells, estimate +4 ps, 31 endpoints at up to -44.4 ps in the X lane's hash set | `make synth` |
 | Cells by unit (89091b5) | 2,950,280 cells with the module borders kept, the soft logic about 320,000 of them (see Cells by unit) | `make synth-cells` |
 | Use case 4, all 2,000 patterns (89091b5) | 2,000 of 2,000 equal to the model, 3,443 lanes converged in BP early, 767 s of simulation | `make test-case4-full` |
 | Use case 3, 50 shots on the 1,600-qubit code (89091b5) | no logical failure and no nonzero residual syndrome in either lane, the parities of all 50 readouts equal to the model, readout latency mean 394.3 and maximum 441 cycles | `make test-case3-full` |
@@ -311,7 +322,7 @@ make test-soft-latency # soft latency on the full BP build, 1,600-qubit code, W 
 make test-border-full # the lane border tests with their wider sweeps (not in CI)
 make mutants-prove    # equivalence proofs of the mutant rows that have one (not in CI)
 make formal-full      # every formal task, the lane proof and covers included (not in CI)
-make pnr              # layout of one lane as a hard block and of the top with two of them, then make pnr-check (not in CI)
+make pnr              # layout of one lane as a hard block and of the top with two of them, then make pnr-check, make eq and the gate-level checks of make gate-sim on its netlists (not in CI)
 make pnr-check        # figures of the lane block and the top, fails on a miss (not in CI)
 make eq               # equivalence of the routed lane, and of the routed top with the lanes as black boxes, and their RTL (not in CI)
 make pnr-unit         # layout of the layout build unit by unit, then make pnr-unit-check (not in CI)
@@ -372,21 +383,21 @@ test module names the model of each of its tests.
 | Decode at the build limits, lean build (2,048 qubits, 1,024 generators per type, every generator of weight 8 with 16 adjacent checks) | bit for bit | 4 rounds at 0.5% and a probe, equal to the model, all CONVERGED or ZERO | `make test` (`test_decode_at_build_limits`) |
 | Zero syndrome, last syndrome beat to Z status beat | 40 cycles | 12 cycles (8 before the lane borders) | `make test` (`test_zero_syndrome_latency`, `test_border` probes) |
 | Window benefit, model (400-qubit code, stim circuit-level noise, shots of 10 rounds and a final readout, 2,000 shots a point) | BP off: `W = 2` fails on at most 0.7 times as many shots as `W = 1` at `p` = 0.01% and 0.02%, and on fewer at 0.05% | met. Failed shots at `p` = 0.01%, 0.02%, 0.05%, 0.1%, 0.2%, BP off: `W = 1` 347, 778, 1,658, 1,993, 2,000; `W = 2` 105, 365, 1,422, 1,982, 2,000 (0.30, 0.47 and 0.86 times `W = 1` at the first three); three layers 109, 375, 1,457, 1,991, 2,000. BP on: `W = 1` 205, 402, 1,060, 1,823, 2,000; `W = 2` with BP on the checks of score +1 72, 210, 1,018, 1,892, 2,000; `W = 2` with BP on the newer layer 38, 120, 697, 1,642, 1,999 (the choice built); three layers 51, 152, 884, 1,868, 2,000. 2,264 s on three processes | `make model-window` |
-| Full build (BP, soft reliabilities, readout, four engines), slow corner, 1.876 ns | no negative slack | missed after two attempts. Final RTL (commit 13840c8): 2,978,526 cells, 423,237 registers, estimate +1 ps, but the timing of the whole netlist with ideal clocks and wires by fan-out lists 68 endpoints with negative slack, worst -72.6 ps, all from the ingest's `frame_readout_reg` into `z_part_reg`. Best run, commit 89091b5 (the hash set's stage pick on a copy of its kept-lane flop), twice with the same netlist: 31 endpoints, worst -44.4 ps, from the X lane hash set's `stage_first_reg`. First run on the soft RTL (af27724): 2,185 endpoints, worst -129.9 ps, from the Z lane hash set's `lane_kept_reg`. On the window release's RTL two runs listed none (2,649,066 cells, worst +43.4 ps) | `make synth` |
-| Layout build (512 qubits, 256 generators, two engines, BP, soft reliabilities and readout), cells after synthesis | none stated | one lane 541,647 cells and the top with the two lanes as black boxes 385,748, so 1,469,042 in all, against 1,376,405 on the window release and 1,573,976 for release 1.0, whose BP check processors held 64 check states | `make pnr` (its synthesis steps) |
-| Layout build routed at 1.876 ns, lane block and top, slow (WC) and fast (BC) corners | no negative setup or hold slack, no DRC violation or unrouted net | met on the second attempt: lane setup +203.4 ps and hold +80.2 ps at WC, +810.0 and +11.5 ps at BC; top +215.9 and +27.0 ps at WC, +501.1 and +5.0 ps at BC; no DRC violation or unrouted net. The first top missed setup at WC by 50.9 ps (see Layout) | `make pnr` (`make pnr-check`) |
-| Routed lane block and top against their RTL | equivalent | both equivalent: the lane under the stricter default in 498 s, the top, with the lanes as black boxes, in 135 s with an x of the reference as don't care (see Layout) | `make eq` |
+| Full build (BP, soft reliabilities, readout, four engines), slow corner, 1.876 ns | no negative slack | met on the current RTL (commit 7e9cb16), twice with the same netlist: 2,987,185 cells, 423,609 registers, estimate +8 ps, no endpoint with negative slack in the timing of the whole netlist with ideal clocks and wires by fan-out (worst +34.8 ps). The soft release's RTL (13840c8) listed 68 endpoints at up to -72.6 ps from the ingest's `frame_readout_reg` into `z_part_reg`, and each of four fixes before the last moved the miss to another unit (`tools/synth_runs.rst` gives every run). On the window release's RTL two runs listed none (2,649,066 cells, worst +43.4 ps) | `make synth` |
+| Layout build (512 qubits, 256 generators, two engines, BP, soft reliabilities and readout), cells after synthesis | none stated | one lane 537,311 cells and the top with the two lanes as black boxes 388,500, so 1,463,122 in all, against 1,469,042 on the soft release, 1,376,405 on the window release and 1,573,976 for release 1.0, whose BP check processors held 64 check states | `make pnr` (its synthesis steps) |
+| Layout build routed at 1.876 ns, lane block and top, slow (WC) and fast (BC) corners | no negative setup or hold slack, no DRC violation or unrouted net | met: lane setup +219.2 ps and hold +81.2 ps at WC, +977.6 and +12.6 ps at BC; top +207.5 and +47.4 ps at WC, +637.3 and +4.2 ps at BC; no DRC violation or unrouted net. The first layout of the current RTL left one DRC violation in the lane, closed by the macro grids' 1 um halo (see Layout) | `make pnr` (`make pnr-check`) |
+| Routed lane block and top against their RTL | equivalent | both equivalent: the lane under the stricter default in 401 s, the top, with the lanes as black boxes, in 219 s with an x of the reference as don't care (see Layout) | `make pnr` (`make eq`) |
 | Scoring engine alone (1,024 generators), slow corner | no negative slack | window RTL: +119 ps (estimate), 48,753 cells, no endpoint with negative slack in the whole-netlist timing; with `HAS_WINDOW = 0` +293 ps, 40,742 cells; release 1.0 +122 ps, 40,770 cells | `make synth-units` |
 | Selector alone (1,024 generators, four engines), slow corner | no negative slack | +100 ps (estimate), 135,942 cells, no endpoint with negative slack in the whole-netlist timing | `make synth-units` |
 | Frame and syndrome tracker alone (2,048 qubits, 1,024 generators), slow corner | no negative slack | +9 ps (estimate), 138,963 cells, no endpoint with negative slack in the whole-netlist timing (worst +208.3 ps) | `make synth-units` |
-| Collector alone (1,024 generators, four engines), slow corner | no negative slack | +18 ps (estimate), 73,717 cells, no endpoint with negative slack in the whole-netlist timing (worst +46.6 ps, against +20.2 ps before the hash-set lookup was split) | `make synth-units` |
+| Collector alone (1,024 generators, four engines), slow corner | no negative slack | +5 ps (estimate), 74,472 cells with the kept copies of the hash set's stage buckets and the dispatch's window flags, no endpoint with negative slack in the whole-netlist timing (worst +11.4 ps; +18 ps and worst +46.6 ps before those copies) | `make synth-units` |
 | BP pre-decoder alone (2,048 qubits), slow corner | no negative slack | with the soft class fetch: +1 ps (estimate), 608,817 cells, no endpoint with negative slack in the whole-netlist timing (worst +25.3 ps); the same unit without soft reliabilities gave +11 ps, 491,650 cells (worst +55.8 ps) | `make synth-units` (BP line) |
-| Readout decoder alone (2,048 qubits, 256 operators), slow corner | no negative slack | +60 ps (estimate), 357,245 cells, no endpoint with negative slack in the whole-netlist timing (35 endpoints at up to -64.8 ps before the toggle queue planned its drain at the push) | `make synth-units` |
+| Readout decoder alone (2,048 qubits, 256 operators), slow corner | no negative slack | +104 ps (estimate), 357,415 cells, no endpoint with negative slack in the whole-netlist timing (worst +28.4 ps; 35 endpoints at up to -64.8 ps before the toggle queue planned its drain at the push) | `make synth-units` |
 | Mutant table (75 one-line faults, deliberate test bugs on copies of the RTL) | every row killed, or proved equivalent, at most two waived | on commit e975c8d: 68 killed, 6 proved equivalent (M21, M24, M39, M48, M52 and M76, by `make mutants-prove`), 1 waived (M46), none survived or undecided, 919 s on two cores in the CI run of Runs on the current tree (on the soft release's 80ca983 the same, 938 s on two cores and 377 s on eight). Rows M68 to M79 lie on the soft lines | `make mutants-ci` |
-| Synthesized layout build (the lane block's netlist, 541,647 cells, for both lanes and the top's, 385,748, as `make pnr` synthesizes them), reset from unknown state in the simulator with the kit's cell models, four states | every control output known after reset | no control output unknown at the end of 16 reset cycles or in any of the 8 cycles after it, 23 s | `make gate-sim` (`test_reset_from_x`) |
-| Synthesized layout build, decoded rounds with BP of the 400-qubit code hgp16, three at `W = 1` and three patterns at `W = 2` in two rounds each (the second pattern with BP off), then with SOFT = 1 a soft pattern twice at `W = 2`, a readout and two soft rounds at `W = 1`, every soft frame holding class 0 and class 15 in each lane, compiled two-state model of the netlists with the kit's cell models, every flop drawn at random before reset | bit for bit with the model | 14 rounds checked (one a readout), 0 mismatches, 33,619 cycles (5,203 of them soft) in 149 s of simulation after a model build of 52 s with a peak of 10.3 GB | `make gate-sim` (`test_gate_rounds`, hgp16) |
-| Synthesized layout build, the same rounds of the 13-qubit code surface3, compiled two-state model | bit for bit with the model | 14 rounds checked (one a readout), 0 mismatches, 4,245 cycles (1,049 of them soft) in 21 s of simulation | `make gate-sim` (`test_gate_rounds`, surface3) |
-| Synthesized layout build, the same rounds of surface3 in four states | bit for bit with the model | 14 rounds checked (one a readout), 0 mismatches, 4,244 cycles in 1,549 s of simulation (about 2.7 cycles per second), 1,566 s in all; on the window release 9 rounds in 1,854 s with a peak of 17.6 GB while compiling and 8.7 GB while simulating | `make gate-sim-four-state` |
+| Synthesized layout build (the lane block's netlist, 537,311 cells, for both lanes and the top's, 388,500, as `make pnr` synthesizes them), reset from unknown state in the simulator with the kit's cell models, four states | every control output known after reset | no control output unknown at the end of 16 reset cycles or in any of the 8 cycles after it, 42 s | `make pnr`, `make gate-sim` (`test_reset_from_x`) |
+| Synthesized layout build, decoded rounds with BP of the 400-qubit code hgp16, three at `W = 1` and three patterns at `W = 2` in two rounds each (the second pattern with BP off), then with SOFT = 1 a soft pattern twice at `W = 2`, a readout and two soft rounds at `W = 1`, every soft frame holding class 0 and class 15 in each lane, compiled two-state model of the netlists with the kit's cell models, every flop drawn at random before reset | bit for bit with the model | 14 rounds checked (one a readout), 0 mismatches, 33,619 cycles (5,203 of them soft) in 217 s of simulation after a model build of 109 s with a peak of 10.3 GB, beside other jobs | `make pnr`, `make gate-sim` (`test_gate_rounds`, hgp16) |
+| Synthesized layout build, the same rounds of the 13-qubit code surface3, compiled two-state model | bit for bit with the model | 14 rounds checked (one a readout), 0 mismatches, 4,245 cycles (1,049 of them soft) in 30 s of simulation | `make pnr`, `make gate-sim` (`test_gate_rounds`, surface3) |
+| Synthesized layout build, the same rounds of surface3 in four states | bit for bit with the model | on the soft release's netlists (not run again on the current ones): 14 rounds checked (one a readout), 0 mismatches, 4,244 cycles in 1,549 s of simulation (about 2.7 cycles per second), 1,566 s in all; on the window release 9 rounds in 1,854 s with a peak of 17.6 GB while compiling and 8.7 GB while simulating | `make gate-sim-four-state` |
 | Soft benefit in the model (400-qubit code, shots of 10 rounds and a readout, study table, BP on, seed 2026): shots failed, soft against hard | at most 0.5 times at `W = 1` (`p = q = 0.3%` and `p = 0.1%, q = 0.3%`), at most 0.85 times at `W = 2` (`p = q = 0.3%`) | met: `W = 1`, `p = q = 0.3%`, 83 against 182 of 2,000 (0.456); `W = 1`, `p = 0.1%, q = 0.3%`, 18 against 102 of 2,756 (0.176); `W = 2`, `p = q = 0.3%`, 101 against 149 of 2,000 (0.678). Reported: `W = 2`, `p = 0.1%, q = 0.3%`, 19 against 48 (0.396); `p = q = 0.2%`, 35 against 102 at `W = 1` (0.343) and 38 against 58 at `W = 2` (0.655); circuit-level `p` = 0.02%, 0.05% and 0.1%, 2,000 shots each, ratios 0.992, 0.979 and 0.988 at `W = 1` and 1.031, 0.946 and 0.963 at `W = 2` (391 s on two processes). The `W = 1` point at `p = q = 0.3%` has little margin: a second seed (2027) gave 0.472 | `make model-soft` |
 | Soft costs no cycle (`bp` model): the same rounds hard and soft under the reset table and under an applied table of all 127 | same beats and cycles used | equal beats and equal cycles used (2,378 cycles at `W = 1`, 1,339 at `W = 2`) | `make test` (`test_soft_costs_no_cycle`) |
 | BP iteration of the 1,600-qubit code in soft rounds, both lanes | 60 cycles | 60 cycles in both lanes, hard and soft | `make test-bp-full` (`test_iteration_length_hgp32_soft`) |
@@ -426,10 +437,13 @@ the Makefile's `PARAMS_layout` and its two lanes as black boxes, and laid
 out with two instances of the lane block, which it reads through
 `ADDITIONAL_LEFS`, the per-corner library lists and `ADDITIONAL_GDS`. The
 top's run therefore times every port between the lanes and the shared
-units on the top's own clock tree. `make pnr-check` reads both layouts, and
-`make eq` checks the routed lane against its RTL and the routed top, with
-the lanes as black boxes, against its RTL. `tools/README.rst` names the
-tools.
+units on the top's own clock tree. `make pnr` then runs three checks, each
+of which fails it: `make pnr-check` reads both layouts, `make eq` checks
+the routed lane against its RTL and the routed top, with the lanes as
+black boxes, against its RTL, and the gate-level steps of `make gate-sim`
+start the two synthesized netlists from unknown state and decode rounds
+on them (see Measured results). All three run even after one fails.
+`tools/README.rst` names the tools.
 
 Synthesis writes a black box that has parameters under a name made from
 their values (`bol_lane_border__daa7b92e3ce66ccf` for the layout build with soft reliabilities), because
@@ -486,20 +500,63 @@ that is not the one synthesized last, or a report older than that netlist.
 top is never laid out against an earlier lane block, and synthesis removes
 a block's earlier layout when the new netlist differs from it.
 
+Every unit of the block is laid out this way: the lane block holds a
+lane's scoring engines, collector, selector, tracker, commit, termination
+control, code tables, BP pre-decoder, class store and border registers, and
+the top holds the ingest, the host registers, the table loader, the lane
+links, the correction output and the readout decoder. The full build, at
+about 3 million cells, is synthesized and timed by `make synth` but not
+laid out.
+
 ### Lane block and top
 
-The figures below come from one run of `make pnr` on commit abce1e8 (four
-threads, 1,631 s for both blocks), whose RTL is the soft release's and
-whose settings time the lane's reset input with the minimum delay of its
-data inputs. `make pnr-check` printed the rows, and `make eq` the last
-column. Both blocks came out with the same cells and slacks as the soft
-release's layouts, which had timed the lane's reset with a minimum delay of
-+50 ps, so the reset needed no more hold repair. Read by hand from the final
-databases with the router's timing (outside `make pnr-check`), the lane's
-`rst_n` meets hold into its `lane_rst_n_reg` by 38.6 ps at BC and 154.6 ps
-at WC against the -50 ps minimum, and in the top the links'
-`lane_rst_n_reg` meet hold at both lanes' `rst_n` pins by 237.6 ps at BC and
-536.9 ps at WC.
+The figures below come from one run of plain `make pnr` in a clean clone of
+commit d47b7f5 (three threads), on the current RTL with the lane's RAM
+macro grids at a 1 um halo. `make pnr-check` printed the rows, and the
+`make eq` step of the same run the last column. The run went on to the
+gate-level steps (see Measured results) and passed every check.
+
+| Block | Cells | Area (um2) | Setup WNS/TNS, WC | Hold WNS/TNS, WC | Setup WNS/TNS, BC | Hold WNS/TNS, BC | DRC, unrouted nets | Equivalence |
+|---|---|---|---|---|---|---|---|---|
+| `bol_lane_border` (MAX_QUBITS 512, MAX_GENS 256, NUM_ENGINES 2, HAS_BP 1, HAS_READOUT 1, HAS_SOFT 1, 154 RAM macros, 6 um macro halo), as `bol_lane_border__daa7b92e3ce66ccf` | 771,035 | 127,064.5 | +219.2 / 0 ps | +81.2 / 0 ps | +977.6 / 0 ps | +12.6 / 0 ps | 0, 0 | equivalent |
+| `bol_top` (`PARAMS_layout`, two lane blocks) | 568,744 | 687,436.5 | +207.5 / 0 ps | +47.4 / 0 ps | +637.3 / 0 ps | +4.2 / 0 ps | 0, 0 | equivalent, with an x of the reference as don't care |
+
+The lane synthesizes to 537,311 cells (104,784.5 um2, 90,883 registers,
+estimate +29 ps) and the top to 388,500 cells (56,060.8 um2, 91,959
+registers, estimate +6 ps). The lane's layout steps took 35 minutes on
+three threads, with a peak of 8.7 GB in a step, and the top's 21 minutes,
+with a peak of 7.3 GB, while other jobs shared the machine. The lane's
+repairs put in 128,792 hold buffers after clock tree synthesis and 39,920
+after global routing, the top's 89,878 and 59,542. The flow's final report
+lists pins past the maximum slew of their cell or view, which `make
+pnr-check` does not judge: 7 in the lane, all at hold buffers and the worst
+77 ps over, and 284 in the top, 205 of them at the lane blocks' pins (103 on
+the BP table bus `ext_wr_data`), the worst 618 ps over the 320 ps limit at
+a buffer input and 548 ps at a lane pin (see Known issues).
+
+The first layout of the current RTL, with the macro grids' 2 um halo,
+routed the lane with one DRC violation, a metal spacing on M5 VDD between
+two RAM macro columns. The power grid had drawn a short strap into the
+channel there in two pieces that met end to end 0.048 um apart across. The
+grid built with a 1 um halo on the same floorplan draws one straight strap
+there (`syn/layout/lane_pdn.tcl`). That lane had otherwise met setup and
+hold at both corners (769,670 cells, +212.8 and +80.6 ps at WC, +944.1 and
++11.8 ps at BC), and the top of that run stopped in its final report when the disk ran full.
+
+The soft release's RTL, on commit abce1e8 (four threads, 1,631 s for both
+blocks), gave these rows, with the 2 um halo.
+
+| Block | Cells | Area (um2) | Setup WNS/TNS, WC | Hold WNS/TNS, WC | Setup WNS/TNS, BC | Hold WNS/TNS, BC | DRC, unrouted nets | Equivalence |
+|---|---|---|---|---|---|---|---|---|
+| `bol_lane_border`, soft release RTL | 777,159 | 127,593.5 | +203.4 / 0 ps | +80.2 / 0 ps | +810.0 / 0 ps | +11.5 / 0 ps | 0, 0 | equivalent |
+| `bol_top`, soft release RTL | 572,988 | 689,217.4 | +215.9 / 0 ps | +27.0 / 0 ps | +501.1 / 0 ps | +5.0 / 0 ps | 0, 0 | equivalent, with an x of the reference as don't care |
+
+On that layout, read by hand from the final databases with the router's
+timing (outside `make pnr-check`), the lane's `rst_n` met hold into its
+`lane_rst_n_reg` by 38.6 ps at BC and 154.6 ps at WC against the -50 ps
+minimum, and in the top the links' `lane_rst_n_reg` met hold at both lanes'
+`rst_n` pins by 237.6 ps at BC and 536.9 ps at WC. These were not read again
+on the current layout, where `make pnr-check` finds no negative hold slack.
 
 The links keep every register towards their lane. In a soft release layout
 without that, synthesis joined the two links' equal registers (the table
@@ -507,24 +564,6 @@ write bus, the round parameters, the round start and others), so one flop
 drove both lanes from one side of the die, and the top missed setup at WC
 by 50.9 ps on paths from the X link's `tbl_wr_data_reg` to the Z lane's
 `ext_wr_data` pins.
-
-| Block | Cells | Area (um2) | Setup WNS/TNS, WC | Hold WNS/TNS, WC | Setup WNS/TNS, BC | Hold WNS/TNS, BC | DRC, unrouted nets | Equivalence |
-|---|---|---|---|---|---|---|---|---|
-| `bol_lane_border` (MAX_QUBITS 512, MAX_GENS 256, NUM_ENGINES 2, HAS_BP 1, HAS_READOUT 1, HAS_SOFT 1, 154 RAM macros, 6 um macro halo), as `bol_lane_border__daa7b92e3ce66ccf` | 777,159 | 127,593.5 | +203.4 / 0 ps | +80.2 / 0 ps | +810.0 / 0 ps | +11.5 / 0 ps | 0, 0 | equivalent |
-| `bol_top` (`PARAMS_layout`, two lane blocks) | 572,988 | 689,217.4 | +215.9 / 0 ps | +27.0 / 0 ps | +501.1 / 0 ps | +5.0 / 0 ps | 0, 0 | equivalent, with an x of the reference as don't care |
-
-The lane synthesizes to 541,647 cells (104,916.5 um2, 90,769 registers,
-estimate +71 ps) and the top to 385,748 cells (55,860.6 um2, 91,852
-registers, estimate +2 ps), against 385,972 cells and 90,957 registers
-before the link registers were kept. The lane's layout steps took 13
-minutes on four threads, with a peak of 9.0 GB in a step, and the top's 11
-minutes on four, with a peak of 7.6 GB. The lane's repairs put in 127,394
-hold buffers after clock tree synthesis and 42,909 after global routing,
-the top's 89,968 and 63,040. The flow's final report lists pins past the
-maximum slew of their cell or view, which `make pnr-check` does not judge:
-10 in the lane, the worst 155 ps over, and 527 in the top, most at the lane
-blocks' input pins of the BP table bus and the round parameters, the worst
-760 ps over the lane view's 320 ps limit (see Known issues).
 
 The window release's lane and top, which `make pnr` laid out in 4,531 s
 on two threads, gave these rows.
@@ -565,6 +604,8 @@ Known issues), and `tools/README.rst` gives the checker's settings.
 
 | Check | Result | Compare points | Time | Peak memory | Make target |
 |---|---|---|---|---|---|
+| Routed lane of commit d47b7f5, three threads, inside `make pnr` | equivalent | 10,723: 1,635 outputs and 9,088 pins of the 154 RAM macros | 401 s | 11.8 GB | `make pnr` (`make eq`) |
+| Routed top of commit d47b7f5, three threads, inside `make pnr` | equivalent | 2,303: 121 outputs and 2,182 input pins of the two lane boxes | 219 s | 9.8 GB | `make pnr` (`make eq`) |
 | Routed lane of commit abce1e8, two threads | equivalent | 10,723: 1,635 outputs and 9,088 pins of the 154 RAM macros | 293 s, beside the top's layout | 10.9 GB | `make eq PNR_UNIT=bol_lane_border` |
 | Routed top of commit abce1e8, three threads | equivalent | 2,303: 121 outputs and 2,182 input pins of the two lane boxes | 125 s | 9.7 GB | `make eq PNR_UNIT=bol_top` |
 | Routed lane, soft release, two threads | equivalent | 10,723: 1,635 outputs and 9,088 pins of the 154 RAM macros | 498 s, beside the top's layout | 11.0 GB | `make eq PNR_UNIT=bol_lane_border` |
@@ -722,21 +763,20 @@ each must fail with, so that `make test` counts them apart from new failures.
 | Lane proof at `W = 2` bounded and outside CI | The lane proof by parts at `W = 2` passes 80 cycles for one round from reset with one hash set event (both commits and the selection after them) and 27 cycles with every input free, in `make formal-full` only (25 tasks passed, 2,424 s on three jobs). The tracker's count of checks with score +1 is proved without a bound on the tracker alone (`MAX_QUBITS` 8, `MAX_GENS` 4, `make formal`) |
 | Window streaming runs close to the round period | In `test_window_streaming` (layout build, `p = 0.1%` circuit-level noise, BP on) BP runs all 8 iterations in most rounds, so rounds under output stalls take about 630 cycles on average against the 533-cycle period and the probe rounds at the end of a shot start 130 to 230 cycles late. No round overruns, but BP's reserve cuts 46 to 57 rounds and the deadline stops a few, so the test compares the frame with the model's uncut decode only in shots with no cut; every beat is still compared with the model that follows the cuts. At `W = 1` the same noise gives the same BP load |
 | Window engine area | The -1 bits need sixteen more 1,024:1 gather multiplexers per engine, so the engine alone grew from 40,770 to 48,753 cells (+21% area) at full size (`make synth-units`) |
-| Full build misses the clock on the soft RTL (`make synth`) | Missed after two attempts, and listed here with its best figure. The soft logic adds about 320,000 cells, and the full build now sits so close to the period that each change moves the miss to another unit: the first soft run listed 2,185 endpoints at up to -129.9 ps from the Z lane hash set's `lane_kept_reg`; a copy of that flop for the stage pick (commit 89091b5, the best run) left 31 endpoints at up to -44.4 ps from the X lane hash set's `stage_first_reg` into the bucket rows; keeping the link registers apart for the layout (13840c8, the final RTL) leaves 68 endpoints at up to -72.6 ps from the ingest's `frame_readout_reg` into `z_part_reg`, none in the hash sets. The units alone meet the clock (BP with the class fetch +1 ps estimate, no failing endpoint), and the layout build, whose lanes are smaller, meets it routed. The fixes still to make are fan-out copies on the ingest's frame flags and the hash set's stage buckets |
 | Soft ordering proof bounded | The proof that every soft round's decode slot holds its own frame's classes holds for 30 cycles from reset (three frames and their takes at 32 checks per lane), in `make formal-full` only (283 s). k-induction failed its step at depth 12 and PDR did not close in 23 minutes. The harness replaces `bol_lane` by a stand-in that starts the class store's copy as the lane does |
 | Soft benefit thin at one target point and absent under circuit-level noise | At `W = 1`, `p = q = 0.3%` soft BP failed 83 shots against a limit of 91 (0.456 of hard), about one standard deviation inside the target; a second seed gave 0.472. Under circuit-level noise soft BP fails 0.95 to 1.03 times as many shots as hard BP, where the plan sets no target (`make model-soft`) |
 | HAS_SOFT without BP refused by elaboration only | A build with `HAS_SOFT = 1` and `HAS_BP = 0` fails elaboration through a missing module, which was seen with Verilator; CI does not run that failing configuration |
 | A buffered round starts 4 cycles after the lanes finish | The lanes' idle flags cross the border before the next start does, so a round waiting in the round buffer starts 4 cycles after both lanes are done, where it started in the same cycle before the borders (SPEC-RND-9). No target is affected: use case 2 streams at 533 cycles with no overrun, and use case 1 sends each round after the last status |
 | Unit layouts not taken on the current RTL | `make pnr-unit` was not run on the current RTL, and the figures of release 1.0 were taken out (see Layout, Unit by unit) |
-| Gate-level rounds of the 400-qubit code in two states only | The rounds tests of `make gate-sim` run on a compiled two-state model of the netlists, so an unknown value that reaches an output during a round cannot show there. The reset check and `make gate-sim-four-state`, the 13-qubit rounds, run in four states. Both passed on the current netlists. The four-state simulator ran the 13-qubit rounds at about 2.7 cycles per second, so the 400-qubit rounds (33,619 cycles with those at `W = 2` and the soft ones) would take about 3.4 hours in it and were not run |
+| Gate-level rounds of the 400-qubit code in two states only | The rounds tests of `make gate-sim` run on a compiled two-state model of the netlists, so an unknown value that reaches an output during a round cannot show there. The reset check and `make gate-sim-four-state`, the 13-qubit rounds, run in four states. The reset check passed on the current netlists, and the four-state rounds on the soft release's. The four-state simulator ran the 13-qubit rounds at about 2.7 cycles per second, so the 400-qubit rounds (33,619 cycles with those at `W = 2` and the soft ones) would take about 3.4 hours in it and were not run |
 | Lane proof of SPEC-INV-2 and SPEC-INV-3 narrowed | The lane proof by parts holds the second commit and the rescore after it (80 cycles) only for one round from reset, with at most one fill or held-back lane of the hash set or one stretch of short output room, never both. With every input free it reaches 27 cycles, which hold the first selection but no commit. Either choice left free in every cycle made each step cost about twice the one before. The proof rests on the rules of the scoring engine and selector, which their own proofs show on the real units, is on one fixed code, and uses the hash-set stand-in, whose rules the unbounded hash set proof shows the real set keeps. |
 | Readout toggle queue proof rests on an assumption | The proof that the twelve-entry queue never overflows assumes that at most ten toggles reach it after the last cycle in which it showed room (six from the lane's handling of seeds and commits, four for the border's round trip), which is read from the lane and the border and is not proved on the lane. A bound assertion checks the queue in every test |
 | Output FIFO and toggle queue depths not powers of two | The output FIFOs hold 36 beats and the readout toggle queues 12, so their read pointers have unused values (up to 63 and 15). The pointers wrap at the last entry and reset to zero, so no read passes the end after reset, but the equivalence reference warns that such a read would give an unknown value, and a fault that corrupted a pointer would read past the array rather than wrap |
 | Full-size tests mostly outside CI | Use case 1 with BP, the BP iteration length, use case 4 on all 2,000 patterns, use case 3 on the 1,600-qubit code and the 196-operator readout run by `make test-bp-full`, `make test-case4-full`, `make test-case3-full` and `make test-readout-196`, so CI builds no full-size BP model. CI runs use case 3 with two shots on the 400-qubit code. |
 | Mutant M46 waived | The fault changes only the reset value of the readout walk row, which the idle state overwrites before any walk; it is equivalent by reasoning. An eqy proof was tried and did not finish, because induction does not settle the readout state machine once the row is left unmatched. A second eqy attempt at the readout bench's small build left the partitions that hold the state machine undecided, and its PDR engine reported counterexamples that were not traced |
 | `bol_top.v` and `bol_lane.v` past 600 lines | They stay whole (1,040 and 645 lines), because about 90 lines of each are logic and the rest are ports, declarations and instances; the top names every border signal of each lane's link and block |
-| Slew limits exceeded at the lane blocks' pins | The final report of the routed top lists 527 pins past their maximum slew, most at the lane blocks' inputs of the BP table bus (`ext_wr_data`) and the round parameters, the worst 1,080 ps against the lane view's 320 ps limit, and the lane lists 10 inside it (worst 155 ps over). Setup and hold are met with those slews, but the lane view's timing model is used past its range there. `make pnr-check` judges setup, hold, DRC and unrouted nets, not slew |
-| Size | BP takes about 610,000 cells per lane with soft reliabilities and the readout decoder about 353,000 in all, mostly the 64-slot check decode of the walk into 1,024 checks per lane, so the full build is about 2.98 million cells against the plan's 0.9 million (see Cells by unit) |
+| Slew limits exceeded at the lane blocks' pins | The final report of the routed top lists 284 pins past their maximum slew, 205 of them at the lane blocks' pins, most on the BP table bus (`ext_wr_data`), the worst 618 ps over the 320 ps limit at a buffer input and 548 ps at a lane pin, and the lane lists 7, all at hold buffers (worst 77 ps over). Setup and hold are met with those slews, but the lane view's timing model is used past its range there. `make pnr-check` judges setup, hold, DRC and unrouted nets, not slew |
+| Size | BP takes about 610,000 cells per lane with soft reliabilities and the readout decoder about 353,000 in all, mostly the 64-slot check decode of the walk into 1,024 checks per lane, so the full build is about 2.99 million cells against the plan's 0.9 million (see Cells by unit) |
 | BP_PRIOR reset of 16 | It was chosen on the tuning seeds after a prior of 32 missed both BP targets there. A second seed set, apart from that choice, meets the use case 4 ratio at 16 as well, but no prior other than 16 and 32 was tried, so 16 is not shown to be the best value |
 | Schedules of codes that are not hypergraph products | The schedule compiler stops its search for them on a time limit, so their schedule length can depend on machine load |
 | Selector masks held in flops, not in a RAM | Up to four engine results write them in one cycle. This costs about 8 kbit of flops per lane at full size |
