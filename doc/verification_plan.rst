@@ -802,7 +802,12 @@ second model of the uncut decode, the same two-core run passed in 3,278 s:
 code, passed the same run in 3,888 s: ``make lint`` 114 s, ``make test``
 2,256 s (``top_bp`` 945 s), ``make elab`` 12 s, ``make coverage`` 1 s,
 ``make formal`` 278 s and ``make mutants-ci`` 1,225 s. No eight-core run
-was made of either commit.
+was made of either commit. On commit aafbc57, with the full build's timing
+changes, the same two-core run passed in 5,008 s: ``make lint`` 159 s,
+``make test`` 3,036 s (``top_bp`` 1,233 s, 5,918 s of CPU in the suites),
+``make elab`` 13 s, ``make coverage`` 2 s, ``make formal`` 403 s and
+``make mutants-ci`` 1,392 s. Why the suites took that much more CPU was not
+found.
 
 Top-level suites after the load cuts
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -5254,6 +5259,16 @@ top level, and the new places in the baselines (the class store bench and
 ``test_soft``) 14 s more. With a cold cache M71 builds the BP top level in
 full, which took 259 s for M33 in the cold-cache run under "Measured CI
 time".
+
+The full build's timing changes later touched the ingest, the hash set,
+the dispatch, the table loader's commit scan and the code tables. M24's
+proof reads the commit scan and M39's the hash set and the dispatch, so
+both were run again by their ids (``python3 scripts/run_mutants.py --prove
+--ids M24,M39 --jobs 2 --make-jobs 1``, beside layout runs on the
+eight-core machine) and passed, M24 in 2,221 s and M39 in 1,294 s. The other
+four records still matched their inputs. The 16 rows whose lines had moved
+were re-pointed (``--repoint``), each to the line that holds its text in the
+same place as before, and no row was redrawn.
 
 Every row names a test of its own unit's bench, except those below.
 

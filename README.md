@@ -256,6 +256,7 @@ after the timing changes.
 | Reset for one cycle while BP iterates (400-qubit code, BP_ITERATIONS 16, both lanes 11 cycles into their third iteration) | before the checker change the BP checker stopped the run three cycles after the reset fell (`a_read_matches_request`); now passes, with a reload and rounds equal to the model (24 s) | `make test` (`test_reset_while_bp_iterates`) |
 | Reset for one cycle at each of six cycles around the start of a buffered round | before the checker change the top checker stopped the run at the reset one cycle before the start (`start_crosses_border`); now passes, with a reload and two rounds equal to the model after each reset (9 s) | `make test` (`test_reset_pulse_at_buffered_start`) |
 | Zero rounds just after a readout that both lanes ended with READOUT_LIMIT (layout build, 400-qubit code, READOUT_LIMIT 91, just past the walk of 61 cycles and G of 26, unstalled output, one zero round after each of 13 dense readouts; a scratch test, not committed) | the last parity beat was handed over 14 cycles before READOUT_LIMIT, counted from the readout's last beat. Rounds whose last beat came `READOUT_LIMIT + 13` to `+ 25` cycles after it each reported 5 cycles used and answered in 12, as a zero round on the idle block did. The documents had promised the whole deadline from `READOUT_LIMIT + R + 1` and listed a possible wait of five cycles there as a known issue. SPEC-RO-7 now gives `READOUT_LIMIT + R + 6` (8,022 cycles at the reset value), which follows from the stated tail, the clear in the next cycle and the four cycles after a clear with no start, and that known issue is gone. The full build was not run | `dv/tb/run.py --build bp` with the scratch test |
+| CI's six targets on commit aafbc57 (the current RTL and tests), clean clone, empty HOME, cold compiler cache, two cores (`taskset -c 2,3`), the rest of the machine idle after the first 30 minutes | passed in 5,008 s (83 minutes): lint 159 s, `make test` 3,036 s (743 passed, `top_bp` 1,233 s, 5,918 s of CPU in the suites against 3,728 s on the soft release, cause not found), elab 13 s, coverage 2 s (2,294 of 2,337 lines, 1,134 of 1,144 branches, 59 of 59 cover points), formal 403 s (14 tasks), `make mutants-ci` 1,392 s (68 killed, 6 proved, M46 waived). A first run of the same commit on cores 0 and 1 while the layouts ran on the others passed in 5,774 s. No eight-core run was made | `.ci/run` |
 | CI's six targets on commit 41a248f, clean clone, empty HOME, cold compiler cache, two cores (`taskset -c 0,1`) of the otherwise idle machine | passed in 3,888 s (65 minutes): lint 114 s, `make test` 2,256 s (743 passed, `top_bp` 945 s), elab 12 s, coverage 1 s (2,288 of 2,331 lines, 1,118 of 1,128 branches, 59 of 59 cover points), formal 278 s (14 tasks), `make mutants-ci` 1,225 s (75 rows: 68 killed, 6 proved equivalent, M46 waived). The same run on commit e975c8d, whose RTL and test code are the same, passed in 3,278 s (test 1,988 s, mutants 919 s). No eight-core run was made | `.ci/run` |
 
 ### Runs on the soft release
@@ -404,7 +405,7 @@ test module names the model of each of its tests.
 | Soft latency: full BP build, 1,600-qubit code, `W = 2`, phenomenological `p = q = 0.1%` with classes and the study table, 300 rounds in shots of 10 with FRAME_CLEAR between | 99% within 800 cycles, none past 1,000, bit for bit | 300 of 300 within 800 (99th percentile 520, maximum 551, mean 256.7); at DEADLINE 1,000 no round stopped by the deadline or cut by BP's reserve (DEADLINE_STOPS 0); 300 of 300 equal to the model's uncut decode | `make test-soft-latency` |
 | Soft streaming: layout build, 400-qubit code, `W = 2`, circuit-level `p = 0.05%` with classes and the study table, 200 rounds at the 533-cycle period with random output stalls, 20 shots ending in a readout | no overrun, every beat equal, frame equal after every round, parities equal, residuals checked with galois | no overrun, every beat and the frame after all 260 answered frames equal to the model, parities equal on all 20 readouts (2 X and 8 Z logical failures, as the model predicts) | `make test` (`test_soft_streaming`) |
 | Soft class ordering (the ingest, both lanes' link and border registers and class stores at 32 checks per lane, free stream and takes): at every soft round's copy the decode slot equals that round's frame classes, and no beat of the frame is left behind the copy | proved, depth stated | bounded to 30 cycles from reset (three frames of the longest layout and their takes), 283 s; k-induction failed its step at depth 12 and PDR did not close in 23 minutes, so no unbounded result | `make formal-full` (`bol_soft_order`) |
-| CI time, `.ci/run` in a clean clone with an empty HOME | 90 minutes on two cores, about 30 on eight | met on two cores: commit 41a248f with a cold compiler cache on the otherwise idle machine, 3,888 s (65 minutes), and 3,278 s on e975c8d with the same RTL and tests (see Runs on the current tree). Eight cores were last measured on the soft release's 80ca983: 1,503 s (25 minutes), against 3,187 s on two cores then | `.ci/run` |
+| CI time, `.ci/run` in a clean clone with an empty HOME | 90 minutes on two cores, about 30 on eight | met on two cores: commit aafbc57 with a cold compiler cache, 5,008 s (83 minutes), and 5,774 s in a run beside the layouts (see Runs on the current tree). Eight cores were last measured on the soft release's 80ca983: 1,503 s (25 minutes), against 3,187 s on two cores then | `.ci/run` |
 | Line and branch coverage of the shipped RTL over the CI tests, unit benches and top level | 90% of lines and of branches, every cover point hit | on commit e975c8d (the two-core CI run): 2,288 of 2,331 lines (98.2%), 1,118 of 1,128 branches (99.1%), 59 of 59 cover points, the soft ones among them (a soft round decoded, a soft beat while a soft round decodes, the copy from each buffer, a beat caught by the copy in flight, class 0 and class 15 fetched, a soft framing error, a readout while SOFT = 1, SOFT refused) | `make coverage` |
 | Formal proofs in CI (`make formal`, 14 tasks) | proved, depth stated, every cover reached | SPEC-INV-1 on the tracker with its count of checks of score +1, the readout toggle queue and the hash set (no generator twice, no bucket past four, forwarded rows) proved without a bound; collector exactly once bounded to 13 cycles at two generators, with its first dispatching epoch (step 10) and first sweep fallback (step 12) inside the bound; output order bounded to 12 cycles; a commit toggles exactly its subset's frame bits and covered checks, with the tracker, proved without a bound; the selector names the best entry since the last clear, bounded to 8 cycles; every cover reached within its proof's depth; the lane's invariants by parts (below); all 14 tasks passed in CI's run on the final RTL (478 s on two loaded cores, commit b33e159) | `make formal` |
 | Scoring engine's best subset, rank and gain for any weight-4 adjacency entry (16 checks) | proved, depth stated | proved without a bound (k-induction, depth 8), 679 s; the selector on two generators bounded to 10 cycles, 184 s; the four-generator collector proof passes its 13 cycles (388 s); all in one run of every task on the final RTL, 2,804 s on two cores | `make formal-full` |
