@@ -866,9 +866,13 @@ class Run:
         return row, "unproved", "-", time.time() - started, proof
 
     def clean(self, folder):
+        # A settled row keeps only the files at the top of its folder, its
+        # build log among them: its tree, its models and its run folders go,
+        # so that a run's disk use does not grow with the number of rows
         if not self.args.keep:
-            shutil.rmtree(folder / "tree", ignore_errors=True)
-            shutil.rmtree(folder / "obj", ignore_errors=True)
+            for entry in folder.iterdir():
+                if entry.is_dir() and not entry.is_symlink():
+                    shutil.rmtree(entry, ignore_errors=True)
 
 
 SETTLED = ("killed", "equivalent", "waived", "excluded")
@@ -937,7 +941,7 @@ def main():
     parser.add_argument("--optimize", default=None,
                         help="C++ optimization of unit bench models, default -O0 and -O1 for the"
                              " per-cycle code of the BP benches (none with --search)")
-    parser.add_argument("--keep", action="store_true", help="keep each mutant's tree and build")
+    parser.add_argument("--keep", action="store_true", help="keep each settled mutant's tree, models and run folders")
     parser.add_argument("--base-models", type=Path, default=None,
                         help="folder of make test's top-level models, whose up-to-date ones the baseline uses")
     parser.add_argument("--tests", default=None,
