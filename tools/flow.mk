@@ -314,7 +314,8 @@ tool-gate-rounds:
 	done; \
 	echo "gate-sim: rounds on $(words $(GATE_CODES)) codes, $$failed failed"; test $$failed -eq 0
 
-# Rounds of the small code in four states, 1,566 s on the current netlists
+# Rounds of the small code in four states: 2,733 s on the current netlists beside
+# other jobs, 1,566 s on the soft release's on a quiet machine
 GATE_FOUR_STATE_CODE ?= surface3
 tool-gate-rounds-four-state: tool-gate-inputs
 	@run=$(GATE_DIR)/$(GATE_MODULE).$(GATE_FOUR_STATE_CODE).four_state; \
