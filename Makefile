@@ -259,7 +259,8 @@ gate-sim:
 	$(MAKE) --no-print-directory tool-pnr-synth PNR_UNIT=bol_top
 	$(MAKE) --no-print-directory tool-gate-sim
 
-# Rounds of the small code in four states on the netlist of make gate-sim, 1,566 s on the current netlists
+# Rounds of the small code in four states on the netlist of make gate-sim: 2,733 s
+# on the current netlists beside other jobs, 1,566 s on the soft release's on a quiet machine
 gate-sim-four-state:
 	$(MAKE) --no-print-directory tool-gate-rounds-four-state
 

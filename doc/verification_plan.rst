@@ -807,7 +807,16 @@ changes, the same two-core run passed in 5,008 s: ``make lint`` 159 s,
 ``make test`` 3,036 s (``top_bp`` 1,233 s, 5,918 s of CPU in the suites),
 ``make elab`` 13 s, ``make coverage`` 2 s, ``make formal`` 403 s and
 ``make mutants-ci`` 1,392 s. Why the suites took that much more CPU was not
-found.
+found. Its build folder held 13 GB at the end, 7.3 GB of it the builds of
+settled mutants, and a run of the same tree on a disk with 13 GB free
+stopped in ``make mutants-ci`` when the disk ran full. The runner now
+clears a settled row's models and run folders (CI and full runs, below).
+On commit 48bcd89, with that cleanup, the same two-core run on the
+otherwise idle machine passed in 5,019 s: ``make lint`` 133 s,
+``make test`` 3,036 s (``top_bp`` 1,269 s, 5,919 s of CPU in the suites),
+``make elab`` 12 s, ``make coverage`` 2 s, ``make formal`` 365 s and
+``make mutants-ci`` 1,469 s (2,656 s of CPU), and its build folder held
+6.3 GB at the end.
 
 Top-level suites after the load cuts
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -4953,7 +4962,10 @@ CI and full runs
        as equivalent only when a proof is recorded for exactly the current
        inputs (below), and a row whose proof is recorded for the current
        inputs is reported equivalent without running its test, which
-       cannot kill an equivalent mutant. CI runs it last.
+       cannot kill an equivalent mutant. A settled row (killed, proved
+       equivalent, waived or excluded) keeps only the files at the top of
+       its folder, its build log among them; a row left unsettled keeps its
+       tree, models and run folders to be looked at. CI runs it last.
    * - ``make mutants``
      - The same rows without a budget, rerunning any proof whose inputs
        changed, and writes ``dv/mutants/results.tsv`` and the proof record.

@@ -233,9 +233,11 @@ stale reports and runs the equivalence and gate-level checks, the lane's
 reset input is timed like its data inputs, the lane's RAM macro grids have
 a 1 um halo, and the gap after a readout is stated from the readout's
 bounds. These were run, each in a clean clone or a work tree of its own,
-and replace the soft release's rows of the same runs. A row that names an
-earlier commit was taken on the soft release's RTL and was not run again
-after the timing changes.
+and replace the soft release's rows of the same runs. Commit 48bcd89 has
+the RTL of 7e9cb16, the last RTL change; the commits between changed the
+lane's floorplan, the flow, the mutant runner and documents. A row that
+names a commit before 7e9cb16 was taken on the soft release's RTL and was
+not run again after the timing changes.
 
 | Run | Result | Make target |
 |---|---|---|
@@ -243,20 +245,29 @@ after the timing changes.
 | Units alone, commit 7e9cb16 | all six pass, none with a negative endpoint: engine +119 ps, selector +100, tracker +9, collector +5 (74,472 cells), BP +1, readout +104 (see Measured results) | `make synth-units` |
 | Layout of the layout build with its checks, clean clone of commit d47b7f5, three threads, beside other jobs | passed, "pnr: 0 of 3 checks failed": both blocks routed with no DRC violation or unrouted net and no negative slack (lane 771,035 cells, setup +219.2 ps and hold +81.2 ps at WC, +977.6 and +12.6 ps at BC; top 568,744 cells, +207.5 and +47.4 ps at WC, +637.3 and +4.2 ps at BC), both routed netlists equivalent to their RTL, reset from unknown state and 14 rounds of each of hgp16 and surface3 equal to the model on the synthesized netlists. Layout steps 35 minutes for the lane and 21 for the top. The same target on commit 73738c7, the same RTL with the macro grids' 2 um halo, left one DRC violation in the lane, and its top stopped in its final report when the disk ran full (see Layout) | `make pnr` |
 | Routed lane and top against their RTL, in that run | lane equivalent under the stricter default (10,723 compare points, 401 s), top (lanes as black boxes) equivalent with an x of the reference as don't care (2,303 points, 219 s) | `make pnr` (`make eq`) |
-| Gate-level reset and rounds on the netlists of that run | reset from unknown state passed (42 s); hgp16 and surface3 each 14 rounds equal to the model, hard and soft at `W = 1` and 2 and a readout (hgp16 33,619 cycles in 217 s). `make gate-sim-four-state` was not run on these netlists | `make pnr` (the gate-level steps of `make gate-sim`) |
+| Gate-level reset and rounds on the netlists of that run | reset from unknown state passed (42 s); hgp16 and surface3 each 14 rounds equal to the model, hard and soft at `W = 1` and 2 and a readout (hgp16 33,619 cycles in 217 s). `make gate-sim-four-state` ran on the netlists of `make gate-sim` of the same RTL (below) | `make pnr` (the gate-level steps of `make gate-sim`) |
 | `make pnr` with a synthesis that fails, over the reports of the layout run above (scratch clones, synthesis given an unknown option) | before the flow change (commit 23e0774): "pnr: bol_lane_border stopped", "pnr: bol_top stopped", then both blocks' earlier figures, "pnr check: 2 of 2 modules pass" and exit status 0. On commit abce1e8: the target stops after the lane's failed synthesis with exit status 2, and `make pnr-check` then fails on the lane's missing netlist | `make pnr`, `make pnr-check` |
 | Layout check of the top with a synthesized netlist changed by one line, and then with a corner report dated before the netlist | fails on each: "is not the netlist synthesized last", then "is older than the netlist laid out" | `make pnr-check PNR_UNIT=bol_top` |
 | Use case 1 at DEADLINE 300, 10 rounds on the `full` model (a scratch copy of the test, not committed) | the restored check fails: "10 rounds stopped by the deadline, DEADLINE_STOPS 20, 10 of 10 rounds not equal to the model's uncut decode". The earlier test passed the same run with "10 of 10 rounds equal to the model bit for bit" | `test_case1_latency` on a scratch copy |
 | Use case 1, tuning seed set, `full` model | 300 of 300 within 800 cycles, 99th percentile 743, maximum 780, mean 537.3, no round stopped by the deadline (DEADLINE_STOPS 0), 300 of 300 equal to the model's uncut decode; commit to commit mean 30.0 (X) and 31.6 (Z), 111 s | `make test` (`test_case1_latency`) |
-| Use case 1, check seed set | 299 of 300 within 800 cycles, 99th percentile 727, maximum 824, mean 529.1, no deadline stop, 300 of 300 equal to the uncut decode; commit to commit mean 30.0 (X) and 31.8 (Z), 117 s | `make test-case1-check` |
-| Use case 1 with BP and the BP iteration, full build | 300 of 300 within 800 (99th percentile 338, maximum 460, mean 180.4), no deadline stop or reserve cut, 300 of 300 equal to the uncut decode; 60-cycle iteration in both lanes, hard and soft | `make test-bp-full` |
-| Soft latency, full BP build | 300 of 300 within 800 cycles, 99th percentile 520, maximum 551, mean 256.7, no deadline stop or reserve cut, 300 of 300 equal to the uncut decode | `make test-soft-latency` |
+| Use case 1, check seed set (48bcd89) | 299 of 300 within 800 cycles, 99th percentile 727, maximum 824, mean 529.1, no deadline stop, 300 of 300 equal to the uncut decode; commit to commit mean 30.0 (X) and 31.8 (Z), 213 s of simulation beside other jobs | `make test-case1-check` |
+| Use case 1 with BP and the BP iteration, full build (48bcd89) | 300 of 300 within 800 (99th percentile 338, maximum 460, mean 180.4), no deadline stop or reserve cut, 300 of 300 equal to the uncut decode; 60-cycle iteration in both lanes, hard and soft | `make test-bp-full` |
+| Soft latency, full BP build (48bcd89) | 300 of 300 within 800 cycles, 99th percentile 520, maximum 551, mean 256.7, no deadline stop or reserve cut, 300 of 300 equal to the uncut decode, 296 s of simulation | `make test-soft-latency` |
+| Use case 4, all 2,000 patterns (48bcd89) | 2,000 of 2,000 equal to the model, 3,443 lanes converged in BP early, 910 s of simulation beside other jobs | `make test-case4-full` |
+| Use case 3, 50 shots on the 1,600-qubit code (48bcd89) | no logical failure and no nonzero residual syndrome in either lane, the parities of all 50 readouts equal to the model, readout latency mean 394.3 and maximum 441 cycles | `make test-case3-full` |
+| Readout of 196 operators (48bcd89) | 4 parity beats per lane in each of two readouts (one realistic, one of random data), 5 rounds and 2 readouts equal to the model | `make test-readout-196` |
+| Window streaming at 20 shots (48bcd89) | 200 rounds at 533 cycles, no overrun, frames and parities equal to the model; round latency under output stalls mean 477.7, 99th percentile 800, maximum 879 cycles, 198 of 200 within 800 (no latency target applies under stalls); readout latency mean 481.5, maximum 641 | `make test-window-streaming-full` |
+| Every formal task (48bcd89) | 27 tasks passed with every cover reached inside its depth, 2,531 s two at a time beside other jobs | `make formal-full` |
+| Cells by unit (48bcd89) | 2,949,549 cells with the module borders kept (see Cells by unit) | `make synth-cells` |
+| Synthesized layout build of 48bcd89, reset and rounds (lane 537,311 cells, top 388,500, the counts of the netlists of the `make pnr` run above) | reset from unknown state passed; hgp16 and surface3 each 14 rounds equal to the model | `make gate-sim` |
+| Gate-level rounds in four states on those netlists | 14 rounds of surface3, hard and soft at `W = 1` and 2 and a readout with SOFT = 1, equal to the model, 4,244 cycles in 2,733 s of simulation (1.55 cycles per second, beside other jobs) | `make gate-sim-four-state` |
 | Window latency, `full` model without BP (1,600-qubit code, `W = 2`, `p = q = 0.3%`, 300 rounds in shots of 10) | 300 of 300 within 800 cycles (99th percentile 561, maximum 606, mean 264.5), no deadline stop, 300 of 300 equal to the uncut decode; commit to commit mean 30.0 (X) and 31.7 (Z) | `make test` (`test_window_latency`) |
 | Reset for one and for five cycles right after the table port held a beat off (WVALID high, `s_axi_wready` low while a commit is evaluated), the master dropping its valids and changing WDATA in the first reset cycle | before the checker change (commit 23e0774) the table loader checker stopped the run in that first reset cycle (`w_held` and `w_stable`); now passes, with a full load and 6 rounds equal to the model after each reset (6 s) | `make test` (`test_reset_with_table_beat_held`) |
 | Reset for one cycle while BP iterates (400-qubit code, BP_ITERATIONS 16, both lanes 11 cycles into their third iteration) | before the checker change the BP checker stopped the run three cycles after the reset fell (`a_read_matches_request`); now passes, with a reload and rounds equal to the model (24 s) | `make test` (`test_reset_while_bp_iterates`) |
 | Reset for one cycle at each of six cycles around the start of a buffered round | before the checker change the top checker stopped the run at the reset one cycle before the start (`start_crosses_border`); now passes, with a reload and two rounds equal to the model after each reset (9 s) | `make test` (`test_reset_pulse_at_buffered_start`) |
 | Zero rounds just after a readout that both lanes ended with READOUT_LIMIT (layout build, 400-qubit code, READOUT_LIMIT 91, just past the walk of 61 cycles and G of 26, unstalled output, one zero round after each of 13 dense readouts; a scratch test, not committed) | the last parity beat was handed over 14 cycles before READOUT_LIMIT, counted from the readout's last beat. Rounds whose last beat came `READOUT_LIMIT + 13` to `+ 25` cycles after it each reported 5 cycles used and answered in 12, as a zero round on the idle block did. The documents had promised the whole deadline from `READOUT_LIMIT + R + 1` and listed a possible wait of five cycles there as a known issue. SPEC-RO-7 now gives `READOUT_LIMIT + R + 6` (8,022 cycles at the reset value), which follows from the stated tail, the clear in the next cycle and the four cycles after a clear with no start, and that known issue is gone. The full build was not run | `dv/tb/run.py --build bp` with the scratch test |
-| CI's six targets on commit aafbc57 (the current RTL and tests), clean clone, empty HOME, cold compiler cache, two cores (`taskset -c 2,3`), the rest of the machine idle after the first 30 minutes | passed in 5,008 s (83 minutes): lint 159 s, `make test` 3,036 s (743 passed, `top_bp` 1,233 s, 5,918 s of CPU in the suites against 3,728 s on the soft release, cause not found), elab 13 s, coverage 2 s (2,294 of 2,337 lines, 1,134 of 1,144 branches, 59 of 59 cover points), formal 403 s (14 tasks), `make mutants-ci` 1,392 s (68 killed, 6 proved, M46 waived). A first run of the same commit on cores 0 and 1 while the layouts ran on the others passed in 5,774 s. No eight-core run was made | `.ci/run` |
+| CI's six targets on commit 48bcd89 (the current RTL and tests, with the mutant runner's cleanup), clean clone, empty HOME, cold compiler cache, two cores (`taskset -c 0,1`) of the otherwise idle machine | passed in 5,019 s (84 minutes): lint 133 s, `make test` 3,036 s (743 passed, `top_bp` 1,269 s, 5,919 s of CPU in the suites), elab 12 s, coverage 2 s (2,294 of 2,337 lines, 1,134 of 1,144 branches, 59 of 59 cover points), formal 365 s (14 tasks), `make mutants-ci` 1,469 s (68 killed, 6 proved, M46 waived; 2,656 s of CPU). The build folder held 6.3 GB at the end. The run before the cleanup, on aafbc57, passed in 5,008 s with 13 GB in its build folder, 7.3 GB of it mutant builds; a CI run of the same tree on a disk with 13 GB free stopped in `make mutants-ci` when the disk ran full. No eight-core run was made |
+| CI's six targets on commit aafbc57 (the current RTL and tests, before the mutant runner's cleanup), clean clone, empty HOME, cold compiler cache, two cores (`taskset -c 2,3`), the rest of the machine idle after the first 30 minutes | passed in 5,008 s (83 minutes): lint 159 s, `make test` 3,036 s (743 passed, `top_bp` 1,233 s, 5,918 s of CPU in the suites against 3,728 s on the soft release, cause not found), elab 13 s, coverage 2 s (2,294 of 2,337 lines, 1,134 of 1,144 branches, 59 of 59 cover points), formal 403 s (14 tasks), `make mutants-ci` 1,392 s (68 killed, 6 proved, M46 waived). A first run of the same commit on cores 0 and 1 while the layouts ran on the others passed in 5,774 s. No eight-core run was made | `.ci/run` |
 | CI's six targets on commit 41a248f, clean clone, empty HOME, cold compiler cache, two cores (`taskset -c 0,1`) of the otherwise idle machine | passed in 3,888 s (65 minutes): lint 114 s, `make test` 2,256 s (743 passed, `top_bp` 945 s), elab 12 s, coverage 1 s (2,288 of 2,331 lines, 1,118 of 1,128 branches, 59 of 59 cover points), formal 278 s (14 tasks), `make mutants-ci` 1,225 s (75 rows: 68 killed, 6 proved equivalent, M46 waived). The same run on commit e975c8d, whose RTL and test code are the same, passed in 3,278 s (test 1,988 s, mutants 919 s). No eight-core run was made | `.ci/run` |
 
 ### Runs on the soft release
@@ -276,13 +287,6 @@ two checks until reset.
 | CI's six targets, clean clone, empty HOME, cold compiler cache, all eight cores of the idle machine | passed in 1,503 s (25 minutes): lint 56 s, `make test` 936 s (740 passed, 3,734 s of CPU in its suites, `top_bp` alone 774 s), elab 7 s, coverage 2 s, formal 123 s, `make mutants-ci` 377 s (the same 75 rows; 1,543 s of CPU) | `.ci/run` |
 | Mutant table on the soft lines | 12 new rows (M68 to M79) drawn by `scripts/draw_mutants.py` on the ingest's soft path, the link's soft port, the class store, the BP class fetch and limit and the soft host registers: 10 killed by their named tests, M75 by a new BP test of the inputs taken at the start, M76 proved equivalent (2,025 s); M39 proved again after the hash set's change (1,007 s) | `make mutants-ci`, `make mutants-prove` |
 | Full build at the slow corner | 2,978,526 cells, 423,237 registers, 557,833.9 um2, estimate +1 ps, but 68 endpoints with negative slack in the whole-netlist timing, worst -72.6 ps, from the ingest's `frame_readout_reg` into `z_part_reg`, since closed (see Runs on the current tree). On 89091b5 two runs gave the same netlist: 2,976,072 cells, estimate +4 ps, 31 endpoints at up to -44.4 ps in the X lane's hash set | `make synth` |
-| Cells by unit (89091b5) | 2,950,280 cells with the module borders kept, the soft logic about 320,000 of them (see Cells by unit) | `make synth-cells` |
-| Use case 4, all 2,000 patterns (89091b5) | 2,000 of 2,000 equal to the model, 3,443 lanes converged in BP early, 767 s of simulation | `make test-case4-full` |
-| Use case 3, 50 shots on the 1,600-qubit code (89091b5) | no logical failure and no nonzero residual syndrome in either lane, the parities of all 50 readouts equal to the model, readout latency mean 394.3 and maximum 441 cycles | `make test-case3-full` |
-| Readout of 196 operators (89091b5) | 4 parity beats per lane in each of two readouts (one realistic, one of random data), 5 rounds and 2 readouts equal to the model | `make test-readout-196` |
-| Window streaming at 20 shots (89091b5 with the percentile logged) | 200 rounds at 533 cycles, no overrun, frames and parities equal to the model; round latency under output stalls mean 477.7, 99th percentile 800, maximum 879 cycles, 198 of 200 within 800 (no latency target applies under stalls); readout latency mean 481.5, maximum 641 | `make test-window-streaming-full` |
-| Every formal task (89091b5) | 27 tasks passed with every cover reached inside its depth, 1,891 s two at a time. The three hash set and collector tasks passed again with the checker of 13840c8 (31 s) | `make formal-full` |
-| Gate-level rounds in four states | 14 rounds of surface3, hard and soft at `W = 1` and 2 and a readout with SOFT = 1, equal to the model, 4,244 cycles in 1,549 s of simulation, 1,566 s in all | `make gate-sim-four-state` |
 
 `make pnr-unit`, `make test-border-full`, `make model-figures` and
 `make model-window` were not run on the soft release. The last two read no
@@ -344,8 +348,10 @@ of `make test` are instrumented for coverage, so `make coverage` only merges
 and gates the data of that run, and prints where the annotated sources and
 the list of unreached lines are.
 The runners size their parallel jobs from the cores the process may use, so
-`taskset -c 0,1 bash .ci/run` runs CI on two cores.
-`doc/verification_plan.rst` says how to run single tests, coverage and the
+`taskset -c 0,1 bash .ci/run` runs CI on two cores. A run prints the free
+disk at its start and the size of `build/` at its end, which was 6.3 GB on
+the current tree, so it needs about 7 GB free.
+The verification plan (Running the tests, Mutants) says how to run single tests, coverage and the
 mutant table. The commands of the team's synthesis, simulation and
 equivalence tools are in `tools/`, and `tools/README.rst` says which tool
 runs each step.
@@ -371,13 +377,13 @@ test module names the model of each of its tests.
 | Use case 1 with BP, full build: rounds within 800 cycles, past 1,000, output | 99%, none, bit for bit | 300 of 300 within 800 (99th percentile 338, maximum 460, mean 180.4); at DEADLINE 1,000 no round stopped by the deadline or cut by BP's reserve (DEADLINE_STOPS 0); 300 of 300 equal to the model's uncut decode | `make test-bp-full` (`test_case1_with_bp`) |
 | BP iteration, 1,600-qubit code, both lanes | 60 cycles | 60 cycles in both lanes (49 beats, 8 of drain, 3 of overhead), three rounds | `make test-bp-full` (`test_iteration_length_hgp32`) |
 | Use case 2 (400-qubit code, 533-cycle period, output stalls) | no overrun, frame equal | 200 rounds at 533 cycles, no overrun, frame equal to the model | `make test` (`test_case2_streaming`) |
-| Use case 3, full BP build (1,600-qubit code, 0.5%, shots of four rounds, readouts of a random stabilizer plus the error) | parities equal to the model on every run, residuals checked with galois | 50 shots: no logical failure and no nonzero residual syndrome in either lane, the parities of all 50 readouts equal to the model's, 250 rounds and 50 readouts with no mismatch, 394.3 cycles on average and 441 at most from the readout's last beat to its last parity beat (9 more than before the lane borders), on the final RTL | `make test-case3-full` |
+| Use case 3, full BP build (1,600-qubit code, 0.5%, shots of four rounds, readouts of a random stabilizer plus the error) | parities equal to the model on every run, residuals checked with galois | 50 shots: no logical failure and no nonzero residual syndrome in either lane, the parities of all 50 readouts equal to the model's, 250 rounds and 50 readouts with no mismatch, 394.3 cycles on average and 441 at most from the readout's last beat to its last parity beat (9 more than before the lane borders), on the current RTL (48bcd89) | `make test-case3-full` |
 | Use case 3, bp build (400-qubit code, 0.5%, shots of four rounds, readouts of a random stabilizer plus the error) | parities equal to the model on every run, residuals checked with galois | two shots: no logical failure in either lane, the parities of both readouts equal to the model's, 205 cycles on average and 206 at most from the readout's last beat to its last parity beat | `make test` (`test_case3_logical_outcomes`) |
-| Readout of the 1,666-qubit product of a (3,5)-regular code, 196 operators per lane | every parity beat returned | 4 parity beats per lane in each of two readouts (one realistic, one of random data), 5 rounds and 2 readouts equal to the model, on the final RTL | `make test-readout-196` |
+| Readout of the 1,666-qubit product of a (3,5)-regular code, 196 operators per lane | every parity beat returned | 4 parity beats per lane in each of two readouts (one realistic, one of random data), 5 rounds and 2 readouts equal to the model, on the current RTL (48bcd89) | `make test-readout-196` |
 | Readout walk, last readout beat taken to the decode start at the lanes | `n/8` cycles | `ceil(n/8) + 11` whatever the data (211 cycles on the 1,600-qubit code): one cycle to apply the frame, 4 for the rows' trip across the lane border and back, 2 for the start's trip into the lanes | `make test` (`test_readout` tests, scoreboard) |
 | Rounds at the 533-cycle period after a readout, the first `READOUT_LIMIT + R + 1` cycles after it, five short of the stated gap (layout build, READOUT_LIMIT 1,200) | no overrun, no deadline stop | no overrun and no deadline stop, output equal to the model | `make test` (`test_rounds_after_readout_gap`) |
 | Rounds at the 533-cycle period after a readout, the first 8,017 cycles after it, five short of the stated gap (layout build, READOUT_LIMIT at its reset value of 8,000) | no overrun, no deadline stop | no overrun and no deadline stop in 24 rounds after two readouts, output equal to the model | `make test` (`test_rounds_after_readout_gap_at_reset_limit`) |
-| Use case 4, RTL against the bit-accurate model (400-qubit code, 2%) | bit for bit | 2,000 of 2,000 patterns equal, no deadline stop, 3,443 lanes converged in BP before the iteration limit, on the final RTL (957 s of simulation); 100 patterns equal in CI | `make test-case4-full`, `make test` (`test_case4_bp_matches_model`) |
+| Use case 4, RTL against the bit-accurate model (400-qubit code, 2%) | bit for bit | 2,000 of 2,000 patterns equal, no deadline stop, 3,443 lanes converged in BP before the iteration limit, on the current RTL (48bcd89, 910 s of simulation beside other jobs); 100 patterns equal in CI | `make test-case4-full`, `make test` (`test_case4_bp_matches_model`) |
 | Use case 4, bit-accurate BP+SSF failures against floating-point BP+SSF | at most 1.1 times | tuning seeds (400): X lane 237 against 221 (1.07), Z lane 231 against 219 (1.05); check seeds (4001), which took no part in choosing BP_PRIOR: X lane 253 against 243 (1.04), Z lane 204 against 198 (1.03) | `make model-figures` |
 | Use case 5, smaller code after a larger one (lean build) | no stale entry or frame bit | 50 rounds of the 400-qubit code after the 1,600-qubit code equal to a fresh model, zero round answered in 12 cycles | `make test` (`test_case5_reload`) |
 | BP convergence within 8 iterations, use case 1 noise (model) | none stated | tuning seed (1600): 599 of 600 lane rounds; check seed (16001): 600 of 600; projected 99th percentile of use case 1 with BP 220 cycles for both | `make model-figures` |
@@ -394,19 +400,19 @@ test module names the model of each of its tests.
 | Collector alone (1,024 generators, four engines), slow corner | no negative slack | +5 ps (estimate), 74,472 cells with the kept copies of the hash set's stage buckets and the dispatch's window flags, no endpoint with negative slack in the whole-netlist timing (worst +11.4 ps; +18 ps and worst +46.6 ps before those copies) | `make synth-units` |
 | BP pre-decoder alone (2,048 qubits), slow corner | no negative slack | with the soft class fetch: +1 ps (estimate), 608,817 cells, no endpoint with negative slack in the whole-netlist timing (worst +25.3 ps); the same unit without soft reliabilities gave +11 ps, 491,650 cells (worst +55.8 ps) | `make synth-units` (BP line) |
 | Readout decoder alone (2,048 qubits, 256 operators), slow corner | no negative slack | +104 ps (estimate), 357,415 cells, no endpoint with negative slack in the whole-netlist timing (worst +28.4 ps; 35 endpoints at up to -64.8 ps before the toggle queue planned its drain at the push) | `make synth-units` |
-| Mutant table (75 one-line faults, deliberate test bugs on copies of the RTL) | every row killed, or proved equivalent, at most two waived | on commit e975c8d: 68 killed, 6 proved equivalent (M21, M24, M39, M48, M52 and M76, by `make mutants-prove`), 1 waived (M46), none survived or undecided, 919 s on two cores in the CI run of Runs on the current tree (on the soft release's 80ca983 the same, 938 s on two cores and 377 s on eight). Rows M68 to M79 lie on the soft lines | `make mutants-ci` |
+| Mutant table (75 one-line faults, deliberate test bugs on copies of the RTL) | every row killed, or proved equivalent, at most two waived | on commit 48bcd89: 68 killed, 6 proved equivalent (M21, M24, M39, M48, M52 and M76, by `make mutants-prove`), 1 waived (M46), none survived or undecided, 1,469 s on two cores in the CI run of Runs on the current tree (on the soft release's 80ca983 the same, 938 s on two cores and 377 s on eight). Rows M68 to M79 lie on the soft lines | `make mutants-ci` |
 | Synthesized layout build (the lane block's netlist, 537,311 cells, for both lanes and the top's, 388,500, as `make pnr` synthesizes them), reset from unknown state in the simulator with the kit's cell models, four states | every control output known after reset | no control output unknown at the end of 16 reset cycles or in any of the 8 cycles after it, 42 s | `make pnr`, `make gate-sim` (`test_reset_from_x`) |
 | Synthesized layout build, decoded rounds with BP of the 400-qubit code hgp16, three at `W = 1` and three patterns at `W = 2` in two rounds each (the second pattern with BP off), then with SOFT = 1 a soft pattern twice at `W = 2`, a readout and two soft rounds at `W = 1`, every soft frame holding class 0 and class 15 in each lane, compiled two-state model of the netlists with the kit's cell models, every flop drawn at random before reset | bit for bit with the model | 14 rounds checked (one a readout), 0 mismatches, 33,619 cycles (5,203 of them soft) in 217 s of simulation after a model build of 109 s with a peak of 10.3 GB, beside other jobs | `make pnr`, `make gate-sim` (`test_gate_rounds`, hgp16) |
 | Synthesized layout build, the same rounds of the 13-qubit code surface3, compiled two-state model | bit for bit with the model | 14 rounds checked (one a readout), 0 mismatches, 4,245 cycles (1,049 of them soft) in 30 s of simulation | `make pnr`, `make gate-sim` (`test_gate_rounds`, surface3) |
-| Synthesized layout build, the same rounds of surface3 in four states | bit for bit with the model | on the soft release's netlists (not run again on the current ones): 14 rounds checked (one a readout), 0 mismatches, 4,244 cycles in 1,549 s of simulation (about 2.7 cycles per second), 1,566 s in all; on the window release 9 rounds in 1,854 s with a peak of 17.6 GB while compiling and 8.7 GB while simulating | `make gate-sim-four-state` |
+| Synthesized layout build, the same rounds of surface3 in four states | bit for bit with the model | on the current netlists (those of `make gate-sim` on 48bcd89): 14 rounds checked (one a readout), 0 mismatches, 4,244 cycles in 2,733 s of simulation (1.55 cycles per second beside other jobs); on the soft release's netlists 1,549 s (about 2.7 cycles per second) on a quiet machine; on the window release 9 rounds in 1,854 s with a peak of 17.6 GB while compiling and 8.7 GB while simulating | `make gate-sim-four-state` |
 | Soft benefit in the model (400-qubit code, shots of 10 rounds and a readout, study table, BP on, seed 2026): shots failed, soft against hard | at most 0.5 times at `W = 1` (`p = q = 0.3%` and `p = 0.1%, q = 0.3%`), at most 0.85 times at `W = 2` (`p = q = 0.3%`) | met: `W = 1`, `p = q = 0.3%`, 83 against 182 of 2,000 (0.456); `W = 1`, `p = 0.1%, q = 0.3%`, 18 against 102 of 2,756 (0.176); `W = 2`, `p = q = 0.3%`, 101 against 149 of 2,000 (0.678). Reported: `W = 2`, `p = 0.1%, q = 0.3%`, 19 against 48 (0.396); `p = q = 0.2%`, 35 against 102 at `W = 1` (0.343) and 38 against 58 at `W = 2` (0.655); circuit-level `p` = 0.02%, 0.05% and 0.1%, 2,000 shots each, ratios 0.992, 0.979 and 0.988 at `W = 1` and 1.031, 0.946 and 0.963 at `W = 2` (391 s on two processes). The `W = 1` point at `p = q = 0.3%` has little margin: a second seed (2027) gave 0.472 | `make model-soft` |
 | Soft costs no cycle (`bp` model): the same rounds hard and soft under the reset table and under an applied table of all 127 | same beats and cycles used | equal beats and equal cycles used (2,378 cycles at `W = 1`, 1,339 at `W = 2`) | `make test` (`test_soft_costs_no_cycle`) |
 | BP iteration of the 1,600-qubit code in soft rounds, both lanes | 60 cycles | 60 cycles in both lanes, hard and soft | `make test-bp-full` (`test_iteration_length_hgp32_soft`) |
 | Soft latency: full BP build, 1,600-qubit code, `W = 2`, phenomenological `p = q = 0.1%` with classes and the study table, 300 rounds in shots of 10 with FRAME_CLEAR between | 99% within 800 cycles, none past 1,000, bit for bit | 300 of 300 within 800 (99th percentile 520, maximum 551, mean 256.7); at DEADLINE 1,000 no round stopped by the deadline or cut by BP's reserve (DEADLINE_STOPS 0); 300 of 300 equal to the model's uncut decode | `make test-soft-latency` |
 | Soft streaming: layout build, 400-qubit code, `W = 2`, circuit-level `p = 0.05%` with classes and the study table, 200 rounds at the 533-cycle period with random output stalls, 20 shots ending in a readout | no overrun, every beat equal, frame equal after every round, parities equal, residuals checked with galois | no overrun, every beat and the frame after all 260 answered frames equal to the model, parities equal on all 20 readouts (2 X and 8 Z logical failures, as the model predicts) | `make test` (`test_soft_streaming`) |
 | Soft class ordering (the ingest, both lanes' link and border registers and class stores at 32 checks per lane, free stream and takes): at every soft round's copy the decode slot equals that round's frame classes, and no beat of the frame is left behind the copy | proved, depth stated | bounded to 30 cycles from reset (three frames of the longest layout and their takes), 283 s; k-induction failed its step at depth 12 and PDR did not close in 23 minutes, so no unbounded result | `make formal-full` (`bol_soft_order`) |
-| CI time, `.ci/run` in a clean clone with an empty HOME | 90 minutes on two cores, about 30 on eight | met on two cores: commit aafbc57 with a cold compiler cache, 5,008 s (83 minutes), and 5,774 s in a run beside the layouts (see Runs on the current tree). Eight cores were last measured on the soft release's 80ca983: 1,503 s (25 minutes), against 3,187 s on two cores then | `.ci/run` |
-| Line and branch coverage of the shipped RTL over the CI tests, unit benches and top level | 90% of lines and of branches, every cover point hit | on commit e975c8d (the two-core CI run): 2,288 of 2,331 lines (98.2%), 1,118 of 1,128 branches (99.1%), 59 of 59 cover points, the soft ones among them (a soft round decoded, a soft beat while a soft round decodes, the copy from each buffer, a beat caught by the copy in flight, class 0 and class 15 fetched, a soft framing error, a readout while SOFT = 1, SOFT refused) | `make coverage` |
+| CI time, `.ci/run` in a clean clone with an empty HOME | 90 minutes on two cores, about 30 on eight | met on two cores: commit 48bcd89 with a cold compiler cache, 5,019 s (84 minutes), and on aafbc57 5,008 s, and 5,774 s in a run beside the layouts (see Runs on the current tree). Eight cores were last measured on the soft release's 80ca983: 1,503 s (25 minutes), against 3,187 s on two cores then | `.ci/run` |
+| Line and branch coverage of the shipped RTL over the CI tests, unit benches and top level | 90% of lines and of branches, every cover point hit | on commit 48bcd89 (the two-core CI run): 2,294 of 2,337 lines (98.2%), 1,134 of 1,144 branches (99.1%), 59 of 59 cover points, the soft ones among them (a soft round decoded, a soft beat while a soft round decodes, the copy from each buffer, a beat caught by the copy in flight, class 0 and class 15 fetched, a soft framing error, a readout while SOFT = 1, SOFT refused) | `make coverage` |
 | Formal proofs in CI (`make formal`, 14 tasks) | proved, depth stated, every cover reached | SPEC-INV-1 on the tracker with its count of checks of score +1, the readout toggle queue and the hash set (no generator twice, no bucket past four, forwarded rows) proved without a bound; collector exactly once bounded to 13 cycles at two generators, with its first dispatching epoch (step 10) and first sweep fallback (step 12) inside the bound; output order bounded to 12 cycles; a commit toggles exactly its subset's frame bits and covered checks, with the tracker, proved without a bound; the selector names the best entry since the last clear, bounded to 8 cycles; every cover reached within its proof's depth; the lane's invariants by parts (below); all 14 tasks passed in CI's run on the final RTL (478 s on two loaded cores, commit b33e159) | `make formal` |
 | Scoring engine's best subset, rank and gain for any weight-4 adjacency entry (16 checks) | proved, depth stated | proved without a bound (k-induction, depth 8), 679 s; the selector on two generators bounded to 10 cycles, 184 s; the four-generator collector proof passes its 13 cycles (388 s); all in one run of every task on the final RTL, 2,804 s on two cores | `make formal-full` |
 | Lane invariants and progress by parts (one six-qubit CSS code with weight-4 generators, one engine; the scoring engine, selector and hash set replaced by stand-ins that keep the rules of their own proofs) | proved, depth stated | no assertion fails to 80 cycles in one round from reset with one fill or held-back lane of the hash set (102 s) or with one stretch of short output room (578 s), and to 27 cycles with every input free (51 s), the lane's registered `idle` flag equal to its clean state among the assertions; the covers reach a deadline stop (step 6), a sweep fallback (12), the first selection (22), the first commit (31), the second commit (56) and the selection after it (70) in 348 s; with the real engine and selector a guided round reaches the commits at steps 32 and 56 and the selection after the second at 70 (244 s) | `make formal` (`parts_prove`, `parts_free_prove`), `make formal-full` |
@@ -703,46 +709,54 @@ release 1.0, so no unit figures are given here.
 
 `make synth-cells` synthesizes the full build with its module borders kept,
 so that the cells can be counted by unit. Logic is still optimised across
-the borders. On commit 89091b5 the run gave 2,950,280 cells, 0.9% fewer
-than the flat run of `make synth`, and its estimate met the clock by
-121 ps, but its timing is not that of the flat build and is not used as a
-figure of the design (its whole-netlist timing, which the target does not
-judge, lists 168 endpoints with negative slack that the flat run does
-not). RAM wrappers and FIFOs are counted in the unit that holds them, the
-parts of a split unit are counted together, and each row covers every
-instance in both lanes.
+the borders. On commit 48bcd89 (the current RTL) the run gave 2,949,549
+cells and 423,594 registers, 1.3% fewer cells than the flat run of
+`make synth`, and its estimate met the clock by 10 ps, but its timing is
+not that of the flat build and is not used as a figure of the design (its
+whole-netlist timing, which the target does not judge, lists 508 endpoints
+with negative slack that the flat run does not, the worst -322.2 ps from
+the adjacency RAM's read register into a scoring engine's gather, across
+the kept borders). RAM wrappers and FIFOs are counted in the unit that
+holds them, the parts of a split unit are counted together, and each row
+covers every instance in both lanes.
 
 | Unit | Module | Instances | Cells | Flip-flops | RAM macros | Share |
 |---|---|---|---|---|---|---|
-| BP check processors | `bol_bp_proc*` | 64 | 856,194 | 145,866 | 0 | 29.0% |
-| Scoring engines | `bol_score_engine` | 8 | 439,392 | 32,056 | 0 | 14.9% |
-| Readout datapath | `bol_readout_lane` | 2 | 353,162 | 20,876 | 128 | 12.0% |
-| Frame and syndrome tracker | `bol_tracker` | 2 | 269,784 | 13,750 | 0 | 9.1% |
-| Selector | `bol_selector` | 2 | 261,304 | 37,288 | 0 | 8.9% |
-| BP posterior store | `bol_bp_store` | 2 | 249,160 | 61,186 | 0 | 8.4% |
-| Collector hash set | `bol_hash_set` | 2 | 96,934 | 9,790 | 0 | 3.3% |
-| Class store | `bol_class_store` | 2 | 67,510 | 24,728 | 0 | 2.3% |
-| BP table commit check | `bol_bp_check` | 2 | 56,074 | 8,080 | 0 | 1.9% |
-| Collector walk and dispatch | `bol_collector*` | 2 | 45,660 | 6,752 | 0 | 1.5% |
-| Table loader | `bol_table_loader*` | 1 | 40,092 | 9,989 | 0 | 1.4% |
-| Lane glue | `bol_lane` | 2 | 39,472 | 324 | 0 | 1.3% |
-| BP control | `bol_bp` | 2 | 37,346 | 172 | 0 | 1.3% |
-| Lane border | `bol_lane_border` | 2 | 25,234 | 10,234 | 0 | 0.9% |
-| Syndrome ingest | `bol_syn_ingest` | 1 | 19,702 | 9,012 | 0 | 0.7% |
-| Correction output | `bol_cor_output` | 1 | 18,012 | 4,867 | 0 | 0.6% |
-| Code tables | `bol_code_tables` | 2 | 15,372 | 8,914 | 192 | 0.5% |
-| Top-level glue | `bol_top` | 1 | 14,820 | 8 | 0 | 0.5% |
-| Lane link | `bol_lane_link` | 2 | 13,136 | 10,693 | 0 | 0.4% |
-| Readout control | `bol_readout` | 1 | 10,429 | 248 | 0 | 0.4% |
-| BP schedule and placement tables | `bol_bp_tables` | 2 | 9,528 | 5,022 | 144 | 0.3% |
-| BP seed | `bol_bp_seed` | 2 | 4,922 | 724 | 0 | 0.2% |
-| Host registers | `bol_host_regs*` | 1 | 3,237 | 701 | 0 | 0.1% |
-| Commit | `bol_commit` | 2 | 2,704 | 768 | 0 | 0.1% |
-| Termination control | `bol_term_ctrl` | 2 | 1,100 | 294 | 0 | 0.0% |
-| Total | | | 2,950,280 | 422,342 | 464 | 100% |
+| BP check processors | `bol_bp_proc*` | 64 | 853,396 | 145,866 | 0 | 28.9% |
+| Scoring engines | `bol_score_engine` | 8 | 439,424 | 32,056 | 0 | 14.9% |
+| Readout datapath | `bol_readout_lane` | 2 | 353,120 | 20,876 | 128 | 12.0% |
+| Frame and syndrome tracker | `bol_tracker` | 2 | 268,070 | 13,750 | 0 | 9.1% |
+| Selector | `bol_selector` | 2 | 260,920 | 37,288 | 0 | 8.8% |
+| BP posterior store | `bol_bp_store` | 2 | 250,018 | 61,186 | 0 | 8.5% |
+| Collector hash set | `bol_hash_set` | 2 | 99,334 | 9,982 | 0 | 3.4% |
+| Class store | `bol_class_store` | 2 | 68,330 | 24,728 | 0 | 2.3% |
+| BP table commit check | `bol_bp_check` | 2 | 56,020 | 8,080 | 0 | 1.9% |
+| Collector walk and dispatch | `bol_collector*` | 2 | 43,140 | 6,768 | 0 | 1.5% |
+| Table loader | `bol_table_loader*` | 1 | 41,919 | 9,989 | 0 | 1.4% |
+| BP control | `bol_bp` | 2 | 38,018 | 172 | 0 | 1.3% |
+| Lane glue | `bol_lane` | 2 | 37,968 | 324 | 0 | 1.3% |
+| Lane border | `bol_lane_border` | 2 | 25,176 | 10,234 | 0 | 0.9% |
+| Syndrome ingest | `bol_syn_ingest` | 1 | 20,068 | 9,121 | 0 | 0.7% |
+| Correction output | `bol_cor_output` | 1 | 17,433 | 4,867 | 0 | 0.6% |
+| Lane link | `bol_lane_link` | 2 | 17,398 | 11,588 | 0 | 0.6% |
+| Code tables | `bol_code_tables` | 2 | 15,382 | 8,954 | 192 | 0.5% |
+| Top-level glue | `bol_top` | 1 | 12,386 | 8 | 0 | 0.4% |
+| Readout control | `bol_readout` | 1 | 10,419 | 248 | 0 | 0.4% |
+| BP schedule and placement tables | `bol_bp_tables` | 2 | 9,526 | 5,022 | 144 | 0.3% |
+| BP seed | `bol_bp_seed` | 2 | 4,910 | 724 | 0 | 0.2% |
+| Commit | `bol_commit` | 2 | 3,110 | 768 | 0 | 0.1% |
+| Host registers | `bol_host_regs*` | 1 | 2,956 | 701 | 0 | 0.1% |
+| Termination control | `bol_term_ctrl` | 2 | 1,108 | 294 | 0 | 0.0% |
+| Total | | | 2,949,549 | 423,594 | 464 | 100% |
 
-Against the same run on the window release (2,625,517 cells), soft
-reliabilities add about 320,000 cells, near the plan's estimate of about
+On the soft release (89091b5) the same run gave 2,950,280 cells. The
+timing changes of the current RTL moved the units by a few hundred to a
+few thousand cells each: the hash set gained 2,400 cells and 192
+registers for its kept pair copies, the ingest 366 cells and 109
+registers, the table loader 1,800 cells, and the lane glue lost 1,500.
+
+In the soft release's run, against the same run on the window release
+(2,625,517 cells), soft reliabilities add about 320,000 cells, near the plan's estimate of about
 300,000: 241,392 in the BP check processors (the class fetch, map and
 limit of `bol_bp_proc_limit`, 237,794 cells in its 64 instances), 67,510
 in the two class stores, 8,810 in the lane glue, and about 2,700 in the
@@ -769,7 +783,7 @@ each must fail with, so that `make test` counts them apart from new failures.
 | HAS_SOFT without BP refused by elaboration only | A build with `HAS_SOFT = 1` and `HAS_BP = 0` fails elaboration through a missing module, which was seen with Verilator; CI does not run that failing configuration |
 | A buffered round starts 4 cycles after the lanes finish | The lanes' idle flags cross the border before the next start does, so a round waiting in the round buffer starts 4 cycles after both lanes are done, where it started in the same cycle before the borders (SPEC-RND-9). No target is affected: use case 2 streams at 533 cycles with no overrun, and use case 1 sends each round after the last status |
 | Unit layouts not taken on the current RTL | `make pnr-unit` was not run on the current RTL, and the figures of release 1.0 were taken out (see Layout, Unit by unit) |
-| Gate-level rounds of the 400-qubit code in two states only | The rounds tests of `make gate-sim` run on a compiled two-state model of the netlists, so an unknown value that reaches an output during a round cannot show there. The reset check and `make gate-sim-four-state`, the 13-qubit rounds, run in four states. The reset check passed on the current netlists, and the four-state rounds on the soft release's. The four-state simulator ran the 13-qubit rounds at about 2.7 cycles per second, so the 400-qubit rounds (33,619 cycles with those at `W = 2` and the soft ones) would take about 3.4 hours in it and were not run |
+| Gate-level rounds of the 400-qubit code in two states only | The rounds tests of `make gate-sim` run on a compiled two-state model of the netlists, so an unknown value that reaches an output during a round cannot show there. The reset check and `make gate-sim-four-state`, the 13-qubit rounds, run in four states. Both passed on the current netlists. The four-state simulator ran the 13-qubit rounds at about 2.7 cycles per second on a quiet machine, so the 400-qubit rounds (33,619 cycles with those at `W = 2` and the soft ones) would take about 3.4 hours in it and were not run |
 | Lane proof of SPEC-INV-2 and SPEC-INV-3 narrowed | The lane proof by parts holds the second commit and the rescore after it (80 cycles) only for one round from reset, with at most one fill or held-back lane of the hash set or one stretch of short output room, never both. With every input free it reaches 27 cycles, which hold the first selection but no commit. Either choice left free in every cycle made each step cost about twice the one before. The proof rests on the rules of the scoring engine and selector, which their own proofs show on the real units, is on one fixed code, and uses the hash-set stand-in, whose rules the unbounded hash set proof shows the real set keeps. |
 | Readout toggle queue proof rests on an assumption | The proof that the twelve-entry queue never overflows assumes that at most ten toggles reach it after the last cycle in which it showed room (six from the lane's handling of seeds and commits, four for the border's round trip), which is read from the lane and the border and is not proved on the lane. A bound assertion checks the queue in every test |
 | Output FIFO and toggle queue depths not powers of two | The output FIFOs hold 36 beats and the readout toggle queues 12, so their read pointers have unused values (up to 63 and 15). The pointers wrap at the last entry and reset to zero, so no read passes the end after reset, but the equivalence reference warns that such a read would give an unknown value, and a fault that corrupted a pointer would read past the array rather than wrap |
