@@ -806,8 +806,7 @@ was made of either commit. On commit aafbc57, with the full build's timing
 changes, the same two-core run passed in 5,008 s: ``make lint`` 159 s,
 ``make test`` 3,036 s (``top_bp`` 1,233 s, 5,918 s of CPU in the suites),
 ``make elab`` 13 s, ``make coverage`` 2 s, ``make formal`` 403 s and
-``make mutants-ci`` 1,392 s. Why the suites took that much more CPU was not
-found. Its build folder held 13 GB at the end, 7.3 GB of it the builds of
+``make mutants-ci`` 1,392 s. Its build folder held 13 GB at the end, 7.3 GB of it the builds of
 settled mutants, and a run of the same tree on a disk with 13 GB free
 stopped in ``make mutants-ci`` when the disk ran full. The runner now
 clears a settled row's models and run folders (CI and full runs, below).
@@ -816,7 +815,14 @@ otherwise idle machine passed in 5,019 s: ``make lint`` 133 s,
 ``make test`` 3,036 s (``top_bp`` 1,269 s, 5,919 s of CPU in the suites),
 ``make elab`` 12 s, ``make coverage`` 2 s, ``make formal`` 365 s and
 ``make mutants-ci`` 1,469 s (2,656 s of CPU), and its build folder held
-6.3 GB at the end.
+6.3 GB at the end. To find why these runs take longer than the soft
+release's, ``dv/run_tests.py --only top_bp --jobs 2`` then ran in clean
+clones of the soft release's commit 13840c8 and of the current tree side
+by side, each on two cores of its own: the ``bp`` model build took 357 s
+and 358 s, and ``top_bp`` 1,280 s (44 tests) and 1,296 s (45 tests),
+against 243 s and 812 s in the soft release's own CI run. The same code
+now runs about 1.5 times as long on this machine, so the growth comes from
+the machine, not from the RTL or the tests.
 
 Top-level suites after the load cuts
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~

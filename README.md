@@ -258,6 +258,7 @@ not run again after the timing changes.
 | Readout of 196 operators (48bcd89) | 4 parity beats per lane in each of two readouts (one realistic, one of random data), 5 rounds and 2 readouts equal to the model | `make test-readout-196` |
 | Window streaming at 20 shots (48bcd89) | 200 rounds at 533 cycles, no overrun, frames and parities equal to the model; round latency under output stalls mean 477.7, 99th percentile 800, maximum 879 cycles, 198 of 200 within 800 (no latency target applies under stalls); readout latency mean 481.5, maximum 641 | `make test-window-streaming-full` |
 | Every formal task (48bcd89) | 27 tasks passed with every cover reached inside its depth, 2,531 s two at a time beside other jobs | `make formal-full` |
+| Lane border tests with their wider sweeps (48bcd89) | 15 of 15 passed, 11 on the `test` build (283 s) and 4 on the `bp` build (98 s) | `make test-border-full` |
 | Cells by unit (48bcd89) | 2,949,549 cells with the module borders kept (see Cells by unit) | `make synth-cells` |
 | Synthesized layout build of 48bcd89, reset and rounds (lane 537,311 cells, top 388,500, the counts of the netlists of the `make pnr` run above) | reset from unknown state passed; hgp16 and surface3 each 14 rounds equal to the model | `make gate-sim` |
 | Gate-level rounds in four states on those netlists | 14 rounds of surface3, hard and soft at `W = 1` and 2 and a readout with SOFT = 1, equal to the model, 4,244 cycles in 2,733 s of simulation (1.55 cycles per second, beside other jobs) | `make gate-sim-four-state` |
@@ -266,8 +267,8 @@ not run again after the timing changes.
 | Reset for one cycle while BP iterates (400-qubit code, BP_ITERATIONS 16, both lanes 11 cycles into their third iteration) | before the checker change the BP checker stopped the run three cycles after the reset fell (`a_read_matches_request`); now passes, with a reload and rounds equal to the model (24 s) | `make test` (`test_reset_while_bp_iterates`) |
 | Reset for one cycle at each of six cycles around the start of a buffered round | before the checker change the top checker stopped the run at the reset one cycle before the start (`start_crosses_border`); now passes, with a reload and two rounds equal to the model after each reset (9 s) | `make test` (`test_reset_pulse_at_buffered_start`) |
 | Zero rounds just after a readout that both lanes ended with READOUT_LIMIT (layout build, 400-qubit code, READOUT_LIMIT 91, just past the walk of 61 cycles and G of 26, unstalled output, one zero round after each of 13 dense readouts; a scratch test, not committed) | the last parity beat was handed over 14 cycles before READOUT_LIMIT, counted from the readout's last beat. Rounds whose last beat came `READOUT_LIMIT + 13` to `+ 25` cycles after it each reported 5 cycles used and answered in 12, as a zero round on the idle block did. The documents had promised the whole deadline from `READOUT_LIMIT + R + 1` and listed a possible wait of five cycles there as a known issue. SPEC-RO-7 now gives `READOUT_LIMIT + R + 6` (8,022 cycles at the reset value), which follows from the stated tail, the clear in the next cycle and the four cycles after a clear with no start, and that known issue is gone. The full build was not run | `dv/tb/run.py --build bp` with the scratch test |
-| CI's six targets on commit 48bcd89 (the current RTL and tests, with the mutant runner's cleanup), clean clone, empty HOME, cold compiler cache, two cores (`taskset -c 0,1`) of the otherwise idle machine | passed in 5,019 s (84 minutes): lint 133 s, `make test` 3,036 s (743 passed, `top_bp` 1,269 s, 5,919 s of CPU in the suites), elab 12 s, coverage 2 s (2,294 of 2,337 lines, 1,134 of 1,144 branches, 59 of 59 cover points), formal 365 s (14 tasks), `make mutants-ci` 1,469 s (68 killed, 6 proved, M46 waived; 2,656 s of CPU). The build folder held 6.3 GB at the end. The run before the cleanup, on aafbc57, passed in 5,008 s with 13 GB in its build folder, 7.3 GB of it mutant builds; a CI run of the same tree on a disk with 13 GB free stopped in `make mutants-ci` when the disk ran full. No eight-core run was made |
-| CI's six targets on commit aafbc57 (the current RTL and tests, before the mutant runner's cleanup), clean clone, empty HOME, cold compiler cache, two cores (`taskset -c 2,3`), the rest of the machine idle after the first 30 minutes | passed in 5,008 s (83 minutes): lint 159 s, `make test` 3,036 s (743 passed, `top_bp` 1,233 s, 5,918 s of CPU in the suites against 3,728 s on the soft release, cause not found), elab 13 s, coverage 2 s (2,294 of 2,337 lines, 1,134 of 1,144 branches, 59 of 59 cover points), formal 403 s (14 tasks), `make mutants-ci` 1,392 s (68 killed, 6 proved, M46 waived). A first run of the same commit on cores 0 and 1 while the layouts ran on the others passed in 5,774 s. No eight-core run was made | `.ci/run` |
+| CI's six targets on commit 48bcd89 (the current RTL and tests, with the mutant runner's cleanup), clean clone, empty HOME, cold compiler cache, two cores (`taskset -c 0,1`) of the otherwise idle machine | passed in 5,019 s (84 minutes): lint 133 s, `make test` 3,036 s (743 passed, `top_bp` 1,269 s, 5,919 s of CPU in the suites), elab 12 s, coverage 2 s (2,294 of 2,337 lines, 1,134 of 1,144 branches, 59 of 59 cover points), formal 365 s (14 tasks), `make mutants-ci` 1,469 s (68 killed, 6 proved, M46 waived; 2,656 s of CPU). The build folder held 6.3 GB at the end. Beside it on two other cores each, `make test`'s `bp` model build and `top_bp` suite took 357 s and 1,280 s on the soft release's commit 13840c8 (812 s for `top_bp` in that release's CI run) and 358 s and 1,296 s on the current tree (one test more), so the longer CI runs since the soft release come from the machine, not from the RTL or the tests. The run before the cleanup, on aafbc57, passed in 5,008 s with 13 GB in its build folder, 7.3 GB of it mutant builds; a CI run of the same tree on a disk with 13 GB free stopped in `make mutants-ci` when the disk ran full. No eight-core run was made |
+| CI's six targets on commit aafbc57 (the current RTL and tests, before the mutant runner's cleanup), clean clone, empty HOME, cold compiler cache, two cores (`taskset -c 2,3`), the rest of the machine idle after the first 30 minutes | passed in 5,008 s (83 minutes): lint 159 s, `make test` 3,036 s (743 passed, `top_bp` 1,233 s, 5,918 s of CPU in the suites against 3,728 s on the soft release; the soft release's own commit took as long on this machine since, see the next row), elab 13 s, coverage 2 s (2,294 of 2,337 lines, 1,134 of 1,144 branches, 59 of 59 cover points), formal 403 s (14 tasks), `make mutants-ci` 1,392 s (68 killed, 6 proved, M46 waived). A first run of the same commit on cores 0 and 1 while the layouts ran on the others passed in 5,774 s. No eight-core run was made | `.ci/run` |
 | CI's six targets on commit 41a248f, clean clone, empty HOME, cold compiler cache, two cores (`taskset -c 0,1`) of the otherwise idle machine | passed in 3,888 s (65 minutes): lint 114 s, `make test` 2,256 s (743 passed, `top_bp` 945 s), elab 12 s, coverage 1 s (2,288 of 2,331 lines, 1,118 of 1,128 branches, 59 of 59 cover points), formal 278 s (14 tasks), `make mutants-ci` 1,225 s (75 rows: 68 killed, 6 proved equivalent, M46 waived). The same run on commit e975c8d, whose RTL and test code are the same, passed in 3,278 s (test 1,988 s, mutants 919 s). No eight-core run was made | `.ci/run` |
 
 ### Runs on the soft release
@@ -288,8 +289,8 @@ two checks until reset.
 | Mutant table on the soft lines | 12 new rows (M68 to M79) drawn by `scripts/draw_mutants.py` on the ingest's soft path, the link's soft port, the class store, the BP class fetch and limit and the soft host registers: 10 killed by their named tests, M75 by a new BP test of the inputs taken at the start, M76 proved equivalent (2,025 s); M39 proved again after the hash set's change (1,007 s) | `make mutants-ci`, `make mutants-prove` |
 | Full build at the slow corner | 2,978,526 cells, 423,237 registers, 557,833.9 um2, estimate +1 ps, but 68 endpoints with negative slack in the whole-netlist timing, worst -72.6 ps, from the ingest's `frame_readout_reg` into `z_part_reg`, since closed (see Runs on the current tree). On 89091b5 two runs gave the same netlist: 2,976,072 cells, estimate +4 ps, 31 endpoints at up to -44.4 ps in the X lane's hash set | `make synth` |
 
-`make pnr-unit`, `make test-border-full`, `make model-figures` and
-`make model-window` were not run on the soft release. The last two read no
+`make pnr-unit`, `make model-figures` and `make model-window` were not
+run on the soft release or on the current RTL. The last two read no
 RTL, so their figures in Measured results still stand.
 
 ## Documents
@@ -787,6 +788,7 @@ each must fail with, so that `make test` counts them apart from new failures.
 | Lane proof of SPEC-INV-2 and SPEC-INV-3 narrowed | The lane proof by parts holds the second commit and the rescore after it (80 cycles) only for one round from reset, with at most one fill or held-back lane of the hash set or one stretch of short output room, never both. With every input free it reaches 27 cycles, which hold the first selection but no commit. Either choice left free in every cycle made each step cost about twice the one before. The proof rests on the rules of the scoring engine and selector, which their own proofs show on the real units, is on one fixed code, and uses the hash-set stand-in, whose rules the unbounded hash set proof shows the real set keeps. |
 | Readout toggle queue proof rests on an assumption | The proof that the twelve-entry queue never overflows assumes that at most ten toggles reach it after the last cycle in which it showed room (six from the lane's handling of seeds and commits, four for the border's round trip), which is read from the lane and the border and is not proved on the lane. A bound assertion checks the queue in every test |
 | Output FIFO and toggle queue depths not powers of two | The output FIFOs hold 36 beats and the readout toggle queues 12, so their read pointers have unused values (up to 63 and 15). The pointers wrap at the last entry and reset to zero, so no read passes the end after reset, but the equivalence reference warns that such a read would give an unknown value, and a fault that corrupted a pointer would read past the array rather than wrap |
+| CI close to its two-core limit | `.ci/run` took 5,019 s (84 minutes) on two cores of this machine against the limit of 90, with `make test` 3,036 s and `make mutants-ci` 1,469 s of it. The machine now runs the same code about 1.5 times as long as when the soft release took 3,187 s (see Runs on the current tree), so a slower machine, or other work on it, can take the run past 90 minutes; a run beside the layouts took 5,774 s |
 | Full-size tests mostly outside CI | Use case 1 with BP, the BP iteration length, use case 4 on all 2,000 patterns, use case 3 on the 1,600-qubit code and the 196-operator readout run by `make test-bp-full`, `make test-case4-full`, `make test-case3-full` and `make test-readout-196`, so CI builds no full-size BP model. CI runs use case 3 with two shots on the 400-qubit code. |
 | Mutant M46 waived | The fault changes only the reset value of the readout walk row, which the idle state overwrites before any walk; it is equivalent by reasoning. An eqy proof was tried and did not finish, because induction does not settle the readout state machine once the row is left unmatched. A second eqy attempt at the readout bench's small build left the partitions that hold the state machine undecided, and its PDR engine reported counterexamples that were not traced |
 | `bol_top.v` and `bol_lane.v` past 600 lines | They stay whole (1,040 and 645 lines), because about 90 lines of each are logic and the rest are ports, declarations and instances; the top names every border signal of each lane's link and block |
